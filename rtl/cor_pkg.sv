@@ -158,6 +158,30 @@ package cor_pkg;
     logic swap_delay;
   } cor_chan_cfg_t;
 
+  // Configuration in force for the frames entering the FFT
+  typedef struct packed {
+    cor_mode_e mode;
+    logic [FFT_SCALE_W-1:0] fft_scale;
+    logic [PFB_SHIFT_W-1:0] pfb_shift;
+    logic [REQ_SHIFT_W-1:0] req_shift;
+    logic coef_bank;
+    logic gain_bank;
+    logic delay_bank;
+  } cor_chan_active_t;
+
+  // Memory client counts
+  localparam int NUM_WR_CLIENTS = 6;
+  localparam int NUM_RD_CLIENTS = 3;
+  localparam int NUM_OWNERS = NUM_INST + 1;
+  localparam int WR_RING = 0;
+  localparam int WR_HIST = 5;
+  localparam int RD_FETCH = 0;
+  localparam int RD_HIST = 1;
+  localparam int RD_DUMP = 2;
+  localparam int OWNER_RING_IDX = NUM_INST;
+  localparam int SAT_EVENT_W = 4;
+  localparam int NUM_SAT_STAGES = NUM_R2_STAGES + 1;
+
   // Complex sample types
   typedef struct packed {
     logic signed [IQ_W-1:0] q;
