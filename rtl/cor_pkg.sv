@@ -369,6 +369,59 @@ package cor_pkg;
     logic [CAND_TIME_W-1:0] sample;
   } cor_cand_t;
 
+  // Search path stream types
+  localparam int POW_W = 32;
+  localparam int DETECT_SHIFT = 12;
+  localparam int NORM_SCALE = 16;
+  localparam int QUEUE_LEVEL_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int DRAIN_LANES = 16;
+
+  // Detector to normalizer, 4 adjacent instance channels
+  typedef struct packed {
+    logic [FFT_LANES-1:0][POW_W-1:0] power;
+    logic [CHAN_W-1:0] chan;
+    logic [TIME_W-1:0] sample;
+    logic sos;
+    logic eos;
+    logic excise;
+  } cor_pow_beat_t;
+
+  // Engine to boxcar, 16 samples of one DM row
+  typedef struct packed {
+    logic [INST_W-1:0] inst;
+    logic [TIME_W-1:0] block;
+    logic [DM_W-1:0] dm;
+    logic [1:0] row;
+    logic [1:0] part;
+    logic last_of_dm;
+    logic last_of_job;
+    logic last_of_block;
+    logic signed [DRAIN_LANES-1:0][ACC_W-1:0] sum;
+  } cor_drain_beat_t;
+
+  typedef enum logic [1:0] {
+    EVENT_PEAK = 2'd0,
+    EVENT_DM_END = 2'd1,
+    EVENT_BLOCK_END = 2'd2
+  } cor_event_e;
+
+  // Boxcar to sifter
+  typedef struct packed {
+    cor_event_e kind;
+    logic [INST_W-1:0] inst;
+    logic [TIME_W-1:0] block;
+    logic [DM_W-1:0] dm;
+    logic [CAND_TIME_W-1:0] sample;
+    logic [2:0] width_log2;
+    logic [SNR_W-1:0] snr;
+  } cor_peak_t;
+
+  // Sifter to ring, trigger request
+  typedef struct packed {
+    logic [INST_W-1:0] inst;
+    cor_cand_t cand;
+  } cor_trig_t;
+
   // Dedispersion job
   typedef struct packed {
     logic [INST_W-1:0] inst;
