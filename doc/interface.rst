@@ -1,8 +1,12 @@
 Coriander-FRB interface
 =======================
 
-.. This first version fixes the channelizer path, the ring writer and the
-   register map. The search path sections are completed in the same file.
+Coriander-FRB channelizes two polarizations of a 1,350 MS/s complex stream,
+searches the channelized power for dispersed pulses in up to four independent
+search instances, and keeps the channelized voltages in a ring, from which it
+dumps the segments that a strong candidate pins. You
+control it through an AXI4-Lite register port, and it keeps its rings and
+search state in external memory behind an AXI4 master port.
 
 Clock and reset
 ---------------
@@ -12,6 +16,18 @@ active-low reset of the whole block, which has one clock domain. While
 ``rst_n`` is low and in the first clock after it rises, every valid and ready
 output is low, so no port accepts a transfer while the logic behind it is in
 reset. An access in the second clock after reset is accepted normally.
+
+Reset returns every unit to idle and drops all state in flight: frames in the
+filter and FFT, the output FIFO, the ring writer, every instance stream,
+candidate queues, pins, token buckets and AXI transactions. Registers take the
+reset values of the register map. The contents of the coefficient, gain and
+delay tables are not reset, so you must load them again before you rely on
+them. The memory behind the AXI4 port and the sinks of both streams must be
+reset together with the block, because a response or a transfer begun before
+the reset is not expected after it.
+
+A channelizer mode change and the restart of one instance are not resets. They
+are described in their own sections.
 
 Sample input
 ------------
@@ -76,6 +92,9 @@ Stage numbering for the scale register: the radix-3 stage, used for M = 768,
 span 2^(11-s). For M = 2^n or 3 x 2^n the active radix-2 stages are
 s = 12 - n to 11. Scale bits of inactive stages are ignored.
 
+After reset the active mode is size code 0 (M = 256) with every shift and scale
+bit 0 and bank 0 of every table active.
+
 Requantizer
 -----------
 
@@ -125,7 +144,8 @@ missing number.
 The output FIFO holds 2,048 beats. At a frame's first beat the frame is
 admitted if the FIFO has room for all M/4 beats, and otherwise the whole frame
 is dropped and ``FRAME_DROP_COUNT`` increments. The channelizer never waits on
-``i_chan_tready``.
+``i_chan_tready``. While a beat is stalled, ``o_chan_tvalid`` stays high and
+``o_chan_tdata``, ``o_chan_tlast`` and ``o_chan_tuser`` hold their values.
 
 Gap flag
 --------
@@ -140,11 +160,11 @@ Mode change
 
 Software writes the shadow mode registers and then writes 1 to
 ``CHAN_COMMIT``. The shadow values are captured at the commit. The commit is
-refused, with the reason in ``CHAN_STATUS``, if a running instance's channel
-decimation N_f does not divide the new M, or while an earlier commit is still
-pending. An accepted commit takes effect at the end of the hop row in progress
-(the next hop boundary of the old mode), or at once if no sample of the current
-mode has been accepted yet.
+checked as described under Channelizer mode commit and, if refused, leaves the
+channelizer and every instance unchanged and reports the reason in
+``CHAN_STATUS``. An accepted commit takes effect at the end of the hop row in
+progress (the next hop boundary of the old mode), or at once if no sample of
+the current mode has been accepted yet.
 
 * The last old frame is the one whose computation ends at the boundary. The
   hop row that has just filled is used by no frame.
@@ -157,6 +177,8 @@ mode has been accepted yet.
 * The selected tables swap: a set ``SWAP_COEF``, ``SWAP_GAIN`` or
   ``SWAP_DELAY`` bit makes that table's shadow bank active and the old active
   bank the new shadow bank.
+* The epoch in ``CHAN_STATUS`` increments, and every running search instance
+  restarts (see Restart).
 
 After reset the first frame is mode frame 0, computed once hop rows 0 to 15
 have filled, and no frame is invalid.
@@ -185,15 +207,21 @@ Voltage ring
 
 The ring writer stores the requantized stream, every frame including invalid
 frames and frames dropped at the output, 16 bytes per beat in stream order,
-into the ring window ``[RING_BASE, RING_BASE + NSEG x 2^SEG_LOG2)``. The window
-is divided into NSEG physical segments (2 to 1,024) of 2^SEG_LOG2 bytes (64 KB
-to 64 MB). A frame is 4M bytes, a whole number of 1 KB bursts.
+into the ring window ``[RING_BASE, RING_BASE + NSEG x 2^SEG_LOG2)``. Byte k of
+a beat (bits [8k+7:8k], the layout of ``o_chan_tdata``) is stored at the k-th
+byte address of the beat's 16 bytes. The window is divided into NSEG physical
+segments (2 to 1,024) of 2^SEG_LOG2 bytes (64 KB to 64 MB). Segment P starts at
+``RING_BASE + P x 2^SEG_LOG2``. A frame is 4M bytes, a whole number of 1 KB
+bursts, so every segment boundary and every frame boundary falls on a 1 KB
+boundary.
 
 Segments are filled in time slots numbered 0, 1, 2 and so on from the ring
 enable. Slot 0 starts at the first frame start after the enable. Each slot
 takes the next unpinned physical segment after the previous slot's segment,
-in physical order with wrap. A segment ends when full, or early at a mode
-change, after which the new mode's first frame starts a new slot.
+in physical order with wrap. The writer makes that choice one slot ahead, when
+the previous slot starts, and a pin set later does not move it. A segment ends
+when full, or early at a mode change, after which the new mode's first frame
+starts a new slot. Slot 0 uses segment 0.
 
 Each physical segment has a table entry:
 
@@ -210,8 +238,656 @@ dropped           a frame was dropped from the ring inside this slot
 pins              one pin bit per instance
 ================  ============================================================
 
+A segment in which no frame starts (it holds only the tail of a frame and was
+closed early by a mode change) has frame_offset equal to valid_bytes and
+first_frame 0.
+
 If the memory cannot take ring writes fast enough, whole frames are dropped
 from the ring, counted in ``RING_DROP_COUNT``, and the slot is marked dropped.
+A dropped frame takes no bytes in the ring.
+
+The writer never writes a segment whose pin mask is not zero. The pin quota
+rule (see Admission) keeps at least two segments unpinned, so the writer always
+finds a next segment.
+
+Writing 1 to ``RING_CTRL`` enables the ring after these checks. The enable is
+refused, ``RING_STATUS[1]`` is set and ``RING_CTRL`` returns to 0 if NSEG is
+outside 2 to 1,024, SEG_LOG2 is outside 16 to 26, the window passes the end of
+the 40-bit address space, the window overlaps the window of a running or
+faulted instance, or the pin quota sum of Admission exceeds NSEG - 2. An
+accepted enable clears ``RING_STATUS[1]``, the segment table and every pin, and
+numbers slots from 0 again. Writing 1 while the ring runs has no effect.
+
+Writing 0 stops the ring. The writer completes the frame in progress and its
+bursts, the dump reader completes the packet in progress, every pinned span is
+released without being dumped further, and ``RING_STATUS[0]`` falls when the
+ring has no AXI transaction outstanding. A window violation or an error
+response on a ring write or a dump read is a ring fault. It sets
+``RING_STATUS[2]`` and the ring fault interrupt, and stops the ring like a
+write of 0 does, while ``RING_CTRL`` still reads 1. The fault bit stays set
+until you write 0 to ``RING_CTRL``, after which you can enable the ring again.
+The instances are not affected by a ring fault, except that their pinned spans
+are released.
+
+Search instances
+----------------
+
+Four search instances share the detector, the dedispersion engine, the boxcar
+stage and the sifter. Each instance integrates the channel power into its own
+filterbank, normalizes it, writes it to a ring in its own memory window, and
+has the engine search every block of 256 of its samples over its DM grid. Its
+peaks are clustered into candidates in its own queue, and its strongest
+candidates pin and dump ring segments within its own quota and token bucket.
+
+An instance is configured through its shadow registers and a commit. These
+symbols are used below.
+
+=========  ===================  =============  =====================================
+Symbol     Field                Range          Meaning
+=========  ===================  =============  =====================================
+N_DM       ``NDM[11:0]``        1 to 2,048     DM trials, numbered d = 0 to N_DM - 1
+DM0        ``DM0[19:0]``                       bottom-band delay of trial 0,
+                                               samples x 2^8
+DMSTEP     ``DMSTEP[11:0]``     0 to 2,048     delay step between trials,
+                                               samples x 2^8
+N_t        ``INTEG[8:0]``       1 to 256       frames per instance sample
+N_f        ``INTEG[20:16]``     1 to 16        channels summed per instance channel
+C                               M / N_f        instance channels
+N_sk       ``NORM[5:4]``        code 0 to 2    SK window of 256, 512 or 1,024
+                                               instance samples
+k_n        ``NORM[3:0]``        0 to 15        normalizer time constant, 2^k_n
+                                               instance samples
+=========  ===================  =============  =====================================
+
+Instance states
+~~~~~~~~~~~~~~~
+
+``STATE[1:0]`` gives the state. After reset every instance is idle.
+
+=========  ====  ===========================================================
+State      Code  Meaning
+=========  ====  ===========================================================
+idle       0     no stream, no engine load, no memory traffic of its own
+running    1     the stream is integrated, written to its ring and searched
+faulted    2     stopped by a fault, held until software clears it
+=========  ====  ===========================================================
+
+============  ===========================  ==========  ============================
+From          Event                        To          Effect
+============  ===========================  ==========  ============================
+idle          commit accepted              running     the stream starts
+running       commit accepted              running     see Configuration changes
+running       channelizer mode change      running     the stream restarts
+running       ``CMD[1]`` stop              idle        the stream stops at once
+running       fault                        faulted     see Faults
+faulted       ``CMD[2]`` clear fault       idle        fault cause reads 0
+============  ===========================  ==========  ============================
+
+A stop written while the instance is idle or faulted, and a clear written while
+it is idle or running, are ignored. A ``CMD`` write with more than one bit set
+is ignored. A stop ends the stream like a fault does (see Faults), without a
+cause or an interrupt.
+
+Commit
+~~~~~~
+
+Writing 1 to ``CMD[0]`` captures every shadow register of the instance and
+starts the checks. ``STATE[12]`` is set while they run (a few tens of clocks,
+the exact number is free). Shadow registers written after the commit was
+accepted by the bus belong to the next commit.
+
+* An accepted commit makes the captured configuration active, writes
+  ``COMMIT_OK`` to ``STATE[11:8]``, updates ``LOAD``, sets the commit done
+  interrupt and, from idle, moves the instance to running.
+* A refused commit writes the reason to ``STATE[11:8]`` and sets the commit
+  refused interrupt. The active configuration, the state and ``LOAD`` are
+  unchanged.
+
+Commits are checked one at a time, channelizer mode commits included, in the
+order in which the bus accepted their writes. Each is checked against the
+state left by the commits before it. A commit waits with ``STATE[12]`` set
+until the one before it is decided.
+
+The checks run in the order of this table, and the first one that fails is
+reported. The codes are those of ``cor_commit_e``.
+
+====  =========================  ===============================================
+Code  Reason                     Refused when
+====  =========================  ===============================================
+9     ``COMMIT_BUSY``            an earlier commit of this instance is still
+                                 pending, or the instance is faulted
+1     ``COMMIT_RANGE``           N_DM, N_t or N_f is outside its range, or the
+                                 N_sk code is 3
+3     ``COMMIT_DELAY``           DM0 + (N_DM - 1) DMSTEP is 4,096 x 2^8 or more
+4     ``COMMIT_STEP``            DMSTEP is above 8 x 2^8 (a step of 8 samples)
+5     ``COMMIT_NF``              N_f does not divide the active M
+6     ``COMMIT_WINDOW_SIZE``     the window base is not a multiple of 4 KB, the
+                                 window passes the end of the 40-bit address
+                                 space, or its size is below
+                                 C x 16,384 + N_DM x 320 bytes
+7     ``COMMIT_WINDOW_OVERLAP``  the window overlaps the active window of
+                                 another running or faulted instance, or the
+                                 ring window while the ring is enabled
+8     ``COMMIT_QUOTA``           the pin quota sum exceeds NSEG - 2
+2     ``COMMIT_LOAD``            the load sum exceeds ``LOAD_LIMIT``
+10    ``COMMIT_FETCH``           reserved, never reported
+====  =========================  ===============================================
+
+Admission
+~~~~~~~~~
+
+The engine is shared by load. An instance's load is its share of the engine's
+clocks, scaled so that the whole engine is 2^24. It charges every 32-channel
+block of every job the larger of its compute clocks (128 per trial, for 32
+channels and 4 rows) and a bound on its window fetch clocks (9 per row tile,
+for 8 beats per tile at 0.96 beats per clock). A job that fetches longer than
+it computes would otherwise overload an admitted engine.
+
+   D_max = ceil((DM0 + (N_DM - 1) DMSTEP) / 2^8)
+
+   T = ceil((D_max + 256) / 16) + 1
+
+   W = sum over the block's jobs j of max(128 g_j, 9 T)
+
+   load = ceil(2^13 x W / (N_f x N_t))
+
+The block's N_DM trials form J = ceil(N_DM / 64) jobs of nearly equal size.
+The first (N_DM mod J) jobs have ceil(N_DM / J) trials and the others
+floor(N_DM / J), so 65 trials make jobs of 33 and 32. A block of the instance
+lasts 64 N_t M clocks, and the engine spends W x C/32 clocks on it, so its
+share is W / (2^11 N_f N_t) and the factor is 2^24 / 2^11 = 2^13. When compute
+dominates, the load is ceil(2^20 N_DM / (N_f N_t)). The load does not depend
+on M.
+
+The commit is refused with ``COMMIT_LOAD`` if the sum of the loads of the
+running instances, with the committing instance's new load in place of its
+old one, exceeds ``LOAD_LIMIT`` = floor(14.4 x 2^20) = 15,099,494, which is 90%
+of the engine. Idle and faulted instances count 0.
+
+==========================================  ======  ====  ========  ==========
+Configuration                               D_max   T     W         load
+==========================================  ======  ====  ========  ==========
+N_DM 65, DM0 0, DMSTEP 256, N_f 1, N_t 16   64      21    8,320     4,259,840
+N_DM 14, DM0 0, DMSTEP 2,048, N_f 1, N_t 1  104     24    1,792     14,680,064
+N_DM 1, DM0 1,048,320, N_f 1, N_t 1         4,095   273   2,457     20,127,744
+N_DM 1, DM0 1,048,320, N_f 1, N_t 2         4,095   273   2,457     10,063,872
+==========================================  ======  ====  ========  ==========
+
+The third configuration is refused on its own, because its window fetch alone
+exceeds the limit.
+
+The pin quota sum counts, for every instance, the larger of its quota and the
+segments it holds pinned now. The quota is the new ``PIN_QUOTA`` for the
+committing instance, the active quota for every other running or faulted
+instance, and 0 for an idle instance. NSEG is the value in ``RING_SEG``, and
+NSEG - 2 is taken as 0 when NSEG is below 2. Counting pinned segments keeps a
+quota cut from freeing segments that a dump still holds.
+
+Channelizer mode commit
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A write of 1 to ``CHAN_COMMIT`` is checked in this order, and the first
+failing check is reported in ``CHAN_STATUS[7:4]``, with ``CHAN_STATUS[1]`` set
+and the mode commit refused interrupt.
+
+====  =========================  ===============================================
+Code  Reason                     Refused when
+====  =========================  ===============================================
+9     ``COMMIT_BUSY``            an earlier mode commit is still pending
+5     ``COMMIT_NF``              the N_f of a running instance does not divide
+                                 the new M
+6     ``COMMIT_WINDOW_SIZE``     the window of a running instance is below
+                                 (M / N_f) x 16,384 + N_DM x 320 bytes at the
+                                 new M
+====  =========================  ===============================================
+
+An accepted mode commit clears ``CHAN_STATUS[1]`` and sets
+``CHAN_STATUS[0]`` until the change takes effect. The loads of the instances do
+not depend on M, so a mode commit leaves them unchanged.
+
+Configuration changes
+~~~~~~~~~~~~~~~~~~~~~
+
+An accepted commit of a running instance takes effect field by field.
+
+==============================================  ================================
+Fields                                          Take effect
+==============================================  ================================
+N_t, N_f, N_sk code, window base and size       at the stream's next block
+                                                boundary, by a restart
+N_DM, DM0, DMSTEP                               from the next block the engine
+                                                starts, with the boxcar history
+                                                cleared and a new warm-up
+k_n, SK enable, zero-DM, SK bounds              at the stream's next block
+                                                boundary
+thresholds, boxcar shift, warm-up count,        from the next block the engine
+sifter tolerances and block quota               starts
+pin quota, token bucket, dump span              at once
+==============================================  ================================
+
+Every job of one block uses one configuration. A block that the engine has
+started before the commit finishes with the configuration it started with.
+
+Restart
+~~~~~~~
+
+An instance's stream restarts when it starts from idle, when an accepted
+commit changes a field marked restart above, and at every channelizer mode
+change. A commit restart happens at the stream's next block boundary, after
+the last sample of the block in progress has been written to the ring. A mode
+change restarts the stream at the mode change, and the old stream ends with
+the last old-mode frame.
+
+1. Blocks of the old stream that the engine has not started are dropped. The
+   job in progress, if any, completes its reads and its results are discarded:
+   it makes no peak, candidate or trigger and writes back no boxcar record.
+2. The new stream starts at frame F0, the first frame that reaches the detector
+   after the restart (after a mode change, the first new-mode frame).
+   ``START_FRAME`` reads F0. Instance samples are numbered t = 0, 1, 2 and so on
+   from F0.
+3. The new stream writes its ring only after the discarded job's reads have
+   completed. Its normalizer statistics, SK windows and boxcar history start
+   from zero, and peaks are suppressed for the warm-up count of blocks.
+4. Queued candidates, counters, the pinned span and the token bucket are kept.
+
+Faults
+~~~~~~
+
+==  ==================  ==========================================================
+#   Cause               Raised when
+==  ==================  ==========================================================
+1   ``FAULT_WINDOW``    a burst of the instance (filterbank write, window fetch,
+                        record read or write-back) is not wholly inside its
+                        window. The burst is not issued.
+2   ``FAULT_AXI_RESP``  a transaction of the instance gets SLVERR or DECERR
+3   ``FAULT_OVERRUN``   the normalizer would overwrite a sample of the oldest
+                        block whose window reads have not completed
+==  ==================  ==========================================================
+
+A fault moves a running instance to faulted and sets ``STATE[6:4]`` to the
+cause (the first one if several arrive) and the fault interrupt. The stream
+and its pending jobs stop at once, and the job in progress is discarded as at
+a restart. Transactions already issued complete, and their data is discarded.
+Queued candidates stay readable, and a pinned span is still dumped. The other
+instances, the channelizer and the ring are not affected.
+
+Sample t is stored in ring tile row floor(t / 16) mod 1,024, so an overrun is
+raised when the normalizer is about to write sample t with
+t >= 256 b + 16,384, where b is the oldest block of the stream whose window
+reads have not completed.
+
+Search arithmetic
+-----------------
+
+Detector and integrator
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The detector forms the total power of channel k of frame f from the 18-bit FFT
+outputs X and Y, before the requantizer gain, as::
+
+   P_k(f) = |X_k(f)|^2 + |Y_k(f)|^2
+
+with truncated squarers, so P is not bit-exact. Instance sample t of instance
+channel c is
+
+   I_c(t) = sum over j = 0..N_t - 1 and i = 0..N_f - 1 of P_(c N_f + i)(F0 + t N_t + j).
+
+Frames are counted here in the filter's frame numbering, which has no hole
+inside one stream because every stream restarts at a mode change. An instance
+sample whose N_t frames include a frame flagged invalid or gap is excised. All
+of its C channels are written to the ring as 0, its statistics are not
+updated, and ``EXCISED_COUNT`` increments once.
+
+Normalizer
+~~~~~~~~~~
+
+For every instance channel the normalizer keeps a running mean and variance,
+exponential with time constant 2^k_n instance samples, and writes
+
+   s_c(t) = sat8(round(a x (I_c(t) - mean_c) / sqrt(var_c)))
+
+to the ring as a signed 8-bit sample, with a fixed scale a. Spectral kurtosis
+is computed per channel over windows of N_sk instance samples, aligned to t = 0
+of the stream, from the sums S1 and S2 of I_c(t) over the window, and compared
+with ``SK_LOW`` and ``SK_HIGH`` by multiplies, without a divide. When SK is
+enabled, every sample of a flagged window is read as 0 by the engine. When
+zero-DM is enabled, the rounded mean over the C channels of each instance
+sample is subtracted from its channels before they are written, with sat8.
+The flag memory keeps the last 64 windows.
+
+Filterbank ring and records
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The instance's window starts with its filterbank ring, which holds 16,384
+samples of every channel, and continues with one boxcar record per DM trial.
+B is the window base and the beat is 64 bytes.
+
+=================  =========================================  ==================
+Region             Byte address                               Size
+=================  =========================================  ==================
+ring row tile r    B + 16 C r, r = floor(t / 16) mod 1,024    16 C bytes,
+                                                              C/4 beats
+ring beat q of     B + 16 C r + 64 q                          64 bytes,
+tile r                                                        channels 4q to
+                                                              4q + 3
+sample s_c(t)      B + 16 C r + 64 floor(c / 4)               1 byte
+                   + 16 (c mod 4) + (t mod 16)
+record of trial d  B + 16,384 C + 320 d                       5 beats
+=================  =========================================  ==================
+
+A beat therefore holds 16 consecutive samples of each of 4 adjacent channels,
+channel by channel. The first four beats of a record hold the trial's last 128 scaled samples y_d,
+oldest first, as 16-bit two's complement values. The fifth beat holds the
+trial's running statistics, whose format is free. A record that crosses a
+4 KB boundary is moved as two bursts, in either order.
+
+Dedispersion
+~~~~~~~~~~~~
+
+The delay of trial d in instance channel c is, exactly,
+
+   B(d) = DM0 + d DMSTEP
+
+   Delta(d, c) = floor((B(d) x U(c N_f + floor(N_f / 2)) + 2^23) / 2^24)
+
+where U is the 16-bit entry of the active delay table for that channelizer
+channel, so u = U / 2^16. Delta lies in 0 to 4,096 and never exceeds D_max. It
+reaches 4,096 when B(d) x U is at least 2^36 - 2^23, for example for
+B(d) >= 1,048,464 with U = 65,535. The dedispersed series of trial d is the 20-bit sum
+
+   x_d(t) = sum over c = 0..C - 1 of s_c(t + Delta(d, c)),
+
+with s read as 0 where its SK window is flagged. It is exact, so you can check
+it from the ring contents. Block b holds t = 256 b to 256 b + 255. It is ready
+when the ring holds every sample through 256 b + 255 + D_max and the SK windows
+covering them are closed. The engine searches a ready block in
+ceil(N_DM / 64) jobs of consecutive trials, in DM order, and the blocks of one
+instance in order.
+
+The accumulators are split by row parity into single-port halves. Their row
+parity follows a free-running clock phase, so after a window fetch stall the
+accumulation resumes only after an even number of stall clocks, and no half is
+ever read and written in one clock.
+
+Scheduler
+~~~~~~~~~
+
+The engine runs one job at a time and decides the next job one channel block
+before the current job ends. It serves the running instances by deficit
+round-robin on credits.
+
+* Every running instance has a signed credit in engine clocks, which is 0 when
+  its stream starts or restarts. It gains load x 2^-24 per clock and pays
+  (C / 32) x max(128 g, 9 T) for every granted job of g trials.
+* An instance with no ready job holds its credit at or below zero, so it saves
+  no credit while it waits for its data.
+* Every credit is held between minus and plus the largest job, 2^20 engine
+  clocks.
+* The grant goes, in round-robin order after the last granted instance, to the
+  first instance with a ready job and a credit that is not negative, and
+  failing that to the ready instance with the highest credit (the first in
+  that order on a tie). A granted instance therefore takes its next job at
+  once when no other instance qualifies.
+
+An instance that has a ready job and a credit that is not negative is granted
+before any other instance is granted twice. The ring slack that the 16,384
+samples leave under this scheduler is recomputed with its final timing and
+given here then.
+
+Boxcar and threshold
+~~~~~~~~~~~~~~~~~~~~
+
+Each row of 64 samples of trial d has the trial's running mean m_d subtracted
+and is scaled to 16 bits,
+
+   y_d(t) = sat16(round((x_d(t) - m_d) / 2^BOX_SHIFT)),
+
+with ``BOX_SHIFT`` from ``BOXCAR[4:0]``, rounded as in the filter. With the
+trial's previous 127 values prepended (zero at a stream start or DM-grid
+change), the boxcar sums
+
+   A_w(t) = sum over i = 0..w - 1 of y_d(t - i),   w = 1, 2, 4, ..., 128,
+
+are formed at every sample t of the row. For each width the row's largest
+A_w(t) gives
+
+   S/N_w = A_w(t) x 2^BOX_SHIFT / (sigma_d sqrt(w)),
+
+where sigma_d^2 is the trial's running variance of x_d. The width with the
+largest S/N_w gives the row's peak (t, d, w, S/N) if S/N reaches the threshold
+``THRESH[15:0]``. Ties go to the smaller width and then to the earlier sample.
+A row therefore gives at most one peak. The running mean and variance of every
+trial are updated once per block from the block's sums of x_d and x_d^2. No
+peak is made in the first ``BOXCAR[11:8]`` blocks after a restart or a DM-grid
+change.
+
+S/N is unsigned with 8 fraction bits and saturates at all ones. The detector,
+the normalizer and the S/N scaling are not bit-exact. The S/N reported for a
+pulse must not fall more than 5% below the value that these formulas give in
+floating point on the same input.
+
+Sifter
+~~~~~~
+
+Each instance has up to 16 open clusters. A peak (t, d, w, S/N) covers samples
+t - w + 1 to t. It joins an open cluster when all three hold:
+
+* d is at most ``D_tol`` (``SIFT[7:0]``) trials from the cluster's last DM,
+* its samples widened by ``T_tol`` (``SIFT[15:8]``) on each side overlap the
+  samples of the cluster's peaks,
+* w is within a factor 2^W_tol (``SIFT[17:16]``) of the width of the cluster's
+  best peak.
+
+If several clusters match, the peak joins one of them, and which one is free.
+Otherwise the peak opens a cluster, and if 16 are open, the one with the lowest
+best S/N is closed first. A cluster closes when the engine's DM sweep passes
+its last DM plus ``D_tol``, and every cluster closes at the end of the block.
+
+A closed cluster becomes a candidate. Candidates beyond the block quota
+``SIFT[31:24]`` of the block are dropped and counted in ``QUOTA_DROP_COUNT``.
+The others go to the queue, and those whose S/N reaches the dump threshold
+``THRESH[31:16]`` also go to the ring as trigger requests, whether or not the
+queue has room. The sifter never stalls the boxcar stage.
+
+Candidate queue
+~~~~~~~~~~~~~~~
+
+Each instance has a queue of 256 candidates. A candidate that finds 256 in the
+queue is dropped, ``QUEUE_DROP_COUNT`` increments and the queue drop interrupt
+is set. Every candidate that enters sets the candidate interrupt. Software
+reads the head in ``CAND_HEAD0`` to ``CAND_HEAD3`` and removes it by writing 1
+to ``CAND_POP[0]``. ``CAND_LEVEL`` gives the number queued. The queue loses,
+duplicates and reorders nothing.
+
+======  =======  ===========================================================
+Word    Bits     Field
+======  =======  ===========================================================
+HEAD0   [31:0]   sample t of the best peak, bits [31:0]
+HEAD1   [15:0]   sample t, bits [47:32]
+HEAD1   [31:16]  zero
+HEAD2   [10:0]   DM trial d of the best peak
+HEAD2   [13:11]  log2 of the best peak's width
+HEAD2   [15:14]  zero
+HEAD2   [31:16]  S/N of the best peak, 8 fraction bits
+HEAD3   [15:0]   peaks in the cluster, saturating
+HEAD3   [31:16]  DM extent, largest minus smallest d of its peaks
+======  =======  ===========================================================
+
+The sample t counts from 0 at the stream's frame F0 (``START_FRAME``), and
+refers to the top of the band (u = 0). The head words read 0 while the queue
+is empty.
+
+Triggers, pins and dumps
+------------------------
+
+Trigger span
+~~~~~~~~~~~~
+
+A candidate whose S/N reaches the dump threshold requests a dump of the
+voltages around it. With F(t) = F0 + t N_t, a candidate (t, d, w) asks for the
+frames f with S <= f < E,
+
+   S = F(t - w + 1) - pre
+
+   E = F(t) + (ceil(B(d) / 2^8) + 1) N_t + post
+
+where pre and post are ``DUMP_SPAN[15:0]`` and ``DUMP_SPAN[31:16]`` frames. The
+span needs at most n = ceil((E - S) x 4M / 2^SEG_LOG2) + 1 segments at the
+active M.
+
+The request is refused, and ``TRIG_REFUSED_COUNT`` increments, if the ring is
+not running, if the instance already has a span being pinned or dumped, if n
+exceeds its ``PIN_QUOTA``, or if its token bucket holds fewer than n tokens.
+An accepted request takes n tokens and gets the instance's next trigger number
+(0 for the first accepted request after reset).
+
+Token bucket
+~~~~~~~~~~~~
+
+Each instance's bucket counts segments. It gains ``TOKEN[15:0]`` x 2^-28
+segments per clock, up to the depth ``TOKEN[26:16]``, and it is empty after
+reset. A commit that lowers the depth below the level lowers the level to the
+depth.
+
+Pins
+~~~~
+
+An accepted span is pinned by a walk over its slots, oldest first. A slot
+belongs to the span if it holds a byte of a frame of the span. The walk waits
+until the writer has finished a slot before it pins it, so a span that ends
+beyond the writer follows it. For every slot the walk reads the entry of the
+slot's physical segment and, if the entry still holds that slot and the
+segment is neither the writer's current nor its reserved segment, sets the
+instance's pin bit. Otherwise the slot is lost and the dump says so. Slots older
+than the ring's contents are lost the same way. The walk pins at most
+``PIN_QUOTA`` segments, and a span that needs more, because a mode change
+closed a segment early inside it, is cut at its end.
+
+The walk and the writer's reservation pass through one read-modify-write
+sequencer on the segment table, one operation per clock. Whichever comes first
+is done first, and the later one sees its result. A segment may carry the pin
+bits of several instances, and it is free again only when every pin bit is
+clear. An instance's pin bits are cleared together when the last packet of
+its span has been sent. A span in which no slot could be pinned sends no
+packet and counts in ``TRIG_REFUSED_COUNT``.
+
+Dump stream
+~~~~~~~~~~~
+
+======================  =====  ==============================================
+Signal                  Width  Meaning
+======================  =====  ==============================================
+``o_dump_tvalid``       1      AXI4-Stream valid
+``i_dump_tready``       1      AXI4-Stream ready
+``o_dump_tdata``        512    header or 64 bytes of segment data
+``o_dump_tkeep``        64     valid bytes of the beat
+``o_dump_tlast``        1      last beat of a packet
+``o_dump_tuser``        4      [0] header beat, [1] packet is the last of its
+                               span (every beat), [3:2] zero
+``o_dump_tid``          2      instance, on every beat of the packet
+======================  =====  ==============================================
+
+The dump reader serves the instances that have pinned segments in round-robin
+order, one packet per turn, and each instance's segments in slot order. A
+packet is a header beat followed by the segment's valid_bytes, 64 bytes per
+beat, segment byte 64j + k in bits [8k+7:8k] of data beat j. A segment closed
+early therefore gives a shorter packet. ``o_dump_tkeep`` marks the valid bytes
+of the last beat, low bytes first, and is all ones on every other beat.
+Because valid_bytes is a multiple of 1 KB, it is all ones on every beat in this
+release. ``tvalid`` may fall between beats of a packet. ``DUMP_COUNT``
+counts packets, and the dump done interrupt is set when the last packet of a
+span has been accepted.
+
+Header beat, word w in bits [32w+31:32w]:
+
+====  =======  =============================================================
+Word  Bits     Field
+====  =======  =============================================================
+0     [1:0]    instance
+0     [15:8]   epoch of the segment
+0     [16]     first packet of the span
+0     [17]     last packet of the span
+0     [18]     a slot of the span before this packet was lost
+0     [19]     the span was cut at its end by the pin quota
+0     [20]     dropped, a frame was dropped from the ring inside this slot
+0     [21]     no frame starts in this segment
+1     [31:0]   trigger number
+2     [31:0]   slot sequence number (seq)
+3     [31:0]   first_frame
+4     [26:0]   frame_offset
+5     [26:0]   valid_bytes
+6     [31:0]   span start S, two's complement
+7     [31:0]   span end E
+8     [9:0]    physical segment
+====  =======  =============================================================
+
+Every other header bit is 0.
+
+Memory port
+-----------
+
+The block is an AXI4 master with 512-bit data and 40-bit byte addresses. It
+issues only incrementing bursts of full 64-byte beats.
+
+=========================================  ========================================
+Signal                                     Value
+=========================================  ========================================
+``o_m_axi_awid``, ``o_m_axi_arid``         client, see below
+``o_m_axi_awsize``, ``o_m_axi_arsize``     6 (64 bytes)
+``o_m_axi_awburst``, ``o_m_axi_arburst``   1 (INCR)
+``o_m_axi_awlen``, ``o_m_axi_arlen``       beats minus 1
+``o_m_axi_wstrb``                          all ones
+``o_m_axi_bready``, ``o_m_axi_rready``     high except in reset and in the first
+                                           clock after it
+=========================================  ========================================
+
+====  =========================  =========  ======  =============================
+ID    Client                     Direction  Window  Bursts
+====  =========================  =========  ======  =============================
+0     ring writer                write      ring    16 beats (1 KB)
+1..4  filterbank writer of       write      own     row tile pieces
+      instance 0 to 3
+5     boxcar record write-back   write      own     record pieces
+8     window fetch               read       own     8 beats
+9     boxcar record prefetch     read       own     record pieces
+10    dump reader                read       ring    segment pieces
+====  =========================  =========  ======  =============================
+
+These rules hold at the port.
+
+* At most 16 reads and 8 writes are outstanding, and at most 12 reads of the
+  window fetch.
+* No burst crosses a 4 KB boundary.
+* Every burst lies wholly inside its owner's window, an instance window
+  ``[WIN_BASE, WIN_BASE + WIN_SIZE)`` or the ring window. A burst that would not
+  is never issued, and its owner faults.
+* Ring writes have priority over the other writes, which share the rest in
+  round-robin order. At 100 clocks of memory latency the ring writes keep
+  pace with 16 bytes per clock.
+* Write data follows the order of the write addresses, and a write address is
+  issued only when the client holds the whole burst.
+* Responses may return in any order across IDs, and read data of different IDs
+  may interleave. An SLVERR or DECERR response faults the owner of the
+  transaction.
+* A record prefetch waits for the write response of the previous write-back of
+  the same record.
+
+Control port
+------------
+
+The control port is an AXI4-Lite slave. ``i_s_axil_awprot`` and
+``i_s_axil_arprot`` are ignored. The write address and data may arrive in
+either order or together. The slave takes one read and one write at a time,
+back to back without idle clocks, and answers every access OKAY.
+
+======================  ===============================================
+Signal                  Meaning
+======================  ===============================================
+``o_irq_inst[i]``       high while any bit of instance i's
+                        ``IRQ_STATUS & IRQ_ENABLE`` is set
+``o_irq_global``        high while any bit of the global
+                        ``IRQ_STATUS & IRQ_ENABLE`` is set
+======================  ===============================================
 
 Register map
 ------------
@@ -220,113 +896,198 @@ The AXI4-Lite slave has 32-bit data and a 16-bit byte address. Accesses must
 be 32-bit aligned with all strobes set. An unmapped address reads 0 and
 ignores writes, both with OKAY. Global registers lie below 0x1000. Instance i
 has its group at 0x1000 + 0x100 i. Field positions are given in
-``sw/include/cor_regs.h``.
+``sw/include/cor_regs.h``. Every RW register, counter, status and interrupt
+bit resets to 0, and bits outside the listed fields read 0. The refusal
+reasons in ``CHAN_STATUS`` and ``STATE`` are the codes of ``cor_commit_e``.
 
 Global registers:
 
-======  =================  ====  ============================================
-Offset  Name               Type  Fields
-======  =================  ====  ============================================
-0x000   ID                 RO    0x43465242
-0x004   VERSION            RO    0x00010000
-0x008   CAPS               RO    [3:0] log2 max channels, [7:4] instances,
-                                 [15:8] lanes, [26:16] max segments
-0x00C   SCRATCH            RW    [31:0]
-0x010   CHAN_MODE          RW    [2:0] size code (0 to 7 for M = 256, 512,
-                                 768, 1,024, 1,536, 2,048, 3,072, 4,096),
-                                 [8] SWAP_COEF, [9] SWAP_GAIN, [10] SWAP_DELAY
-0x014   CHAN_SCALE         RW    [1:0] radix-3 shift, [13:2] radix-2 stage
-                                 bits, bit 2 + s for stage s
-0x018   CHAN_SHIFT         RW    [3:0] PFB_SHIFT, [11:8] REQ_SHIFT
-0x01C   CHAN_COMMIT        WO    [0] commit
-0x020   CHAN_STATUS        RO    [0] pending, [1] last commit refused,
-                                 [2] invalid frames in progress,
-                                 [7:4] refusal reason, [15:8] epoch
-0x024   CHAN_ACTIVE        RO    [2:0] active size code, [8] active
-                                 coefficient bank, [9] gain bank,
-                                 [10] delay bank, [17:16] active radix-3 shift
-0x030   COEF_ADDR          RW    [14:0]
-0x034   COEF_DATA          WO    [17:0]
-0x038   GAIN_ADDR          RW    [11:0]
-0x03C   GAIN_DATA          WO    [15:0]
-0x040   DELAY_ADDR         RW    [11:0]
-0x044   DELAY_DATA         WO    [15:0]
-0x050   RING_BASE_LO       RW    [31:0], low 16 bits ignored (64 KB aligned)
-0x054   RING_BASE_HI       RW    [7:0]
-0x058   RING_SEG           RW    [4:0] SEG_LOG2 (16 to 26), [26:16] NSEG
-0x05C   RING_CTRL          RW    [0] enable
-0x060   RING_STATUS        RO    [0] running, [1] configuration refused,
-                                 [2] fault, [25:16] current segment
-0x064   RING_SLOT          RO    current slot sequence number
-0x080   GAP_COUNT          RO    gap events
-0x084   ONEPOL_COUNT       RO    one-polarization beats dropped
-0x088   GAP_EXP_LO/HI      RO    expected count at the last gap (64 bits)
-0x090   GAP_SEEN_LO/HI     RO    X count seen at the last gap (64 bits)
-0x098   PFB_SAT_COUNT      RO    filter saturations
-0x09C   FFT_SAT_FLAGS      W1C   [0] radix-3 stage, [1 + s] radix-2 stage s
-0x0A0   REQ_SAT_COUNT      RO    requantizer saturations
-0x0A4   FRAME_DROP_COUNT   RO    frames dropped at the output FIFO
-0x0A8   FRAME_COUNT        RO    frames computed, low 32 bits
-0x0AC   RING_DROP_COUNT    RO    frames dropped from the ring
-0x0C0   IRQ_STATUS         W1C   [0] gap, [1] one-polarization beat,
-                                 [2] FFT saturation, [3] frame drop,
-                                 [4] ring fault, [5] mode change done,
-                                 [6] mode commit refused, [7] ring drop
-0x0C4   IRQ_ENABLE         RW    same bits
-======  =================  ====  ============================================
+======  ===================  ====  ============================================
+Offset  Name                 Type  Fields
+======  ===================  ====  ============================================
+0x000   ID                   RO    0x43465242
+0x004   VERSION              RO    0x00010000
+0x008   CAPS                 RO    [3:0] log2 max channels, [7:4] instances,
+                                   [15:8] lanes, [26:16] max segments,
+                                   0x0400404C in the shipped build
+0x00C   SCRATCH              RW    [31:0]
+0x010   CHAN_MODE            RW    [2:0] size code (0 to 7 for M = 256, 512,
+                                   768, 1,024, 1,536, 2,048, 3,072, 4,096),
+                                   [8] SWAP_COEF, [9] SWAP_GAIN, [10] SWAP_DELAY
+0x014   CHAN_SCALE           RW    [1:0] radix-3 shift, [13:2] radix-2 stage
+                                   bits, bit 2 + s for stage s
+0x018   CHAN_SHIFT           RW    [3:0] PFB_SHIFT, [11:8] REQ_SHIFT
+0x01C   CHAN_COMMIT          WO    [0] commit
+0x020   CHAN_STATUS          RO    [0] pending, [1] last commit refused,
+                                   [2] invalid frames in progress,
+                                   [7:4] refusal reason, [15:8] epoch
+0x024   CHAN_ACTIVE          RO    [2:0] active size code, [8] active
+                                   coefficient bank, [9] gain bank,
+                                   [10] delay bank, [17:16] active radix-3 shift
+0x030   COEF_ADDR            RW    [14:0]
+0x034   COEF_DATA            WO    [17:0]
+0x038   GAIN_ADDR            RW    [11:0]
+0x03C   GAIN_DATA            WO    [15:0]
+0x040   DELAY_ADDR           RW    [11:0]
+0x044   DELAY_DATA           WO    [15:0]
+0x050   RING_BASE_LO         RW    [31:0], low 16 bits ignored (64 KB aligned)
+0x054   RING_BASE_HI         RW    [7:0]
+0x058   RING_SEG             RW    [4:0] SEG_LOG2 (16 to 26), [26:16] NSEG
+0x05C   RING_CTRL            RW    [0] enable
+0x060   RING_STATUS          RO    [0] running, [1] configuration refused,
+                                   [2] fault, [25:16] current segment
+0x064   RING_SLOT            RO    current slot sequence number
+0x080   GAP_COUNT            RO    gap events
+0x084   ONEPOL_COUNT         RO    one-polarization beats dropped
+0x088   GAP_EXP_LO/HI        RO    expected count at the last gap (64 bits)
+0x090   GAP_SEEN_LO/HI       RO    X count seen at the last gap (64 bits)
+0x098   PFB_SAT_COUNT        RO    filter saturations
+0x09C   FFT_SAT_FLAGS        W1C   [0] radix-3 stage, [1 + s] radix-2 stage s
+0x0A0   REQ_SAT_COUNT        RO    requantizer saturations
+0x0A4   FRAME_DROP_COUNT     RO    frames dropped at the output FIFO
+0x0A8   FRAME_COUNT          RO    frames computed, low 32 bits
+0x0AC   RING_DROP_COUNT      RO    frames dropped from the ring
+0x0C0   IRQ_STATUS           W1C   [0] gap, [1] one-polarization beat,
+                                   [2] FFT saturation, [3] frame drop,
+                                   [4] ring fault, [5] mode change done,
+                                   [6] mode commit refused, [7] ring drop
+0x0C4   IRQ_ENABLE           RW    same bits
+======  ===================  ====  ============================================
 
-Counters are 32 bits and saturate at all ones. ``o_irq_global`` is high while
-any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set.
+Counters are 32 bits and saturate at all ones.
 
-Ring configuration registers are writable only while ``RING_CTRL`` is 0. A
-write while the ring runs is ignored. Enabling a ring whose window exceeds the
+Ring configuration registers are writable only while ``RING_CTRL`` is 0 and
+``RING_STATUS[0]`` is 0. A write while the ring runs is ignored. Enabling a ring whose window exceeds the
 40-bit address space or has NSEG outside 2 to 1,024 is refused
-(``RING_STATUS[1]``) and the ring stays stopped.
+(``RING_STATUS[1]``) and the ring stays stopped. The other checks of an enable
+are listed under Voltage ring.
 
 Instance registers, at 0x1000 + 0x100 i:
 
-======  =================  ====  ============================================
-Offset  Name               Type  Fields
-======  =================  ====  ============================================
-0x00    CMD                WO    [0] commit, [1] stop, [2] clear fault
-0x04    STATE              RO    [1:0] state (0 idle, 1 running, 2 faulted),
-                                 [6:4] fault cause, [11:8] last commit
-                                 result, [12] commit pending
-0x08    NDM                RW    [11:0] number of DM trials (1 to 2,048)
-0x0C    DM0                RW    [19:0] delta_0, samples x 2^8
-0x10    DMSTEP             RW    [11:0] delta_step, samples x 2^8
-0x14    INTEG              RW    [8:0] N_t (1 to 256), [20:16] N_f (1 to 16)
-0x18    NORM               RW    [3:0] time-constant log2, [5:4] N_sk code
-                                 (256, 512, 1,024), [8] SK enable,
-                                 [9] zero-DM enable
-0x1C    SK_LOW             RW    [15:0]
-0x20    SK_HIGH            RW    [15:0]
-0x24    THRESH             RW    [15:0] S/N threshold, [31:16] dump threshold,
-                                 both unsigned with 8 fraction bits
-0x28    BOXCAR             RW    [4:0] scale shift, [11:8] warm-up blocks
-0x2C    SIFT               RW    [7:0] D_tol, [15:8] T_tol, [17:16] W_tol,
-                                 [31:24] per-block quota
-0x30    WIN_BASE_LO/HI     RW    window base, 40 bits, 4 KB aligned
-0x38    WIN_SIZE_LO/HI     RW    window size in bytes, 40 bits
-0x40    PIN_QUOTA          RW    [10:0] segments
-0x44    TOKEN              RW    [15:0] rate, [26:16] depth (segments)
-0x48    DUMP_SPAN          RW    [15:0] pre frames, [31:16] post frames
-0x4C    LOAD               RO    admitted load, ceil(2^20 N_DM / (N_f N_t))
-0x60    CAND_LEVEL         RO    [8:0] candidates queued
-0x64    CAND_HEAD0..3      RO    head candidate, four words
-0x74    CAND_POP           WO    [0] pop the head
-0x80    EXCISED_COUNT      RO    excised instance samples
-0x84    QUOTA_DROP_COUNT   RO    candidates dropped by the block quota
-0x88    QUEUE_DROP_COUNT   RO    candidates dropped at a full queue
-0x8C    TRIG_REFUSED_COUNT RO    trigger requests refused
-0x90    BLOCK_COUNT        RO    blocks searched
-0x94    DUMP_COUNT         RO    segments dumped
-0xA0    IRQ_STATUS         W1C   [0] candidate queued, [1] fault,
-                                 [2] queue drop, [3] commit done,
-                                 [4] commit refused, [5] dump done
-0xA4    IRQ_ENABLE         RW    same bits
-======  =================  ====  ============================================
+======  ===================  ====  ============================================
+Offset  Name                 Type  Fields
+======  ===================  ====  ============================================
+0x00    CMD                  WO    [0] commit, [1] stop, [2] clear fault
+0x04    STATE                RO    [1:0] state (0 idle, 1 running, 2 faulted),
+                                   [6:4] fault cause, [11:8] last commit
+                                   result, [12] commit pending
+0x08    NDM                  RW    [11:0] number of DM trials (1 to 2,048)
+0x0C    DM0                  RW    [19:0] delta_0, samples x 2^8
+0x10    DMSTEP               RW    [11:0] delta_step, samples x 2^8
+0x14    INTEG                RW    [8:0] N_t (1 to 256), [20:16] N_f (1 to 16)
+0x18    NORM                 RW    [3:0] time-constant log2, [5:4] N_sk code
+                                   (256, 512, 1,024), [8] SK enable,
+                                   [9] zero-DM enable
+0x1C    SK_LOW               RW    [15:0]
+0x20    SK_HIGH              RW    [15:0]
+0x24    THRESH               RW    [15:0] S/N threshold, [31:16] dump threshold,
+                                   both unsigned with 8 fraction bits
+0x28    BOXCAR               RW    [4:0] scale shift, [11:8] warm-up blocks
+0x2C    SIFT                 RW    [7:0] D_tol, [15:8] T_tol, [17:16] W_tol,
+                                   [31:24] per-block quota
+0x30    WIN_BASE_LO/HI       RW    window base, 40 bits, 4 KB aligned
+0x38    WIN_SIZE_LO/HI       RW    window size in bytes, 40 bits
+0x40    PIN_QUOTA            RW    [10:0] segments
+0x44    TOKEN                RW    [15:0] rate, [26:16] depth (segments)
+0x48    DUMP_SPAN            RW    [15:0] pre frames, [31:16] post frames
+0x4C    LOAD                 RO    load of the last accepted configuration
+                                   (see Admission), equal to
+                                   ceil(2^20 N_DM / (N_f N_t)) when compute
+                                   dominates
+0x50    START_FRAME          RO    frame number F0 of the stream's first frame
+0x60    CAND_LEVEL           RO    [8:0] candidates queued
+0x64    CAND_HEAD0..3        RO    head candidate, four words
+0x74    CAND_POP             WO    [0] pop the head
+0x80    EXCISED_COUNT        RO    excised instance samples
+0x84    QUOTA_DROP_COUNT     RO    candidates dropped by the block quota
+0x88    QUEUE_DROP_COUNT     RO    candidates dropped at a full queue
+0x8C    TRIG_REFUSED_COUNT   RO    trigger requests refused
+0x90    BLOCK_COUNT          RO    blocks searched
+0x94    DUMP_COUNT           RO    segments dumped
+0xA0    IRQ_STATUS           W1C   [0] candidate queued, [1] fault,
+                                   [2] queue drop, [3] commit done,
+                                   [4] commit refused, [5] dump done
+0xA4    IRQ_ENABLE           RW    same bits
+======  ===================  ====  ============================================
 
-Candidate record words: HEAD0 is the sample time [31:0], HEAD1 [15:0] is the
-sample time [47:32], HEAD2 holds [10:0] DM index, [13:11] log2 width and
-[31:16] S/N, and HEAD3 holds [15:0] peak count and [31:16] DM extent.
+The four candidate words are laid out as given under Candidate queue.
+
+A status bit is set by its event and stays set until software writes 1 to it.
+
+===================  =========================================================
+Instance interrupt   Set when
+===================  =========================================================
+candidate queued     a candidate enters the queue
+fault                the instance faults
+queue drop           a candidate is dropped at a full queue
+commit done          a commit is accepted
+commit refused       a commit is refused
+dump done            the last packet of a span has been accepted
+===================  =========================================================
+
+The global bits are set by a gap, a dropped one-polarization beat, any FFT
+stage saturation, a frame dropped at the output FIFO, a ring fault, a mode
+change taking effect, a refused mode commit and a frame dropped from the ring.
+
+Requests that meet
+------------------
+
+Where two requests can meet on one register, address or resource, the outcome
+is the one below.
+
+=================================================  ==================================================
+Requests                                           Outcome
+=================================================  ==================================================
+shadow register write while a commit of that       the write changes the shadow for the next commit,
+instance, or a mode commit, is pending             and the pending commit keeps the values captured
+                                                   at its own write
+commit while a commit of the same instance is      the new one is refused with ``COMMIT_BUSY``, and
+pending                                            the pending one is still decided
+mode commit while a mode commit is pending         refused with ``COMMIT_BUSY``
+commits of different instances or of the mode,     decided one at a time in the order the bus
+close together                                     accepted them
+table data write while a mode commit is pending    held without a response until the change takes
+                                                   effect, then written to the new shadow bank
+commit while a job of the instance runs            every block the engine has started finishes with
+                                                   the old configuration
+restart, stop or fault while a job of the          the job completes its reads and its results are
+instance runs                                      discarded, and a restarted stream writes its ring
+                                                   only after those reads
+fault or stop while a commit of the instance is    applied at once, and the pending commit is then
+pending                                            refused with ``COMMIT_BUSY``
+pop of an empty queue                              ignored, answered OKAY, nothing counted
+pop and a new candidate in one clock               both take effect, but a candidate that finds 256
+                                                   queued is dropped even if a pop is in that clock
+event and a write of 1 to its status bit in one    the bit stays set
+clock
+counter event and a read of the counter in one     the read returns the value before the event
+clock
+read and write of one register in one clock        the read returns the value before the write
+pin walk and writer reservation on one segment     ordered by the sequencer, and a reserved or current
+                                                   segment counts as overwritten, so its slot is lost
+                                                   and never pinned
+two instances pinning one segment                  both pin bits are set, and the segment is free
+                                                   only when both are clear
+trigger while the instance has a span              refused and counted
+token refill and token charge in one clock         both apply
+ring configuration write while the ring runs       ignored
+ring stop while a dump packet is being sent        the packet completes, then every span is released
+record prefetch and write-back of one record       the prefetch waits for the write response
+normalizer write into a tile that the engine       never happens, because the write faults the
+still has to read                                  instance with ``FAULT_OVERRUN`` instead
+=================================================  ==================================================
+
+Open points
+-----------
+
+These values are fixed when the unit that uses them is built, and are given
+here then. Until then, tests of these units compare against the model within
+the stated S/N tolerance only.
+
+* The normalizer's output scale a and the start of its statistics after a
+  restart.
+* The spectral kurtosis estimator and the format of ``SK_LOW`` and
+  ``SK_HIGH``.
+* The time constant of the boxcar statistics and the format of the fifth
+  record beat.
+* The ring slack under the deficit round-robin scheduler.

@@ -1,0 +1,134 @@
+Coriander-FRB architecture
+==========================
+
+Coriander-FRB is a real-time transient search block for a radio telescope
+backend. It takes two polarizations of complex 8-bit samples at three samples
+per clock, splits them into 256 to 4,096 oversampled channels, searches the
+channel power for dispersed pulses in four independent instances, and keeps
+the channelized voltages in external memory so that the data around a strong
+candidate can be sent on for coherent dedispersion. Everything runs on one
+450 MHz clock with one synchronous reset.
+
+Data flow
+---------
+
+::
+
+   ADC X, Y --> ingest --> polyphase filter --> FFT --+--> requantizer --+--> channel stream
+                                                           |                  |
+                                                           |                  +--> ring writer --+
+                                                           |                                     |
+                                                           +--> detector --> normalizer ---------+
+                                                                                                 v
+   control <--> registers                                           memory manager <--> AXI4 memory
+                                                                          |    ^
+                                        dedispersion engine <--------+    |
+                                          --> boxcar --> sifter --> candidate queues
+                                                                |
+                                                                +--> triggers, pins --> dump stream
+
+The channelizer path never stalls. The ingest checks the sample counters,
+flags gaps and packs samples into hop rows of 3M/4 samples. The polyphase
+filter keeps 17 hop rows of history per polarization and computes one frame
+of M branches in M/4 clocks from 12 taps per branch, with the circular shift
+that keeps channel phase continuous. The FFT is a four-lane pipeline with a
+bypassable radix-3 stage followed by radix-2 stages, and delivers the channels
+in natural order. The requantizer applies a gain per channel and feeds both
+the inversion stream and the voltage ring.
+
+The search path taps the FFT output before the gain. The detector sums the
+power of both polarizations over N_f channels and N_t frames for each
+instance. The normalizer removes each channel's running mean and variance,
+flags interference by spectral kurtosis, and writes 8-bit samples into the
+instance's filterbank ring in memory. The dedispersion engine reads those rings
+back in blocks of 256 samples and sums 64 output samples of one DM trial per
+clock. Boxcar filters of widths 1 to 128 find peaks, the sifter clusters them
+into candidates, and candidates above a dump threshold pin ring segments that
+the dump reader then sends out.
+
+Units
+-----
+
+=========================  ===================  ===========================================
+Unit                       Module               Contents
+=========================  ===================  ===========================================
+Ingest                     ``cor_ingest``       counter check, gap and one-polarization
+                                                events, hop-row packing, mode switch point
+Polyphase filter           ``cor_pfb``          history banks, coefficient store with half
+                                                storage, 12-tap sum, circular shift, mode
+                                                change sequencing
+FFT                        ``cor_fft``          radix-3 and radix-2 stages, truncated
+                                                twiddle multipliers, borrow-save constants,
+                                                scaling and saturation, reorder buffer
+Requantizer                ``cor_requant``      gain tables, 8-bit rounding, output FIFO
+                                                with whole-frame drops
+Detector and integrator    ``cor_detect``       truncated squarers, channel and time sums
+                                                for four contexts
+Normalizer                 ``cor_normalize``    running statistics, spectral kurtosis,
+                                                zero-DM, corner turn, filterbank writes
+Dedispersion engine        ``cor_dedisp``       scheduler, delay table, window fetch,
+                                                64-lane accumulators
+Boxcar and threshold       ``cor_boxcar``       record prefetch and write-back, boxcar sums,
+                                                S/N, peaks
+Sifter                     ``cor_sifter``       clusters, block quota, candidate queues
+Voltage ring               ``cor_ring``         ring writer, segment table, pins, token
+                                                buckets, dump reader
+Memory manager             ``cor_mem``          AXI4 master, client arbitration, window
+                                                checks
+Control                    ``cor_regs``         AXI4-Lite slave, shadow registers,
+                                                admission, counters, interrupts
+=========================  ===================  ===========================================
+
+Shared types, widths and states are in ``cor_pkg``, and register offsets in
+``cor_regs_pkg``. RAMs are reached only through the single-port and 1R1W
+wrappers, which map arrays above 4,096 bits to the ASAP7 SRAM macros. Every
+size comes from a package parameter, so tests and proofs can build the block
+small.
+
+Memory layout
+-------------
+
+External memory holds one ring window and one window per instance. Software
+chooses the bases and sizes, and the block checks every burst against them.
+
+=====================  =========================================================
+Window                 Contents
+=====================  =========================================================
+ring                   NSEG segments of 2^SEG_LOG2 bytes, filled with the
+                       requantized stream in time slots and skipped by the
+                       writer while pinned
+instance               the filterbank ring of 16,384 samples of each of its C
+                       channels (16 C bytes per row tile of 16 samples), then
+                       one 320-byte boxcar record per DM trial
+=====================  =========================================================
+
+The memory traffic at full rate fits the port's one beat per clock in each
+direction with room to spare. The ring writer needs a quarter of the write bandwidth and
+has priority. The filterbank writes of all instances together need at most
+another quarter. The window fetch usually needs less than a tenth of the read
+bandwidth, and the admission rule charges an instance for its fetch time when
+fetch would take longer than compute. Dumps use what is left, limited by each
+instance's token bucket.
+
+Sharing the engine
+------------------
+
+The engine works on jobs of up to 64 consecutive DM trials of one block of one
+instance. An instance is admitted only while the total load of the running
+instances stays within 90% of the engine's clocks, and the scheduler shares the
+engine by deficit round-robin on credits earned at each instance's admitted
+load. The filterbank ring holds 64 blocks, which gives every admitted instance
+enough slack to wait for the others' jobs. The sifter never stalls the engine,
+so an instance flooded with interference loses only its own candidates.
+
+Modes and restarts
+------------------
+
+A channelizer mode change lands at a hop boundary from shadow registers. The
+frames that straddle it are marked invalid, 12 in all, and every running
+search instance restarts its stream. An instance's own configuration changes
+at its block boundaries without touching the other instances. A fault in one
+instance stops that instance only.
+
+The ports, registers, formulas and ordering rules are given in the interface
+specification.

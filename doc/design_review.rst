@@ -1,0 +1,148 @@
+Coriander-FRB design review
+===========================
+
+The plan was reviewed twice by reviewers who had no part in it and who worked
+concrete cases through it. Every fault they could show is listed below with
+its fix and the test that covers it. The first seven rows come from the first
+review and the last six from the second. Rows whose unit is not built yet name
+the test in the test plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A mode change from 4,096 to 768 channels took the hop that ended at the
+       boundary as the last old frame. That frame was read for 1,024 clocks
+       while new 192-clock hops were written into the banks it read, so an
+       unflagged frame was corrupted, and because the frame was queued behind
+       the FFT drain, the filter lagged the ingest from then on.
+     - high
+     - The last old frame is the one that ends at the boundary, the hop just
+       filled is used by no frame, frames start only at hop boundaries and
+       late windows are skipped, and the first new frame starts at the first
+       boundary at or after hop 3 at which the FFT has drained. Exactly 12
+       frames are invalid. An assertion checks that no history bank is read
+       and written in one clock.
+     - ``top_mode_change``, ``pfb``
+   * - 2
+     - An output FIFO of one frame (1,024 beats) admitted a frame at M = 4,096
+       only when empty, while the previous frame's last beat was still in it,
+       so every second frame was dropped with ``tready`` high.
+     - high
+     - The FIFO holds 2,048 beats, two of the largest frames.
+     - ``top_output_drops``, ``requant``
+   * - 3
+     - An admitted instance overran its ring. A one-job instance behind three
+       long jobs, with the largest SK window delaying readiness, finished 12.25
+       block periods late against 12 blocks of slack. A credit cap of the
+       instance's own job size threw away credit earned during a long foreign
+       job, and debt had no floor.
+     - high
+     - The ring holds 16,384 samples per channel, every credit is held within
+       plus and minus the largest job, and the fallback grant goes to the ready
+       instance with the highest credit.
+     - ``dedisp`` (bounded-wait and credit assertions on instance mixes);
+       ``sched_mix`` and ``formal_wait`` not built yet; in the test plan
+   * - 4
+     - Window fetch outran the read bandwidth for small or coarse DM grids. 14
+       trials reaching a 4,095-sample delay needed 1.2 beats per clock, and a
+       one-job instance with 16 channels loaded its only window after the
+       grant and took 115% of its block period.
+     - high
+     - The DM step is at most 8 samples, a block's trials are split into jobs
+       of nearly equal size, channel blocks are 32 channels fetched in 8-beat
+       bursts, and the next job is chosen one channel block early so that its
+       first window loads during the current job.
+     - not built yet; in the test plan (``top_fetch_rate``)
+   * - 5
+     - The pin walk read segment P's sequence number, the writer chose P as its
+       next segment in the following clock from a bitmap where P was still
+       unpinned, and the walk then pinned P. The writer filled a pinned
+       segment and the dump sent new data under the old slot's header.
+     - high
+     - The writer reserves its next segment one slot ahead, the reservation and
+       every pin pass through one read-modify-write sequencer, and a reserved
+       or current segment counts as overwritten for pinning.
+     - not built yet; in the test plan (``ring_pins``, ``formal_pins``)
+   * - 6
+     - With 16 segments and quotas 7, 0 and 7, instance C pinned 7, then C's
+       quota was cut to 0 and B's raised to 7, both accepted. A pinned 7 and B
+       the rest, and the writer had no unpinned segment.
+     - medium
+     - In the quota sum each instance counts the larger of its quota and the
+       segments it holds pinned now.
+     - ``regs`` (quota sum, with pinned counts tied to 0 until pins are built);
+       the full sequence is not built yet; in the test plan (``top_pins``)
+   * - 7
+     - At M = 256 a count jump at the 10th beat of a hop put samples from both
+       sides into 16 frames, and only 15 were flagged.
+     - medium
+     - Every frame whose window holds samples from both sides of a gap carries
+       the gap flag, 16 frames, or 15 when the gap falls on a hop boundary.
+     - ``top_gaps``, ``pfb``
+   * - 8
+     - Credit saved by an instance with no ready job let it take several jobs in
+       a row once its blocks became ready, while a fast instance waited beyond
+       its ring slack.
+     - high
+     - The scheduler uses deficit round-robin. An instance with no ready job
+       holds its credit at or below zero, grants go in round-robin order to
+       ready instances whose credit is not negative, so a granted instance
+       takes its next job at once only when no other qualifies, and credits
+       stay within plus and minus the largest job. The ring slack is recomputed with the
+       scheduler's final timing.
+     - ``dedisp`` (bounded-wait and credit assertions on instance mixes);
+       ``sched_mix`` and ``formal_wait`` not built yet; in the test plan
+   * - 9
+     - Admission counted only compute, so an instance whose window fetch took
+       longer than its compute was admitted and overloaded the engine.
+     - high
+     - The load charges each 32-channel block the larger of its compute clocks
+       and a bound on its fetch clocks, so a fetch-bound configuration that
+       does not fit is refused with ``COMMIT_LOAD``.
+     - ``regs`` (loads and refusals against the test's own formula);
+       ``top_fetch_rate`` not built yet
+   * - 10
+     - Windows were checked only against their own bounds, so two instance
+       windows, or an instance window and the ring window, could overlap, and
+       a mode commit to a larger M could leave a running instance's window too
+       small for its ring.
+     - high
+     - An instance commit, a ring enable and a mode commit are refused when a
+       window would overlap another or be too small at the new M
+       (``COMMIT_WINDOW_OVERLAP``, ``COMMIT_WINDOW_SIZE``).
+     - ``regs``
+   * - 11
+     - After a fetch stall of an odd number of clocks the accumulator resumed
+       with its row parity flipped, so a read and a write-back met in one
+       single-port half.
+     - high
+     - Row parity follows a free-running clock phase, so accumulation always
+       resumes after an even number of stall clocks. An assertion checks that
+       no half is read and written in one clock.
+     - ``dedisp`` (assertion that no accumulator half is read and written in
+       one clock)
+   * - 12
+     - The dump header gave no frame offset or byte count, so a receiver could
+       not find the first frame of a segment that starts with the tail of a
+       frame, nor the end of a segment closed early.
+     - medium
+     - first_frame is the first frame that starts in the segment, and
+       frame_offset and valid_bytes come from the segment table into the
+       header. A segment closed early sends only its valid bytes.
+     - not built yet; in the test plan (``ring_dump``, ``top_trigger_wrap``)
+   * - 13
+     - A job in progress at an instance restart kept reading the ring that the
+       restarted stream was writing, and its peaks, triggers and record
+       write-backs came from the old stream.
+     - high
+     - At every restart the results of the job in progress are discarded, and
+       the restarted stream writes its ring only after that job's reads have
+       completed.
+     - not built yet; in the test plan (``top_restart``)
