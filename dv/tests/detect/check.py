@@ -1,0 +1,282 @@
+#!/usr/bin/env python3
+"""Check the detector's power beats against a NumPy model of the stimulus."""
+
+import sys
+from pathlib import Path
+
+import numpy as np
+
+NUM_INST = 4
+LANES = 4
+DETECT_SHIFT = 12
+DROP_COLS = 8
+MAG_W = 18
+SQUARE_ERROR = (-233, 199)
+POW_MAX = (1 << 32) - 1
+RUNNING = 1
+
+
+def truncated_square(magnitude):
+    """Square from the kept columns of the partial-product array, in units of 2^DROP_COLS."""
+    bits = [(magnitude >> i) & 1 for i in range(MAG_W)]
+    total = np.zeros_like(magnitude)
+    for i in range(MAG_W):
+        for j in range(i, MAG_W):
+            column = 2 * i if i == j else i + j + 1
+            term = bits[i] & bits[j]
+            if column >= DROP_COLS:
+                total += term << (column - DROP_COLS)
+            elif column == DROP_COLS - 1:
+                total += term
+    return total
+
+
+def signed18(values):
+    values = values.astype(np.int64)
+    return np.where(values >= 1 << 17, values - (1 << 18), values)
+
+
+SQUARE_TABLE = truncated_square(np.arange(0, (1 << 17) + 1, dtype=np.int64))
+
+
+def check_square_budget():
+    magnitude = np.arange(0, (1 << 17) + 1, dtype=np.int64)
+    error = (SQUARE_TABLE << DROP_COLS) - magnitude * magnitude
+    low, high = int(error.min()), int(error.max())
+    print(f"check: squarer error over every magnitude {low} to {high}")
+    if (low, high) != SQUARE_ERROR:
+        print("check: squarer error differs from the stated budget")
+        return False
+    return 4 * max(-low, high) < (1 << DETECT_SHIFT) // 4
+
+
+class Context:
+    def __init__(self):
+        self.armed = False
+        self.active = False
+        self.taking = False
+        self.epoch = None
+        self.index = 0
+        self.pending = None
+
+
+def read_stimulus(path):
+    rows = []
+    for line in path.read_text().split("\n"):
+        if line.strip():
+            rows.append([int(field, 16) for field in line.split()])
+    return np.array(rows, dtype=np.int64)
+
+
+def model(rows):
+    """Return per instance a list of (required, beats) segments."""
+    contexts = [Context() for _ in range(NUM_INST)]
+    segments = [[] for _ in range(NUM_INST)]
+    starts = [[] for _ in range(NUM_INST)]
+    frame_power = []
+    frame_exact = []
+    saturated = 0
+
+    def kill(inst):
+        """Stop the frame in progress, whose emission may then be cut short."""
+        ctx = contexts[inst]
+        if ctx.taking and ctx.index == 0 and ctx.pending is not None:
+            emit(inst, False)
+        ctx.taking = False
+
+    def emit(inst, required):
+        ctx = contexts[inst]
+        sample, values, exact, excise, start = ctx.pending
+        beats = []
+        groups = len(values) // LANES
+        for group in range(groups):
+            beats.append(
+                (sample, 4 * group, int(group == 0), int(group == groups - 1), int(excise),
+                 tuple(int(v) for v in values[4 * group:4 * group + 4]), start,
+                 tuple(exact[4 * group:4 * group + 4]), ctx.nf * ctx.nt))
+        segments[inst].append((required, beats))
+
+    for clock, row in enumerate(rows):
+        rst, valid, sof, eof, frame, epoch, flags = (int(v) for v in row[:7])
+        values = signed18(row[7:23])
+        ctrl = row[23:].reshape(NUM_INST, 4)
+
+        if rst == 0:
+            for inst, ctx in enumerate(contexts):
+                kill(inst)
+                ctx.armed = ctx.active = False
+            continue
+
+        # Control comes first, it never falls near a frame boundary
+        for inst, ctx in enumerate(contexts):
+            state, restart = int(ctrl[inst][0]), int(ctrl[inst][1])
+            if state != RUNNING:
+                kill(inst)
+                ctx.armed = ctx.active = False
+            elif restart:
+                kill(inst)
+                ctx.armed = True
+                ctx.active = False
+
+        if not valid:
+            continue
+
+        if sof:
+            frame_power = []
+            frame_exact = []
+            for inst, ctx in enumerate(contexts):
+                state = int(ctrl[inst][0])
+                ctx.taking = False
+                if state != RUNNING:
+                    continue
+                if ctx.armed or (ctx.active and epoch != ctx.epoch):
+                    ctx.armed = False
+                    ctx.active = True
+                    ctx.epoch = epoch
+                    ctx.start = frame
+                    starts[inst].append(frame)
+                    ctx.nf, ctx.nt = int(ctrl[inst][2]), int(ctrl[inst][3])
+                    ctx.sample = 0
+                    ctx.index = 0
+                    ctx.pending = None
+                if ctx.active:
+                    ctx.taking = True
+
+        lanes = values.reshape(LANES, 4)
+        magnitude = np.abs(lanes)
+        square = SQUARE_TABLE[magnitude]
+        frame_power.extend(int(v) for v in (square.sum(axis=1) >> (DETECT_SHIFT - DROP_COLS)))
+        frame_exact.extend(int(v) for v in (magnitude * magnitude).sum(axis=1))
+
+        if not eof:
+            continue
+        power = np.array(frame_power, dtype=np.int64)
+        exact = np.array(frame_exact, dtype=np.int64)
+        excise = bool(flags & 0xC)
+        for inst, ctx in enumerate(contexts):
+            if not ctx.taking:
+                continue
+            ctx.taking = False
+            if ctx.index == 0 and ctx.pending is not None:
+                emit(inst, True)
+            sums = power.reshape(-1, ctx.nf).sum(axis=1)
+            exact_sums = exact.reshape(-1, ctx.nf).sum(axis=1)
+            if ctx.index == 0:
+                ctx.acc = sums
+                ctx.acc_exact = exact_sums
+                ctx.excise = excise
+            else:
+                ctx.acc = np.minimum(ctx.acc + sums, POW_MAX)
+                ctx.acc_exact = ctx.acc_exact + exact_sums
+                ctx.excise = ctx.excise or excise
+            if ctx.index == ctx.nt - 1:
+                saturated += int((ctx.acc == POW_MAX).sum())
+                ctx.pending = (ctx.sample, ctx.acc.copy(), [int(v) for v in ctx.acc_exact],
+                               ctx.excise, ctx.start)
+                ctx.sample += 1
+                ctx.index = 0
+            else:
+                ctx.index += 1
+    return segments, starts, saturated
+
+
+def read_output(path):
+    beats = [[] for _ in range(NUM_INST)]
+    for line in path.read_text().split("\n"):
+        if not line.strip():
+            continue
+        f = [int(v) for v in line.split()]
+        beats[f[0]].append((f[1], f[2], f[3], f[4], f[5], tuple(f[6:10]), f[10]))
+    return beats
+
+
+def compare(inst, segments, beats):
+    """Match the output in order, a beat of an optional segment may be missing from its end."""
+    errors = 0
+    position = 0
+    bound_worst = 0.0
+    required = 0
+    for needed, expected in segments:
+        for index, want in enumerate(expected):
+            got = beats[position] if position < len(beats) else None
+            if got is not None and got[:6] == want[:6]:
+                position += 1
+                required += needed
+                value_bound = want[8] * (1 + 4 * max(-SQUARE_ERROR[0], SQUARE_ERROR[1]) / 4096)
+                for value, exact in zip(want[5], want[7]):
+                    if exact / 4096 >= POW_MAX:
+                        if value != POW_MAX:
+                            errors += 1
+                        continue
+                    deviation = abs(value - exact / 4096)
+                    bound_worst = max(bound_worst, deviation / value_bound)
+                    if deviation > value_bound:
+                        errors += 1
+                        print(f"check: inst {inst} sample {want[0]} beyond the truncation bound")
+                continue
+            if not needed:
+                break
+            errors += 1
+            if errors < 6:
+                print(f"check: inst {inst} expected {want[:7]}")
+                print(f"check: inst {inst}      got {got}")
+            return errors, required, bound_worst
+    if position != len(beats):
+        errors += 1
+        print(f"check: inst {inst} has {len(beats) - position} beats beyond the model")
+    return errors, required, bound_worst
+
+
+def main():
+    outdir = Path(sys.argv[1])
+    if not check_square_budget():
+        print("check: squarer budget FAILED")
+        return 1
+    rows = read_stimulus(outdir / "stim.txt")
+    print(f"check: {len(rows)} stimulus clocks")
+    segments, starts, saturated = model(rows)
+    logged = [[] for _ in range(NUM_INST)]
+    for line in (outdir / "start.txt").read_text().split("\n"):
+        if line.strip():
+            inst, frame = (int(v) for v in line.split())
+            logged[inst].append(frame)
+    beats = read_output(outdir / "pow.txt")
+    summary = {}
+    for line in (outdir / "summary.txt").read_text().split("\n"):
+        if line.startswith("excise"):
+            _, inst, count = line.split()
+            summary[int(inst)] = int(count)
+    errors = 0
+    for inst in range(NUM_INST):
+        inst_errors, required, worst = compare(inst, segments[inst], beats[inst])
+        expected_beats = sum(len(b) for needed, b in segments[inst] if needed)
+        excised = sum(1 for b in beats[inst] if b[2] and b[4])
+        print(f"check: inst {inst} {len(beats[inst])} beats, {required} of {expected_beats} "
+              f"required matched, {excised} samples excised, worst error {worst:.3f} of the bound")
+        if logged[inst] != starts[inst]:
+            print(f"check: inst {inst} start frames {logged[inst]}, model {starts[inst]}")
+            inst_errors += 1
+        else:
+            print(f"check: inst {inst} start frames {starts[inst]}")
+        if required != expected_beats:
+            inst_errors += 1
+        if summary.get(inst) != excised:
+            print(f"check: inst {inst} excise events {summary.get(inst)}, excised sos beats {excised}")
+            inst_errors += 1
+        if expected_beats == 0:
+            print(f"check: inst {inst} has no beats to check")
+            inst_errors += 1
+        errors += inst_errors
+    print(f"check: {saturated} saturated channel sums in the model")
+    if saturated == 0:
+        print("check: the stimulus saturated nothing")
+        errors += 1
+    if errors:
+        print(f"check: FAILED with {errors} errors")
+        return 1
+    print("check: passed")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,6 @@
+rtl/cor_pkg.sv
+-f rtl/asap7/cor_asap7.f
+rtl/cor_ram_1r1w.sv
+-f rtl/cor_detect.f
+dv/tb/cor_tb_pkg.sv
+dv/tests/normalize/tb_normalize.sv

@@ -1,0 +1,10 @@
+rtl/cor_detect_pkg.sv
+rtl/cor_detect_square.sv
+rtl/cor_detect_power.sv
+rtl/cor_detect_context.sv
+rtl/cor_detect.sv
+rtl/cor_normalize_pkg.sv
+rtl/cor_normalize_rsqrt.sv
+rtl/cor_normalize_stats.sv
+rtl/cor_normalize_ring.sv
+rtl/cor_normalize.sv

@@ -1,0 +1,362 @@
+// Normalizer corner turn and filterbank ring writer
+
+module cor_normalize_ring
+  import cor_pkg::*;
+  import cor_normalize_pkg::*;
+#(
+    parameter int INST = 0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Normalized samples, channel-major
+    input logic i_valid,
+    input logic [FFT_LANES-1:0][SAMPLE_W-1:0] i_sample,
+    input logic [4:0] i_time,
+    input logic [STATS_ADDR_W-1:0] i_group,
+    input logic i_eos,
+
+    input logic i_running,
+    input logic i_restart,
+    input logic [AXI_ADDR_W-1:0] i_base,
+    input logic [TIME_W-1:0] i_oldest_sample,
+    input logic i_fetch_busy,
+
+    // Memory write client
+    output logic o_wr_req_valid,
+    input logic i_wr_req_ready,
+    output cor_mem_req_t o_wr_req,
+    output logic o_wr_data_valid,
+    input logic i_wr_data_ready,
+    output logic [AXI_DATA_W-1:0] o_wr_data,
+    input logic i_wr_resp_valid,
+    // Error responses fault the instance in the register block
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic i_wr_resp_err,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic i_wr_req_fault,
+
+    output logic [TIME_W-1:0] o_ring_samples,
+    output logic o_overrun
+);
+
+  localparam int BANKS = TILE_SAMPLES;
+  localparam int GROUP_CNT_W = STATS_ADDR_W + 1;
+  localparam int PREFETCH = 4;
+  localparam int PREFETCH_W = $clog2(PREFETCH);
+  localparam int TRACK_W = $clog2(OUTSTANDING_MAX);
+  localparam int BEAT_SHIFT = $clog2(BEAT_BYTES);
+  localparam int PAGE_BEATS_W = $clog2(PAGE_BYTES / BEAT_BYTES);
+
+  typedef enum logic [1:0] {
+    WRITER_IDLE,
+    WRITER_REQ,
+    WRITER_DATA
+  } writer_state_e;
+
+  // Corner turn
+  logic [GROUP_CNT_W-1:0] groups_r;
+  logic [1:0] ready_r;
+  logic tile_done;
+  logic [BANKS-1:0][TURN_WORD_W-1:0] bank_rd;
+
+  // Writer
+  writer_state_e state_r;
+  logic faulted_r;
+  logic hold_r;
+  logic [TILE_W-1:0] tile_r;
+  logic [$clog2(RING_TILES)-1:0] slot_r;
+  logic [AXI_ADDR_W-1:0] offset_r;
+  logic [AXI_ADDR_W-1:0] addr_r;
+  logic [GROUP_CNT_W-1:0] sent_r;
+  logic [GROUP_CNT_W-1:0] burst_left_r;
+  logic [GROUP_CNT_W-1:0] remaining;
+  logic [GROUP_CNT_W-1:0] page_left;
+  logic [GROUP_CNT_W-1:0] burst_beats;
+  logic start_tile;
+  logic overrun;
+  logic req_take;
+  logic data_take;
+  logic burst_end;
+  logic tile_end;
+  logic resolve;
+  logic [TIME_W:0] overwrite_limit;
+  logic prefetched;
+
+  // Prefetch of ring beats
+  logic [GROUP_CNT_W-1:0] read_beat_r;
+  logic read_active_r;
+  logic read_issue;
+  logic read_valid_r;
+  logic [AXI_DATA_W-1:0] read_data;
+  logic [PREFETCH-1:0][AXI_DATA_W-1:0] fifo_r;
+  logic [PREFETCH_W-1:0] fifo_head_r;
+  logic [PREFETCH_W-1:0] fifo_tail_r;
+  logic [PREFETCH_W:0] fifo_level_r;
+  logic fifo_pop;
+  logic flush_r;
+
+  // Response tracking
+  logic [OUTSTANDING_MAX-1:0] last_r;
+  logic [TRACK_W-1:0] track_head_r;
+  logic [TRACK_W-1:0] track_tail_r;
+  logic [TRACK_W:0] track_level_r;
+  logic [TRACK_W:0] stale_r;
+  logic resp_live;
+  logic [TILE_W-1:0] acked_tiles_r;
+
+  // Write samples into the bank of their position in the tile
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    cor_ram_1r1w #(
+        .DEPTH(TURN_DEPTH),
+        .WIDTH(TURN_WORD_W)
+    ) u_turn (
+        .clk(clk),
+        .i_wr_en(i_valid && (i_time[3:0] == 4'(bank))),
+        .i_wr_addr({i_time[4], i_group}),
+        .i_wr_data(i_sample),
+        .i_rd_en(read_issue),
+        .i_rd_addr({tile_r[0], read_beat_r[STATS_ADDR_W-1:0]}),
+        .o_rd_data(bank_rd[bank])
+    );
+  end
+
+  // Mark a tile full after the last channel of its sixteenth sample
+  assign tile_done = i_valid && i_eos && (i_time[3:0] == 4'(BANKS - 1));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      groups_r <= GROUP_CNT_W'(1);
+      ready_r  <= '0;
+    end else begin
+      if (i_valid && i_eos) begin
+        groups_r <= GROUP_CNT_W'(i_group) + GROUP_CNT_W'(1);
+      end
+      for (int half = 0; half < 2; half++) begin
+        if (tile_done && (i_time[4] == half[0])) begin
+          ready_r[half] <= 1'b1;
+        end else if ((tile_end && (tile_r[0] == half[0])) || resolve) begin
+          ready_r[half] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Split the tile into bursts of at most 64 beats that stay inside a 4 KB page
+  assign remaining = groups_r - sent_r;
+  assign page_left = GROUP_CNT_W'(PAGE_BYTES / BEAT_BYTES) -
+      GROUP_CNT_W'(addr_r[BEAT_SHIFT+:PAGE_BEATS_W]);
+  assign burst_beats = (remaining < page_left) ? remaining : page_left;
+
+  assign overwrite_limit = (TIME_W + 1)'(i_oldest_sample) + (TIME_W + 1)'(RING_SAMPLES);
+  assign start_tile = (state_r == WRITER_IDLE) && ready_r[tile_r[0]] && i_running &&
+      !faulted_r && !hold_r && !i_fetch_busy && (track_level_r + stale_r < (TRACK_W + 1)'(OUTSTANDING_MAX));
+  assign overrun = start_tile && ((TIME_W + 1)'({tile_r, 4'b0}) >= overwrite_limit);
+  assign req_take = o_wr_req_valid && i_wr_req_ready;
+  assign data_take = o_wr_data_valid && i_wr_data_ready;
+  assign burst_end = data_take && (burst_left_r == GROUP_CNT_W'(1));
+  assign tile_end = burst_end && (sent_r + GROUP_CNT_W'(1) == groups_r);
+  assign resolve = hold_r && (state_r == WRITER_IDLE);
+
+  // Walk tiles, bursts and beats
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_r <= WRITER_IDLE;
+      faulted_r <= 1'b0;
+      hold_r <= 1'b0;
+      tile_r <= '0;
+      slot_r <= '0;
+      offset_r <= '0;
+      addr_r <= '0;
+      sent_r <= '0;
+      burst_left_r <= '0;
+    end else begin
+      if (i_restart) begin
+        hold_r <= 1'b1;
+      end else if (resolve) begin
+        hold_r <= 1'b0;
+      end
+
+      if (resolve) begin
+        faulted_r <= 1'b0;
+        tile_r <= '0;
+        slot_r <= '0;
+        offset_r <= '0;
+      end else if (overrun || i_wr_req_fault) begin
+        faulted_r <= 1'b1;
+      end
+
+      unique case (state_r)
+        WRITER_IDLE: begin
+          if (start_tile && !overrun) begin
+            state_r <= WRITER_REQ;
+            addr_r  <= i_base + offset_r;
+            sent_r  <= '0;
+          end
+        end
+        WRITER_REQ: begin
+          if (req_take) begin
+            state_r <= WRITER_DATA;
+            burst_left_r <= burst_beats;
+          end
+        end
+        default: begin
+          if (data_take) begin
+            burst_left_r <= burst_left_r - GROUP_CNT_W'(1);
+            sent_r <= sent_r + GROUP_CNT_W'(1);
+            addr_r <= addr_r + AXI_ADDR_W'(BEAT_BYTES);
+          end
+          if (tile_end) begin
+            state_r  <= WRITER_IDLE;
+            tile_r   <= tile_r + TILE_W'(1);
+            slot_r   <= slot_r + 1'b1;
+            offset_r <= (slot_r == '1) ? '0 : offset_r + (AXI_ADDR_W'(groups_r) << BEAT_SHIFT);
+          end else if (burst_end) begin
+            // A restart abandons the rest of the tile between bursts
+            state_r <= hold_r ? WRITER_IDLE : WRITER_REQ;
+          end
+        end
+      endcase
+    end
+  end
+
+  // Ask only once the prefetch holds enough beats to stream the burst without a gap
+  assign prefetched = (fifo_level_r == (PREFETCH_W + 1)'(PREFETCH)) ||
+      (GROUP_CNT_W'(fifo_level_r) >= burst_beats);
+  assign o_wr_req_valid = (state_r == WRITER_REQ) && prefetched && rst_n;
+  assign o_wr_req.addr = addr_r;
+  assign o_wr_req.len = AXI_LEN_W'(burst_beats - GROUP_CNT_W'(1));
+  assign o_wr_req.owner = cor_owner_e'(INST);
+  assign o_overrun = overrun;
+
+  // Read the tile ahead of the memory manager
+  assign read_issue = read_active_r && !flush_r && (read_beat_r != groups_r) &&
+      ((fifo_level_r + (PREFETCH_W + 1)'(read_valid_r)) < (PREFETCH_W + 1)'(PREFETCH));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_active_r <= 1'b0;
+      read_beat_r <= '0;
+      read_valid_r <= 1'b0;
+      flush_r <= 1'b0;
+    end else begin
+      read_valid_r <= read_issue;
+      if (start_tile && !overrun) begin
+        read_active_r <= 1'b1;
+        read_beat_r   <= '0;
+      end else if (tile_end || (burst_end && hold_r)) begin
+        read_active_r <= 1'b0;
+      end else if (read_issue) begin
+        read_beat_r <= read_beat_r + GROUP_CNT_W'(1);
+      end
+      flush_r <= burst_end && hold_r && !tile_end;
+    end
+  end
+
+  // Byte 16 j + s of a beat is channel j of sample s
+  always_comb begin
+    for (int channel = 0; channel < FFT_LANES; channel++) begin
+      for (int sample = 0; sample < BANKS; sample ++) begin
+        read_data[SAMPLE_W*(BANKS*channel+sample)+:SAMPLE_W] =
+            bank_rd[sample][SAMPLE_W*channel+:SAMPLE_W];
+      end
+    end
+  end
+
+  assign fifo_pop = data_take;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fifo_head_r  <= '0;
+      fifo_tail_r  <= '0;
+      fifo_level_r <= '0;
+    end else if (flush_r) begin
+      fifo_head_r  <= '0;
+      fifo_tail_r  <= '0;
+      fifo_level_r <= '0;
+    end else begin
+      if (read_valid_r) begin
+        fifo_tail_r <= fifo_tail_r + 1'b1;
+      end
+      if (fifo_pop) begin
+        fifo_head_r <= fifo_head_r + 1'b1;
+      end
+      fifo_level_r <= fifo_level_r + (PREFETCH_W + 1)'(read_valid_r) - (PREFETCH_W + 1)'(fifo_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_valid_r) begin
+      fifo_r[fifo_tail_r] <= read_data;
+    end
+  end
+
+  assign o_wr_data_valid = (state_r == WRITER_DATA) && (fifo_level_r != '0) && rst_n;
+  assign o_wr_data = fifo_r[fifo_head_r];
+
+  // Count tiles whose every burst has its response
+  assign resp_live = (stale_r == '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      track_head_r <= '0;
+      track_tail_r <= '0;
+      track_level_r <= '0;
+      stale_r <= '0;
+      acked_tiles_r <= '0;
+    end else if (resolve) begin
+      // Responses still owed to the old stream are dropped as they arrive
+      track_head_r <= '0;
+      track_tail_r <= '0;
+      track_level_r <= '0;
+      stale_r <= stale_r + track_level_r - (TRACK_W + 1)'(i_wr_resp_valid);
+      acked_tiles_r <= '0;
+    end else begin
+      if (req_take) begin
+        last_r[track_tail_r] <= (burst_beats == remaining);
+        track_tail_r <= track_tail_r + 1'b1;
+      end
+      if (i_wr_resp_valid && !resp_live) begin
+        stale_r <= stale_r - 1'b1;
+      end else if (i_wr_resp_valid || i_wr_req_fault) begin
+        track_head_r <= track_head_r + 1'b1;
+        if (last_r[track_head_r] && i_wr_resp_valid) begin
+          acked_tiles_r <= acked_tiles_r + TILE_W'(1);
+        end
+      end
+      track_level_r <= track_level_r + (TRACK_W + 1)'(req_take) -
+          (TRACK_W + 1)'((i_wr_resp_valid && resp_live) || (i_wr_req_fault && !i_wr_resp_valid));
+    end
+  end
+
+  assign o_ring_samples = {acked_tiles_r, 4'b0};
+
+`ifndef SYNTHESIS
+  // The burst's data is buffered ahead, so valid never drops inside a burst
+  a_data_steady :
+  assert property (@(posedge clk) disable iff (!rst_n) (state_r == WRITER_DATA) |-> o_wr_data_valid);
+
+  // A request never crosses a 4 KB page and never exceeds 64 beats
+  a_burst_page :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      o_wr_req_valid |-> (burst_beats != '0) && (burst_beats <= GROUP_CNT_W'(BURST_MAX_BEATS)) &&
+      ((addr_r[11:0] + (12 + 1)'({burst_beats, 6'b0}) - 1) >> 12) == 0);
+
+  // The request holds until taken
+  a_req_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      o_wr_req_valid && !i_wr_req_ready |=> o_wr_req_valid && $stable(
+      o_wr_req
+  ));
+
+  // The prefetch buffer never overflows
+  a_fifo_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_level_r <= (PREFETCH_W + 1)'(PREFETCH));
+
+  // A tile is never refilled before it has been written out
+  a_turn_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      i_valid && (i_time[3:0] == 4'd0) && (i_group == '0) |-> !ready_r[i_time[4]]);
+`endif
+
+endmodule
