@@ -1,0 +1,11 @@
+rtl/cor_pkg.sv
+rtl/cor_regs_pkg.sv
+-f rtl/asap7/cor_asap7.f
+rtl/cor_ram_sp.sv
+rtl/cor_ram_1r1w.sv
+rtl/cor_fifo.sv
+-f rtl/cor_front.f
+-f rtl/cor_fft.f
+-f rtl/cor_stream.f
+-f rtl/cor_regs.f
+rtl/cor_top.sv
