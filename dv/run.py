@@ -1,0 +1,351 @@
+#!/usr/bin/env python3
+"""Test runner for dv/tests/*/test.cfg."""
+
+import argparse
+import configparser
+import os
+import re
+import shlex
+import subprocess
+import sys
+import threading
+import time
+from concurrent.futures import FIRST_COMPLETED, ThreadPoolExecutor, wait
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+SIM_CONFIG = ROOT / "tools" / "sim.cfg"
+KNOWN_FAILURES = ROOT / "dv" / "known_failures.txt"
+CHECK_ONLY = "check"
+DEFAULT_TIMEOUT = 600
+PASS_LINE = re.compile(r"^TEST PASSED\b", re.MULTILINE)
+FAIL_LINE = re.compile(r"TEST FAILED")
+
+print_lock = threading.Lock()
+
+
+def report(text):
+    with print_lock:
+        print(text, flush=True)
+
+
+class Test:
+    def __init__(self, name, cfg_path):
+        self.name = name
+        self.keys = {}
+        for number, line in enumerate(cfg_path.read_text().splitlines(), 1):
+            line = line.split("#", 1)[0].strip()
+            if not line:
+                continue
+            if "=" not in line:
+                raise ValueError(f"{cfg_path}:{number}: expected key=value")
+            key, value = line.split("=", 1)
+            self.keys[key.strip()] = value.strip()
+        self.top = self.keys.get("top")
+        self.files = self.keys.get("files")
+        self.gen = self.keys.get("gen")
+        self.check = self.keys.get("check")
+        self.dut = self.keys.get("dut")
+        self.seeds = [int(seed) for seed in self.keys.get("seeds", "1").split()]
+        self.cycles = int(self.keys.get("cycles", "1000000"))
+        self.timeout = int(self.keys.get("timeout", str(DEFAULT_TIMEOUT)))
+        if self.top and not self.files:
+            raise ValueError(f"{cfg_path}: top= needs files=")
+        if not self.top and not self.check:
+            raise ValueError(f"{cfg_path}: neither top= nor check=")
+        if not self.seeds:
+            raise ValueError(f"{cfg_path}: no seeds")
+
+
+def load_simulators():
+    if not SIM_CONFIG.is_file():
+        raise FileNotFoundError(f"simulator config {SIM_CONFIG.relative_to(ROOT)} is missing")
+    parser = configparser.ConfigParser(interpolation=None)
+    parser.read(SIM_CONFIG)
+    simulators = {}
+    for name in parser.sections():
+        section = parser[name]
+        simulators[name] = {
+            "build": " ".join(section.get("build", "").split()),
+            "run": " ".join(section["run"].split()),
+            "random_state": " ".join(section.get("random_state", "").split()),
+            "fail": [re.compile(p, re.MULTILINE) for p in section.get("fail", "").split("\n") if p.strip()],
+        }
+    if not simulators:
+        raise ValueError(f"{SIM_CONFIG.relative_to(ROOT)} names no simulator")
+    return simulators
+
+
+def load_known_failures(path):
+    known = {}
+    if path.is_file():
+        for line in path.read_text().splitlines():
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            name, _, reason = line.partition(" ")
+            known[name] = reason.strip() or "no reason given"
+    return known
+
+
+def run_command(command, log_path, timeout, env=None):
+    """Run a shell command from the repository root, return (exit code, log text)."""
+    start = time.monotonic()
+    try:
+        result = subprocess.run(
+            command,
+            shell=True,
+            cwd=ROOT,
+            env=env,
+            stdout=subprocess.PIPE,
+            stderr=subprocess.STDOUT,
+            timeout=timeout,
+            check=False,
+        )
+        text = result.stdout.decode(errors="replace")
+        code = result.returncode
+    except subprocess.TimeoutExpired as expired:
+        text = (expired.stdout or b"").decode(errors="replace")
+        text += f"\nrunner: timed out after {timeout} s\n"
+        code = -1
+    elapsed = time.monotonic() - start
+    log_path.parent.mkdir(parents=True, exist_ok=True)
+    log_path.write_text(f"$ {command}\n{text}\nrunner: exit {code} after {elapsed:.1f} s\n")
+    return code, text
+
+
+def python_env():
+    env = dict(os.environ)
+    paths = [str(ROOT / "dv"), str(ROOT / "dv" / "model")]
+    if env.get("PYTHONPATH"):
+        paths.append(env["PYTHONPATH"])
+    env["PYTHONPATH"] = os.pathsep.join(paths)
+    return env
+
+
+class Runner:
+    def __init__(self, args, simulators, known):
+        self.args = args
+        self.simulators = simulators
+        self.known = known
+        self.build_root = (ROOT / args.build_dir).resolve()
+        self.results = []
+        self.results_lock = threading.Lock()
+
+    def record(self, test, sim, seed, passed, detail, log_path):
+        label = f"{test.name} [{sim} seed {seed}]"
+        where = os.path.relpath(log_path, ROOT) if log_path else "-"
+        if passed:
+            state = "PASS"
+            if test.name in self.known:
+                state = "PASS (listed as known failure)"
+        elif test.name in self.known:
+            state = "KNOWN FAIL"
+            detail = f"{detail}; listed: {self.known[test.name]}"
+        else:
+            state = "FAIL"
+        line = f"{state:<5} {label}"
+        if not passed:
+            line += f": {detail} (log {where})"
+        report(line)
+        with self.results_lock:
+            self.results.append((test.name, sim, seed, passed))
+
+    def format_map(self, test, sim, seed, outdir, build_dir):
+        values = {
+            "root": str(ROOT),
+            "top": test.top or "",
+            "files": test.files or "",
+            "seed": str(seed),
+            "outdir": str(outdir),
+            "builddir": str(build_dir),
+            "cycles": str(test.cycles),
+            "build_jobs": str(self.args.build_jobs),
+            "dut": test.dut or "",
+        }
+        values["random_state"] = ""
+        if test.dut and self.simulators[sim]["random_state"]:
+            values["random_state"] = self.simulators[sim]["random_state"].format(**values)
+        values["plusargs"] = f"+outdir={outdir} +seed={seed} +max_cycles={test.cycles}"
+        return values
+
+    def generate(self, test, seed, outdir, log_dir):
+        if not test.gen:
+            return True, ""
+        command = f"{shlex.quote(sys.executable)} {shlex.quote(test.gen)} {shlex.quote(str(outdir))} {seed}"
+        code, _ = run_command(command, log_dir / "gen.log", test.timeout, python_env())
+        return code == 0, f"generator exited {code}"
+
+    def check(self, test, seed, outdir, log_dir):
+        if not test.check:
+            return True, ""
+        command = f"{shlex.quote(sys.executable)} {shlex.quote(test.check)} {shlex.quote(str(outdir))} {seed}"
+        code, _ = run_command(command, log_dir / "check.log", test.timeout, python_env())
+        return code == 0, f"check exited {code}"
+
+    def run_check_seed(self, test, seed):
+        outdir = self.build_root / test.name / CHECK_ONLY / f"seed{seed}"
+        outdir.mkdir(parents=True, exist_ok=True)
+        ok, detail = self.generate(test, seed, outdir, outdir)
+        if ok:
+            ok, detail = self.check(test, seed, outdir, outdir)
+        self.record(test, CHECK_ONLY, seed, ok, detail, outdir / "check.log")
+
+    def build(self, test, sim):
+        """Build a simulator's executable once for all seeds, return True on success."""
+        config = self.simulators[sim]
+        build_dir = self.build_root / test.name / sim
+        build_dir.mkdir(parents=True, exist_ok=True)
+        values = self.format_map(test, sim, 0, build_dir, build_dir)
+        report(f"build {test.name} [{sim}]")
+        code, _ = run_command(config["build"].format(**values), build_dir / "build.log", self.args.build_timeout)
+        if code != 0:
+            for seed in test.seeds:
+                self.record(test, sim, seed, False, f"build exited {code}", build_dir / "build.log")
+            return False
+        return True
+
+    def run_seed(self, test, sim, seed):
+        config = self.simulators[sim]
+        build_dir = self.build_root / test.name / sim
+        outdir = build_dir / f"seed{seed}"
+        outdir.mkdir(parents=True, exist_ok=True)
+        ok, detail = self.generate(test, seed, outdir, outdir)
+        log_path = outdir / "sim.log"
+        if ok:
+            values = self.format_map(test, sim, seed, outdir, build_dir)
+            report(f"run   {test.name} [{sim} seed {seed}]")
+            code, text = run_command(config["run"].format(**values), log_path, test.timeout)
+            ok, detail = self.judge(config, code, text)
+        if ok:
+            ok, detail = self.check(test, seed, outdir, outdir)
+            if not ok:
+                log_path = outdir / "check.log"
+        self.record(test, sim, seed, ok, detail, log_path)
+
+    @staticmethod
+    def judge(config, code, text):
+        if code != 0:
+            return False, f"simulator exited {code}"
+        if FAIL_LINE.search(text):
+            return False, "log holds TEST FAILED"
+        for pattern in config["fail"]:
+            if pattern.search(text):
+                return False, f"log matches /{pattern.pattern}/"
+        if not PASS_LINE.search(text):
+            return False, "no TEST PASSED line"
+        return True, ""
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--test", action="append", help="run only this test (repeatable)")
+    parser.add_argument("--sim", action="append", help="run only this simulator (repeatable)")
+    parser.add_argument("-j", "--jobs", type=int, default=4, help="tests run in parallel")
+    parser.add_argument("--build-jobs", type=int, default=2, help="threads per simulator build")
+    parser.add_argument("--build-timeout", type=int, default=1200, help="seconds per simulator build")
+    parser.add_argument("--build-dir", default="build/tests", help="output folder, relative to the repository root")
+    parser.add_argument("--tests-dir", default="dv/tests", help="folder of test folders, relative to the repository root")
+    parser.add_argument("--known-failures", default=str(KNOWN_FAILURES.relative_to(ROOT)), help="known failure list")
+    parser.add_argument("--list", action="store_true", help="list tests and simulators, run nothing")
+    args = parser.parse_args()
+
+    # Load tests and simulator commands
+    try:
+        simulators = load_simulators()
+    except (OSError, ValueError, KeyError, configparser.Error) as error:
+        print(f"error: {error}")
+        print("0 passed, 1 failed")
+        return 1
+    known = load_known_failures(ROOT / args.known_failures)
+    tests = []
+    errors = 0
+    tests_dir = ROOT / args.tests_dir
+    for cfg_path in sorted(tests_dir.glob("*/test.cfg")):
+        name = cfg_path.parent.name
+        if args.test and name not in args.test:
+            continue
+        try:
+            tests.append(Test(name, cfg_path))
+        except ValueError as error:
+            print(f"FAIL  {name}: {error}")
+            errors += 1
+    if args.test:
+        for name in set(args.test) - {test.name for test in tests}:
+            if not (tests_dir / name / "test.cfg").is_file():
+                print(f"FAIL  {name}: no {args.tests_dir}/{name}/test.cfg")
+                errors += 1
+    sims = list(simulators)
+    if args.sim:
+        unknown = [sim for sim in args.sim if sim not in simulators]
+        if unknown:
+            print(f"error: unknown simulator {' '.join(unknown)}; known: {' '.join(simulators)}")
+            print(f"0 passed, {max(errors, 1)} failed")
+            return 1
+        sims = [sim for sim in sims if sim in args.sim]
+
+    if args.list:
+        for test in tests:
+            kind = "check only" if not test.top else f"top {test.top}"
+            print(f"{test.name}: {kind}, seeds {' '.join(map(str, test.seeds))}")
+        print(f"simulators: {' '.join(sims)}")
+        return 0
+
+    # Run every test on every simulator and seed
+    runner = Runner(args, simulators, known)
+    print(f"running {len(tests)} tests on {', '.join(sims)} with {args.jobs} jobs", flush=True)
+    start = time.monotonic()
+    # Builds go first because they take longest, and each one releases its seeds
+    with ThreadPoolExecutor(max_workers=max(args.jobs, 1)) as pool:
+        pending = set()
+        builds = {}
+        for test in tests:
+            for sim in sims if test.top else []:
+                if simulators[sim]["build"]:
+                    future = pool.submit(runner.build, test, sim)
+                    builds[future] = (test, sim)
+                    pending.add(future)
+        for test in tests:
+            if not test.top:
+                pending.update(pool.submit(runner.run_check_seed, test, seed) for seed in test.seeds)
+                continue
+            for sim in sims:
+                if not simulators[sim]["build"]:
+                    pending.update(pool.submit(runner.run_seed, test, sim, seed) for seed in test.seeds)
+        while pending:
+            done, pending = wait(pending, return_when=FIRST_COMPLETED)
+            for future in done:
+                try:
+                    built = future.result()
+                except Exception as error:  # a runner crash must count as a failure
+                    print(f"FAIL  runner error: {error!r}", flush=True)
+                    errors += 1
+                    continue
+                if future in builds and built:
+                    test, sim = builds[future]
+                    pending.update(pool.submit(runner.run_seed, test, sim, seed) for seed in test.seeds)
+
+    # Summarize
+    passed = sum(1 for result in runner.results if result[3])
+    failed_runs = [result for result in runner.results if not result[3]]
+    known_runs = [result for result in failed_runs if result[0] in known]
+    failed = len(failed_runs) - len(known_runs) + errors
+    failing_names = {result[0] for result in failed_runs}
+    fixed = sorted({result[0] for result in runner.results if result[0] in known and result[0] not in failing_names})
+    elapsed = time.monotonic() - start
+    print(f"finished in {elapsed:.0f} s")
+    for name in sorted({result[0] for result in known_runs}):
+        print(f"known failure: {name}: {known[name]}")
+    for name in fixed:
+        print(f"listed as known failure but passed every run: {name}")
+    if known_runs:
+        print(f"{len(known_runs)} known failures")
+    if not runner.results and not errors:
+        print("error: no test ran")
+        failed = 1
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
