@@ -1,0 +1,3 @@
+# Team tool commands for the Makefile
+
+ELAB := bash tools/elab.sh
