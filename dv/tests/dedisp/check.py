@@ -1,0 +1,181 @@
+#!/usr/bin/env python3
+"""Check drained rows, drain order and job splits of the dedispersion engine test."""
+
+import json
+import sys
+from pathlib import Path
+
+import numpy as np
+
+RING_SAMPLES = 16384
+LANES = 16
+
+
+def job_sizes(ndm):
+    jobs = -(-ndm // 64)
+    quotient, extra = divmod(ndm, jobs)
+    return [quotient + 1] * extra + [quotient] * (jobs - extra)
+
+
+def expected_jobs(inst):
+    jobs = []
+    for block in range(inst["blocks"]):
+        low = 0
+        sizes = job_sizes(inst["ndm"])
+        for index, size in enumerate(sizes):
+            jobs.append((block, low, size, int(index == len(sizes) - 1)))
+            low += size
+    return jobs
+
+
+def delays(inst, table):
+    """Delay of every trial and instance channel, from the specification's formula."""
+    nf = inst["nf"]
+    channels = inst["channels"]
+    bottom = inst["dm0"] + np.arange(inst["ndm"], dtype=np.int64) * inst["step"]
+    fraction = table[np.arange(channels) * nf + nf // 2].astype(np.int64)
+    return (bottom[:, None] * fraction[None, :] + (1 << 23)) >> 24
+
+
+def dedispersed(ring, delay, block):
+    """S(d, t) for the 256 samples of a block, summed channel by channel."""
+    times = 256 * block + np.arange(256)
+    total = np.zeros((delay.shape[0], 256), dtype=np.int64)
+    for channel in range(ring.shape[0]):
+        index = times[None, :] + delay[:, channel][:, None]
+        total += ring[channel][index % RING_SAMPLES]
+    return total
+
+
+def signed_sum(text):
+    value = int(text, 16)
+    return value - (1 << 20) if value >= (1 << 19) else value
+
+
+def split_epochs(lines, tag, instances, resets):
+    """Rows or grants of each instance, split at its restarts and at resets."""
+    epochs = {index: [[]] for index in instances}
+    for line in lines:
+        fields = line.split()
+        if not fields:
+            continue
+        if fields[0] == "X":
+            for index in instances:
+                resets.setdefault(index, set()).add(len(epochs[index]) - 1)
+                epochs[index].append([])
+        elif fields[0] == "R":
+            epochs.setdefault(int(fields[1]), [[]]).append([])
+        elif fields[0] == tag:
+            inst = int(fields[2] if tag == "G" else fields[1])
+            values = [int(value) for value in fields[1:9 if tag == "D" else None]]
+            if tag == "D":
+                values += [signed_sum(value) for value in fields[9:]]
+            epochs.setdefault(inst, [[]])[-1].append(values)
+    return epochs
+
+
+def main():
+    outdir = Path(sys.argv[1])
+    scenario = json.loads((outdir / "scenario.json").read_text())
+    instances = {int(key): value for key, value in scenario["instances"].items()}
+    table = np.load(outdir / "delay.npy")
+    resets = {}
+    drains = split_epochs((outdir / "drain.txt").read_text().splitlines(), "D", instances, resets)
+    grants = split_epochs((outdir / "grants.txt").read_text().splitlines(), "G", instances, {})
+    failures = 0
+
+    for index, inst in instances.items():
+        ring = np.load(outdir / f"ring{index}.npy").astype(np.int64)
+        delay = delays(inst, table)
+        jobs = expected_jobs(inst)
+        sums = {block: dedispersed(ring, delay, block) for block in range(inst["blocks"])}
+        inst_grants = grants.get(index, [[]])
+        inst_drains = drains.get(index, [[]])
+        print(f"check: instance {index}: {len(jobs)} jobs expected per stream, "
+              f"{sum(len(epoch) for epoch in inst_grants)} granted, "
+              f"{sum(len(epoch) for epoch in inst_drains)} beats drained")
+
+        # Job splits: each stream takes a prefix of the expected jobs, the last stream all of them
+        for number, epoch in enumerate(inst_grants):
+            taken = [(block, low, size, last) for _, _, block, low, size, last, _ in epoch]
+            final = number == len(inst_grants) - 1 and not inst["fault"]
+            if (final and taken != jobs) or taken != jobs[:len(taken)]:
+                print(f"check: instance {index} stream {number}: jobs {taken[:6]} expected {jobs[:6]}")
+                failures += 1
+
+        # A row whose job began draining before a restart completes in the old stream
+        if len(inst_drains) > 1:
+            for number in range(len(inst_drains) - 1):
+                if number in resets.get(index, set()):
+                    continue
+                old, new = inst_drains[number], inst_drains[number + 1]
+                while old and new and not old[-1][6]:
+                    old.append(new.pop(0))
+
+        # Rows: whole jobs in order, values from the rings
+        for number, epoch in enumerate(inst_drains):
+            order = []
+            for block, low, size, last in jobs:
+                for dm in range(low, low + size):
+                    for row in range(4):
+                        for part in range(4):
+                            order.append((block, dm, row, part, int(row == 3 and part == 3),
+                                          int(dm == low + size - 1 and row == 3 and part == 3),
+                                          int(last and dm == low + size - 1 and row == 3 and part == 3)))
+            final = number == len(inst_drains) - 1 and not inst["fault"]
+            seen = [tuple(fields[1:8]) for fields in epoch]
+            # A reset may cut a job short, a restart never does
+            cut = number in resets.get(index, set())
+            if (final and seen != order) or seen != order[:len(seen)] or (seen and not seen[-1][5] and not cut):
+                mismatch = next((k for k, (a, b) in enumerate(zip(seen, order)) if a != b), len(seen))
+                print(f"check: instance {index} stream {number}: drain order differs at beat {mismatch} "
+                      f"of {len(seen)} (expected {len(order)})")
+                failures += 1
+            bad = 0
+            for fields in epoch:
+                block, dm, row, part = fields[1:5]
+                start = 64 * row + 16 * part
+                want = sums[block][dm, start:start + LANES]
+                got = np.array(fields[8:8 + LANES])
+                if not np.array_equal(got, want):
+                    if bad < 5:
+                        print(f"check: instance {index} block {block} dm {dm} row {row} part {part}: "
+                              f"got {got.tolist()} expected {want.tolist()}")
+                    bad += 1
+            if bad:
+                failures += 1
+            print(f"check: instance {index} stream {number}: {len(epoch)} beats, {bad} wrong")
+
+        # A read error stops the instance and discards the job that got it
+        if inst["fault"]:
+            taken = sum(len(epoch) for epoch in inst_grants)
+            fault_job = abs(inst["fault"])
+            killed = inst_grants[0][fault_job - 1]
+            drained = {(fields[1], fields[2]) for fields in inst_drains[0]}
+            if taken != fault_job or (killed[2], killed[3]) in drained:
+                print(f"check: instance {index}: {taken} jobs after a fault at job {fault_job}, "
+                      f"faulted job drained: {(killed[2], killed[3]) in drained}")
+                failures += 1
+            else:
+                print(f"check: instance {index}: stopped after its faulted job, which was discarded")
+
+        # A restart discards the job that was reading when it came
+        if inst["restart"] and len(inst_grants) > 1:
+            killed = inst_grants[0][inst["restart"] - 1]
+            block, low = killed[2], killed[3]
+            drained = {(fields[1], fields[2]) for fields in inst_drains[0]}
+            if (block, low) in drained:
+                print(f"check: instance {index}: job at block {block} dm {low} drained after its restart")
+                failures += 1
+            else:
+                print(f"check: instance {index}: job at block {block} dm {low} discarded by the restart")
+
+    if failures:
+        print(f"check: FAILED, {failures} failures")
+        return 1
+    print("check: passed")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,171 @@
+#!/usr/bin/env python3
+"""Scenario, delay table and filterbank rings for the dedispersion engine test."""
+
+import json
+import sys
+from pathlib import Path
+
+import numpy as np
+
+NUM_INST = 4
+MAX_CHANNELS = 4096
+RING_SAMPLES = 16384
+BLOCK = 256
+MODES = {256: 0, 512: 1, 768: 2, 1024: 3, 1536: 4, 2048: 5, 3072: 6, 4096: 7}
+LOAD_MAX = (1 << 24) - 1
+
+
+def job_sizes(ndm):
+    jobs = -(-ndm // 64)
+    quotient, extra = divmod(ndm, jobs)
+    return [quotient + 1] * extra + [quotient] * (jobs - extra)
+
+
+def delay_max(inst):
+    return -(-(inst["dm0"] + (inst["ndm"] - 1) * inst["step"]) // 256)
+
+
+def engine_load(inst, channels):
+    """Load in the admission's units, 2^24 for the whole engine."""
+    tiles = -(-(delay_max(inst) + 256) // 16) + 1
+    work = sum(max(128 * size, 9 * tiles) for size in job_sizes(inst["ndm"]))
+    period = inst["period"] if inst["period"] else 64
+    clocks = work * channels / 32
+    return min(LOAD_MAX, int(np.ceil(2**24 * clocks / (BLOCK * period))))
+
+
+def scenario(seed, rng):
+    """Instances of each seed: ndm, dm0, step (samples x 2^8), nf, blocks, period, restart."""
+    def inst(ndm, dm0, step, nf, blocks, period=0, restart=0, fault=0, load=0):
+        return {"ndm": ndm, "dm0": dm0, "step": step, "nf": nf, "blocks": blocks,
+                "period": period, "restart": restart, "fault": fault, "load": load}
+
+    if seed == 1:
+        return 256, False, {0: inst(65, int(rng.integers(0, 20000)), int(rng.integers(1, 2049)), 8, 3)}
+    if seed == 2:
+        return 256, False, {
+            0: inst(14, 0, 2048, 16, 3, period=40),
+            1: inst(130, 1000, 512, 16, 2, period=120),
+            3: inst(1, 1048320, 0, 16, 3, period=60),
+        }
+    if seed == 3:
+        return 768, True, {
+            0: inst(14, int(rng.integers(0, 5000)), 2048, 16, 2, restart=2),
+            2: inst(65, 300, 256, 16, 2),
+        }
+    if seed == 4:
+        return 256, False, {0: inst(1, 1048320, 0, 16, 6)}
+    if seed == 5:
+        return 256, True, {
+            1: inst(65, 2000, 1024, 8, 3, fault=2),
+            2: inst(14, 100, 2048, 16, 3),
+        }
+    if seed == 8:
+        return 768, False, {
+            0: inst(14, 3000, 2048, 16, 2),
+            3: inst(65, 100, 512, 16, 2),
+        }
+    if seed == 11:
+        return 768, False, {
+            0: inst(14, 500, 1024, 16, 3),
+            2: inst(30, 900, 512, 8, 3, fault=-2),
+        }
+    if seed == 12:
+        return 2048, True, {1: inst(14, 200000, 2048, 16, 2)}
+    if seed == 13:
+        return 256, False, {3: inst(1, 1048320, 0, 16, 64)}
+    if seed == 10:
+        # A long job lets a high-load instance bank credit while another waits
+        return 256, False, {
+            0: inst(64, 0, 2048, 16, 2, load=5033164),
+            1: inst(14, 1000, 1024, 16, 6, load=8388608),
+            2: inst(14, 0, 256, 16, 4, load=1677721),
+        }
+    if seed == 9:
+        return 256, False, {
+            0: inst(65, 4000, 600, 16, 3, period=80),
+            1: inst(30, 20000, 1500, 16, 6, period=40),
+            2: inst(14, 0, 2048, 16, 12, period=20),
+            3: inst(1, 250000, 0, 16, 20, period=10),
+        }
+    if seed == 6:
+        return 256, False, {
+            0: inst(14, 0, 2048, 16, 4),
+            1: inst(1, 600000, 0, 16, 4),
+            2: inst(65, 5000, 700, 16, 3),
+            3: inst(30, 20000, 1500, 16, 4),
+        }
+    # Further seeds draw small random mixes
+    mode = int(rng.choice([256, 768]))
+    instances = {}
+    for index in rng.choice(NUM_INST, size=int(rng.integers(1, 4)), replace=False):
+        ndm = int(rng.choice([1, 14, 65, 130]))
+        step = int(rng.integers(0, 2049))
+        dm0 = int(rng.integers(0, max(1, 4095 * 256 - (ndm - 1) * step)))
+        instances[int(index)] = inst(ndm, dm0, step, 16, 2, period=int(rng.choice([0, 200])))
+    return mode, bool(rng.integers(0, 2)), instances
+
+
+def delay_table(channels, random_table, rng):
+    table = np.zeros(MAX_CHANNELS, dtype=np.int64)
+    if random_table:
+        table[:channels] = rng.integers(0, 65536, size=channels)
+    else:
+        freq = 1.2 + 0.4 * (np.arange(channels) + 0.5) / channels
+        u = (freq**-2 - 1.6**-2) / (1.2**-2 - 1.6**-2)
+        table[:channels] = np.clip(np.rint(u * 65535), 0, 65535)
+    return table
+
+
+def ring_beats(samples):
+    """Ring beats of one instance: tile row r, group q holds channels 4q..4q+3."""
+    channels = samples.shape[0]
+    tiles = samples.reshape(channels // 4, 4, RING_SAMPLES // 16, 16)
+    beats = tiles.transpose(2, 0, 1, 3).reshape(-1, 64)
+    return beats.astype(np.uint8)
+
+
+def main():
+    outdir = Path(sys.argv[1])
+    seed = int(sys.argv[2])
+    outdir.mkdir(parents=True, exist_ok=True)
+    rng = np.random.default_rng(1000 + seed)
+    mode, random_table, instances = scenario(seed, rng)
+    table = delay_table(mode, random_table, rng)
+
+    reset_grant = 3 if seed == 8 else 0
+    lines = [f"{MODES[mode]} 100 80 70 {reset_grant}"]
+    hex_lines = []
+    rings = {}
+    for index in range(NUM_INST):
+        if index not in instances:
+            lines.append("0 1 0 0 1 0 0 0 0 0 0")
+            continue
+        inst = instances[index]
+        channels = mode // inst["nf"]
+        inst["channels"] = channels
+        inst["dmax"] = delay_max(inst)
+        inst["load"] = inst["load"] or engine_load(inst, channels)
+        lines.append(" ".join(str(value) for value in (
+            1, inst["ndm"], inst["dm0"], inst["step"], inst["nf"], inst["blocks"], inst["dmax"],
+            inst["load"], inst["period"], inst["restart"], inst["fault"])))
+        samples = rng.integers(-128, 128, size=(channels, RING_SAMPLES), dtype=np.int64)
+        rings[index] = samples
+        np.save(outdir / f"ring{index}.npy", samples.astype(np.int8))
+        hex_lines.append(f"@{index * 16384:x}")
+        for beat in ring_beats(samples.astype(np.int8).view(np.uint8)):
+            hex_lines.append(bytes(beat[::-1]).hex())
+        print(f"gen: instance {index}: C {channels}, N_DM {inst['ndm']}, DM0 {inst['dm0']}, "
+              f"step {inst['step']}, D_max {inst['dmax']}, load {inst['load']}")
+
+    (outdir / "config.txt").write_text("\n".join(lines) + "\n")
+    (outdir / "delay.hex").write_text("\n".join(f"{value:04x}" for value in table) + "\n")
+    (outdir / "ring.hex").write_text("\n".join(hex_lines) + "\n")
+    np.save(outdir / "delay.npy", table)
+    (outdir / "scenario.json").write_text(json.dumps({"mode": mode, "instances": instances,
+                                                      "reset_grant": reset_grant}))
+    print(f"gen: seed {seed}, M {mode}, {len(instances)} instances")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,485 @@
+// Dedispersion engine testbench
+
+module tb_dedisp;
+  import cor_pkg::*;
+  import cor_tb_pkg::*;
+
+  localparam int BEATS_PER_INST = 16384;
+  localparam int INST_ADDR_SHIFT = 20;
+  localparam int MAX_PENDING = 64;
+
+  logic clk = 1'b0;
+  logic rst_n;
+
+  cor_inst_cfg_t inst_cfg[NUM_INST];
+  cor_inst_state_e inst_state[NUM_INST];
+  logic [NUM_INST-1:0] inst_restart;
+  logic [LOAD_W-1:0] inst_load[NUM_INST];
+  cor_chan_active_t chan_active;
+  logic delay_wr_valid;
+  logic [CHAN_W-1:0] delay_wr_addr;
+  logic [UFRAC_W-1:0] delay_wr_data;
+  logic [TIME_W-1:0] ring_samples[NUM_INST];
+  logic [TIME_W-1:0] oldest_sample[NUM_INST];
+  logic rd_req_valid;
+  logic rd_req_ready;
+  cor_mem_req_t rd_req;
+  logic rd_data_valid;
+  logic [AXI_DATA_W-1:0] rd_data;
+  logic rd_last;
+  logic rd_err;
+  logic rd_req_fault;
+  logic drain_valid;
+  logic drain_ready;
+  cor_drain_beat_t drain;
+  logic [NUM_INST-1:0] block_done;
+  logic [NUM_INST-1:0] fetch_busy;
+  logic [DRAIN_LANES-1:0][ACC_W-1:0] drain_sums;
+
+  cor_dedisp dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .i_inst_cfg(inst_cfg),
+      .i_inst_state(inst_state),
+      .i_inst_restart(inst_restart),
+      .i_inst_load(inst_load),
+      .i_chan_active(chan_active),
+      .i_delay_wr_valid(delay_wr_valid),
+      .i_delay_wr_addr(delay_wr_addr),
+      .i_delay_wr_data(delay_wr_data),
+      .i_ring_samples(ring_samples),
+      .o_oldest_sample(oldest_sample),
+      .o_rd_req_valid(rd_req_valid),
+      .i_rd_req_ready(rd_req_ready),
+      .o_rd_req(rd_req),
+      .i_rd_data_valid(rd_data_valid),
+      .i_rd_data(rd_data),
+      .i_rd_last(rd_last),
+      .i_rd_err(rd_err),
+      .i_rd_req_fault(rd_req_fault),
+      .o_drain_valid(drain_valid),
+      .i_drain_ready(drain_ready),
+      .o_drain(drain),
+      .o_block_done(block_done),
+      .o_fetch_busy(fetch_busy)
+  );
+  always #1 clk = !clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  assign drain_sums = drain.sum;
+
+  // Scenario
+  string outdir;
+  int max_cycles;
+  int mode_code;
+  int latency;
+  int ready_percent;
+  int drain_percent;
+  int reset_grant;
+  longint reset_at = -1;
+  int resets_seen = 0;
+  int active[NUM_INST];
+  int ndm[NUM_INST];
+  int dm0[NUM_INST];
+  int dm_step[NUM_INST];
+  int nf[NUM_INST];
+  int nblocks[NUM_INST];
+  int dmax[NUM_INST];
+  int load[NUM_INST];
+  int ring_period[NUM_INST];
+  int restart_grant[NUM_INST];
+  int fault_grant[NUM_INST];
+  longint fault_at[NUM_INST];
+  int faulted[NUM_INST];
+  int busy_clocks[NUM_INST];
+  int contended_grants;
+  int grants_total;
+  logic [UFRAC_W-1:0] delay_table[MAX_CHANNELS];
+  logic [AXI_DATA_W-1:0] mem[NUM_INST*BEATS_PER_INST];
+
+  // Run state
+  cor_tb_rng rng;
+  longint cycle = 0;
+  int drain_file;
+  int grant_file;
+  int done_count[NUM_INST];
+  int grant_count[NUM_INST];
+  int restart_at[NUM_INST];
+  longint start_at = -1;
+  int restarted[NUM_INST];
+  int ring_tick[NUM_INST];
+  longint first_grant;
+  longint last_done;
+  int errors = 0;
+  // Read responder: bursts wait out the latency, then return one beat a clock
+  longint pend_due[$];
+  int pend_beat[$];
+  int pend_len[$];
+  int pend_owner[$];
+  int beat_index;
+  int err_owner;
+  int refuse_owner;
+  longint refuse_due;
+  function automatic void read_config();
+    int file;
+    int fields;
+    string path;
+    path = {outdir, "/config.txt"};
+    file = $fopen(path, "r");
+    if (file == 0) $fatal(1, "cannot open %s", path);
+    fields = $fscanf(file, "%d %d %d %d %d", mode_code, latency, ready_percent, drain_percent,
+                     reset_grant);
+    if (fields != 5) $fatal(1, "bad config header");
+    for (int i = 0; i < NUM_INST; i++) begin
+      fields = $fscanf(
+          file,
+          "%d %d %d %d %d %d %d %d %d %d %d",
+          active[i],
+          ndm[i],
+          dm0[i],
+          dm_step[i],
+          nf[i],
+          nblocks[i],
+          dmax[i],
+          load[i],
+          ring_period[i],
+          restart_grant[i],
+          fault_grant[i]
+      );
+      if (fields != 11) $fatal(1, "bad config line for instance %0d", i);
+    end
+    $fclose(file);
+  endfunction
+
+  initial begin
+    outdir = plusarg_outdir();
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2000000;
+    rng = new(plusarg_seed(32'h0DED));
+    read_config();
+    $readmemh({outdir, "/delay.hex"}, delay_table);
+    $readmemh({outdir, "/ring.hex"}, mem);
+    drain_file = $fopen({outdir, "/drain.txt"}, "w");
+    grant_file = $fopen({outdir, "/grants.txt"}, "w");
+    $display("tb_dedisp: mode %0d, latency %0d, ready %0d%%, drain ready %0d%%", mode_code,
+             latency, ready_percent, drain_percent);
+    for (int i = 0; i < NUM_INST; i++) begin
+      if (active[i] != 0) begin
+        $display("tb_dedisp: instance %0d N_DM %0d DM0 %0d step %0d N_f %0d blocks %0d D_max %0d",
+                 i, ndm[i], dm0[i], dm_step[i], nf[i], nblocks[i], dmax[i]);
+      end
+    end
+  end
+
+  // Stimulus
+  initial begin
+    rst_n = 1'b0;
+    inst_restart = '0;
+    delay_wr_valid = 1'b0;
+    delay_wr_addr = '0;
+    delay_wr_data = '0;
+    chan_active = '0;
+    for (int i = 0; i < NUM_INST; i++) begin
+      inst_cfg[i]  = '0;
+      inst_load[i] = '0;
+    end
+    #0;
+    chan_active.mode = cor_mode_e'(mode_code);
+    repeat (8) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    // Load the shadow delay table, then make it active
+    $display("tb_dedisp: loading the delay table");
+    for (int c = 0; c < MAX_CHANNELS; c++) begin
+      delay_wr_valid <= 1'b1;
+      delay_wr_addr  <= CHAN_W'(c);
+      delay_wr_data  <= delay_table[c];
+      @(posedge clk);
+    end
+    delay_wr_valid <= 1'b0;
+    chan_active.delay_bank <= 1'b1;
+    @(posedge clk);
+
+    // Start the instances
+    for (int i = 0; i < NUM_INST; i++) begin
+      if (active[i] != 0) begin
+        inst_cfg[i].ndm <= NDM_W'(ndm[i]);
+        inst_cfg[i].dm0 <= DM0_W'(dm0[i]);
+        inst_cfg[i].dm_step <= DMSTEP_W'(dm_step[i]);
+        inst_cfg[i].nf <= NF_W'(nf[i]);
+        inst_cfg[i].nt <= NT_W'(1);
+        inst_cfg[i].window.base <= AXI_ADDR_W'(i) << INST_ADDR_SHIFT;
+        inst_cfg[i].window.size <= AXI_ADDR_W'(1) << INST_ADDR_SHIFT;
+        inst_load[i] <= LOAD_W'(load[i]);
+      end
+    end
+    start_at = cycle + 1;
+    @(posedge clk);
+    $display("tb_dedisp: instances started");
+
+    // Reset the engine in mid-traffic and start every instance again
+    if (reset_grant > 0) begin
+      wait (reset_at >= 0 && cycle >= reset_at);
+      $display("tb_dedisp: reset at cycle %0d", cycle);
+      rst_n <= 1'b0;
+      $fdisplay(drain_file, "X");
+      $fdisplay(grant_file, "X");
+      repeat (3) @(posedge clk);
+      rst_n <= 1'b1;
+      resets_seen = 1;
+      @(posedge clk);
+      start_at = cycle + 1;
+    end
+  end
+
+  // Ring fill, restarts and drain handshake
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      drain_ready  <= 1'b0;
+      inst_restart <= '0;
+      for (int i = 0; i < NUM_INST; i++) begin
+        ring_samples[i] <= '0;
+        ring_tick[i] <= 0;
+        restarted[i] <= 0;
+        faulted[i] <= 0;
+        busy_clocks[i] <= 0;
+        inst_state[i] <= INST_IDLE;
+      end
+    end else begin
+      drain_ready  <= rng.chance(drain_percent);
+      inst_restart <= '0;
+      for (int i = 0; i < NUM_INST; i++) begin
+        int limit;
+        limit = nblocks[i] * BLOCK_SAMPLES + dmax[i];
+        if (cycle == start_at && active[i] != 0) begin
+          inst_restart[i] <= 1'b1;
+          inst_state[i]   <= INST_RUNNING;
+        end
+
+        // Fault the owner of an error response, as the register block does
+        if (((rd_data_valid && rd_err && err_owner == i) || (rd_req_fault && refuse_owner == i)) &&
+            faulted[i] == 0) begin
+          $display("tb_dedisp: instance %0d faulted at cycle %0d", i, cycle);
+          inst_state[i] <= INST_FAULTED;
+          faulted[i] <= 1;
+        end
+        if (fetch_busy[i]) begin
+          busy_clocks[i] <= busy_clocks[i] + 1;
+        end
+        if ((cycle == start_at && active[i] != 0) || cycle == restart_at[i]) begin
+          ring_samples[i] <= (ring_period[i] == 0) ? '0 : TIME_W'(dmax[i] + 1);
+        end
+        if (active[i] != 0 && inst_state[i] == INST_RUNNING && !fetch_busy[i] && !inst_restart[i] &&
+            cycle > start_at && cycle != restart_at[i]) begin
+          ring_tick[i] <= ring_tick[i] + 1;
+          if (ring_period[i] == 0) begin
+            ring_samples[i] <= TIME_W'(limit);
+          end else if (ring_tick[i] % ring_period[i] == 0 && 32'(ring_samples[i]) < limit) begin
+            ring_samples[i] <= ring_samples[i] + 1'b1;
+          end
+        end
+        if (cycle == restart_at[i]) begin
+          $display("tb_dedisp: restart of instance %0d at cycle %0d", i, cycle);
+          inst_restart[i] <= 1'b1;
+          restarted[i] <= 1;
+        end
+      end
+    end
+  end
+
+  // Memory read responder
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_req_ready <= 1'b0;
+      rd_data_valid <= 1'b0;
+      rd_last <= 1'b0;
+      rd_err <= 1'b0;
+      rd_req_fault <= 1'b0;
+      err_owner <= 0;
+      refuse_owner <= 0;
+      refuse_due <= -1;
+      beat_index = 0;
+      pend_due.delete();
+      pend_beat.delete();
+      pend_len.delete();
+      pend_owner.delete();
+    end else begin
+      rd_req_ready <= rng.chance(ready_percent);
+      if (rd_req_valid && rd_req_ready) begin
+        int unsigned inst;
+        int unsigned beat;
+        inst = 32'(rd_req.addr >> INST_ADDR_SHIFT);
+        beat = 32'(rd_req.addr[INST_ADDR_SHIFT-1:6]);
+        if (inst >= NUM_INST || rd_req.owner != cor_owner_e'(inst)) begin
+          $error("read outside the owner's window: addr %h owner %0d", rd_req.addr, rd_req.owner);
+          errors <= errors + 1;
+        end
+        if (32'(rd_req.addr[11:0]) + (32'(rd_req.len) + 1) * BEAT_BYTES > PAGE_BYTES) begin
+          $error("burst crosses 4 KB: addr %h len %0d", rd_req.addr, rd_req.len);
+          errors <= errors + 1;
+        end
+        if (pend_due.size() >= MAX_PENDING) begin
+          $error("more reads in flight than the cap");
+          errors <= errors + 1;
+        end
+
+        // A refused burst is taken and answered by a fault pulse, with no data
+        if (fault_grant[inst] < 0 && fault_at[inst] >= 0 && cycle >= fault_at[inst] &&
+            faulted[inst] == 0 && refuse_due < 0) begin
+          refuse_due   <= cycle + 2;
+          refuse_owner <= int'(inst);
+        end else begin
+          pend_due.push_back(cycle + latency + rng.range(0, 8));
+          pend_beat.push_back(int'(inst) * BEATS_PER_INST + int'(beat));
+          pend_len.push_back(int'(rd_req.len) + 1);
+          pend_owner.push_back(int'(inst));
+        end
+      end
+      rd_data_valid <= 1'b0;
+      rd_last <= 1'b0;
+      rd_err <= 1'b0;
+      rd_req_fault <= (cycle == refuse_due);
+      if (pend_due.size() > 0 && pend_due[0] <= cycle) begin
+        rd_data_valid <= 1'b1;
+        err_owner <= pend_owner[0];
+        if (fault_grant[pend_owner[0]] > 0 && fault_at[pend_owner[0]] >= 0 &&
+            cycle >= fault_at[pend_owner[0]] &&
+            faulted[pend_owner[0]] == 0) begin
+          rd_err <= 1'b1;
+        end
+        rd_data <= mem[pend_beat[0]+beat_index];
+        beat_index++;
+        if (beat_index == pend_len[0]) begin
+          rd_last <= 1'b1;
+          beat_index = 0;
+          void'(pend_due.pop_front());
+          void'(pend_beat.pop_front());
+          void'(pend_len.pop_front());
+          void'(pend_owner.pop_front());
+        end
+      end
+    end
+  end
+
+  // Record drained rows, grants and block ends
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      first_grant <= -1;
+      grants_total <= 0;
+      contended_grants <= 0;
+      for (int i = 0; i < NUM_INST; i++) begin
+        done_count[i] <= 0;
+        grant_count[i] <= 0;
+        restart_at[i] <= -1;
+        fault_at[i] <= -1;
+      end
+    end else begin
+      for (int i = 0; i < NUM_INST; i++) begin
+        if (cycle == restart_at[i]) begin
+          $fdisplay(drain_file, "R %0d", i);
+          $fdisplay(grant_file, "R %0d", i);
+        end
+      end
+      if (drain_valid && drain_ready) begin
+        $fwrite(drain_file, "D %0d %0d %0d %0d %0d %0d %0d %0d", drain.inst, drain.block, drain.dm,
+                drain.row, drain.part, drain.last_of_dm, drain.last_of_job, drain.last_of_block);
+        for (int l = 0; l < DRAIN_LANES; l++) begin
+          $fwrite(drain_file, " %05h", drain_sums[l]);
+        end
+        $fwrite(drain_file, "\n");
+      end
+      if (dut.u_sched.grant) begin
+        grants_total <= grants_total + 1;
+        if (reset_grant > 0 && grants_total + 1 == reset_grant && reset_at < 0) begin
+          reset_at <= cycle + 50;
+        end
+        if ($countones(dut.u_sched.candidate) > 1) contended_grants <= contended_grants + 1;
+      end
+      if (dut.u_fetch.job_take) begin
+        int inst;
+        inst = int'(dut.u_fetch.i_job.inst);
+        $fdisplay(grant_file, "G %0d %0d %0d %0d %0d %0d %0d", cycle, inst,
+                  dut.u_fetch.i_job.block, dut.u_fetch.i_job.dm_lo, dut.u_fetch.i_job.trials,
+                  dut.u_fetch.i_job.last_of_block, dut.u_sched.credit_r[inst]);
+        grant_count[inst]++;
+        if (first_grant < 0) first_grant <= cycle;
+        if (restart_grant[inst] > 0 && grant_count[inst] == restart_grant[inst] && restarted[inst] == 0) begin
+          restart_at[inst] <= cycle + 40;
+        end
+        if (fault_grant[inst] != 0 && grant_count[inst] == (fault_grant[inst] < 0 ?
+                                                            -fault_grant[inst] : fault_grant[inst])) begin
+          fault_at[inst] <= cycle + 30;
+        end
+      end
+      for (int i = 0; i < NUM_INST; i++) begin
+        if (cycle == restart_at[i]) begin
+          done_count[i] <= 0;
+        end else if (block_done[i]) begin
+          done_count[i] <= done_count[i] + 1;
+          last_done <= cycle;
+          $display("tb_dedisp: instance %0d block done (%0d) at cycle %0d", i, done_count[i] + 1,
+                   cycle);
+        end
+      end
+    end
+  end
+
+  // Finish when every instance has all its blocks, or at the watchdog
+  initial begin
+    bit finished;
+    wait (rst_n === 1'b1);
+    finished = 0;
+    while (!finished) begin
+      @(posedge clk);
+      finished = (reset_grant == 0 || resets_seen > 0);
+      for (int i = 0; i < NUM_INST; i++) begin
+        if (active[i] != 0 && fault_grant[i] == 0 &&
+            (done_count[i] < nblocks[i] || (restart_grant[i] > 0 && restarted[i] == 0))) begin
+          finished = 0;
+        end
+        if (fault_grant[i] != 0 && faulted[i] == 0) begin
+          finished = 0;
+        end
+      end
+      if (cycle > max_cycles) begin
+        $error("watchdog: %0d cycles", max_cycles);
+        $display("TEST FAILED watchdog");
+        $finish;
+      end
+    end
+    repeat (2000) @(posedge clk);
+    if (drain_valid) begin
+      $error("rows drained after the last block");
+      $display("TEST FAILED late rows");
+      $finish;
+    end
+    $display("tb_dedisp: engine clocks from first grant to last block %0d",
+             last_done - first_grant);
+    $display("tb_dedisp: %0d grants, %0d with more than one ready instance", grants_total,
+             contended_grants);
+    for (int i = 0; i < NUM_INST; i++) begin
+      if (restart_grant[i] > 0) begin
+        $display("tb_dedisp: instance %0d fetch busy for %0d clocks after its restart", i,
+                 busy_clocks[i]);
+      end
+    end
+    $fclose(drain_file);
+    $fclose(grant_file);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED %0d errors", errors);
+    end
+    $finish;
+  end
+
+  // Fetch busy only after a restart while a killed job reads
+  a_fetch_busy_restarted :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_busy != '0 |-> dut.reading_stale);
+
+  // Outputs stay quiet in reset and in the first clock after it
+  a_quiet_after_reset :
+  assert property (@(posedge clk) !rst_n |=> !rd_req_valid && !drain_valid);
+
+endmodule

@@ -1,0 +1,222 @@
+// Dedispersion engine
+
+module cor_dedisp
+  import cor_pkg::*;
+  import cor_dedisp_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Instances
+    input cor_inst_cfg_t i_inst_cfg[NUM_INST],
+    input cor_inst_state_e i_inst_state[NUM_INST],
+    input logic [NUM_INST-1:0] i_inst_restart,
+    input logic [LOAD_W-1:0] i_inst_load[NUM_INST],
+    // Only the mode and the delay bank are used here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cor_chan_active_t i_chan_active,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Delay table writes into the shadow bank
+    input logic i_delay_wr_valid,
+    input logic [CHAN_W-1:0] i_delay_wr_addr,
+    input logic [UFRAC_W-1:0] i_delay_wr_data,
+
+    // Filterbank rings
+    input  logic [TIME_W-1:0] i_ring_samples [NUM_INST],
+    output logic [TIME_W-1:0] o_oldest_sample[NUM_INST],
+
+    // Window fetch
+    output logic o_rd_req_valid,
+    input logic i_rd_req_ready,
+    output cor_mem_req_t o_rd_req,
+    input logic i_rd_data_valid,
+    input logic [AXI_DATA_W-1:0] i_rd_data,
+    input logic i_rd_last,
+    input logic i_rd_err,
+    input logic i_rd_req_fault,
+
+    // Drained rows
+    output logic o_drain_valid,
+    input logic i_drain_ready,
+    output cor_drain_beat_t o_drain,
+    output logic [NUM_INST-1:0] o_block_done,
+    output logic [NUM_INST-1:0] o_fetch_busy
+);
+
+  logic [NUM_INST-1:0] kill;
+  logic [NUM_INST-1:0] fault;
+  logic job_valid;
+  logic job_ready;
+  cor_dedisp_job_t job;
+  logic reading_valid;
+  logic [INST_W-1:0] reading_inst;
+  logic [BLOCK_W-1:0] reading_block;
+  logic reading_stale;
+
+  logic win_wr_en;
+  logic win_wr_half;
+  logic [WIN_BANK_W-1:0] win_wr_bank;
+  logic [WIN_DEPTH_W-1:0] win_wr_addr;
+  logic [FFT_LANES-1:0] win_wr_lane_en;
+  logic [AXI_DATA_W-1:0] win_wr_data;
+  logic win_rd_en;
+  logic win_rd_half;
+  logic [WIN_BANKS-1:0][WIN_DEPTH_W-1:0] win_rd_addr;
+  logic [1:0] win_rd_lane;
+  logic [WIN_BANKS-1:0][UNIT_BITS-1:0] win_rd_data;
+
+  logic [1:0] task_valid;
+  cor_dedisp_task_t tasks[2];
+  logic [1:0] task_stale;
+  logic [1:0][BLOCK_CHANS-1:0][UFRAC_W-1:0] task_ufrac;
+  logic [1:0] half_release;
+
+  logic done_valid;
+  cor_dedisp_done_t done;
+  logic done_stale;
+  logic [NUM_ACC_BANKS-1:0] bank_release;
+  logic drain_rd_en;
+  logic [ACC_BANK_W-1:0] drain_rd_bank;
+  logic drain_rd_half;
+  logic [ACC_ADDR_W-1:0] drain_rd_addr;
+  logic [ACC_ROW_W-1:0] drain_rd_data;
+
+  // Scheduler
+  cor_dedisp_sched u_sched (
+      .clk(clk),
+      .rst_n(rst_n),
+      .i_inst_cfg(i_inst_cfg),
+      .i_inst_state(i_inst_state),
+      .i_inst_restart(i_inst_restart),
+      .i_inst_load(i_inst_load),
+      .i_mode(i_chan_active.mode),
+      .i_ring_samples(i_ring_samples),
+      .i_fault(fault),
+      .o_kill(kill),
+      .i_job_ready(job_ready),
+      .o_job_valid(job_valid),
+      .o_job(job),
+      .i_reading_valid(reading_valid),
+      .i_reading_inst(reading_inst),
+      .i_reading_block(reading_block),
+      .i_reading_stale(reading_stale),
+      .o_oldest_sample(o_oldest_sample)
+  );
+
+  // Window fetch
+  cor_dedisp_fetch u_fetch (
+      .clk(clk),
+      .rst_n(rst_n),
+      .i_job_valid(job_valid),
+      .o_job_ready(job_ready),
+      .i_job(job),
+      .i_kill(kill),
+      .i_delay_wr_valid(i_delay_wr_valid),
+      .i_delay_wr_addr(i_delay_wr_addr),
+      .i_delay_wr_data(i_delay_wr_data),
+      .i_delay_bank(i_chan_active.delay_bank),
+      .o_rd_req_valid(o_rd_req_valid),
+      .i_rd_req_ready(i_rd_req_ready),
+      .o_rd_req(o_rd_req),
+      .i_rd_data_valid(i_rd_data_valid),
+      .i_rd_data(i_rd_data),
+      .i_rd_last(i_rd_last),
+      .i_rd_err(i_rd_err),
+      .i_rd_req_fault(i_rd_req_fault),
+      .o_win_wr_en(win_wr_en),
+      .o_win_wr_half(win_wr_half),
+      .o_win_wr_bank(win_wr_bank),
+      .o_win_wr_addr(win_wr_addr),
+      .o_win_wr_lane_en(win_wr_lane_en),
+      .o_win_wr_data(win_wr_data),
+      .o_task_valid(task_valid),
+      .o_task(tasks),
+      .o_task_stale(task_stale),
+      .o_task_ufrac(task_ufrac),
+      .i_half_release(half_release),
+      .o_reading_valid(reading_valid),
+      .o_reading_inst(reading_inst),
+      .o_reading_block(reading_block),
+      .o_reading_stale(reading_stale),
+      .o_fault(fault)
+  );
+
+  // Window buffer
+  cor_dedisp_window u_window (
+      .clk(clk),
+      .rst_n(rst_n),
+      .i_wr_en(win_wr_en),
+      .i_wr_half(win_wr_half),
+      .i_wr_bank(win_wr_bank),
+      .i_wr_addr(win_wr_addr),
+      .i_wr_lane_en(win_wr_lane_en),
+      .i_wr_data(win_wr_data),
+      .i_rd_en(win_rd_en),
+      .i_rd_half(win_rd_half),
+      .i_rd_addr(win_rd_addr),
+      .i_rd_lane(win_rd_lane),
+      .o_rd_data(win_rd_data)
+  );
+
+  // Accumulator
+  cor_dedisp_accum u_accum (
+      .clk(clk),
+      .rst_n(rst_n),
+      .i_task_valid(task_valid),
+      .i_task(tasks),
+      .i_task_stale(task_stale),
+      .i_task_ufrac(task_ufrac),
+      .o_half_release(half_release),
+      .i_kill(kill),
+      .o_win_rd_en(win_rd_en),
+      .o_win_rd_half(win_rd_half),
+      .o_win_rd_addr(win_rd_addr),
+      .o_win_rd_lane(win_rd_lane),
+      .i_win_rd_data(win_rd_data),
+      .o_done_valid(done_valid),
+      .o_done(done),
+      .o_done_stale(done_stale),
+      .i_bank_release(bank_release),
+      .i_drain_rd_en(drain_rd_en),
+      .i_drain_rd_bank(drain_rd_bank),
+      .i_drain_rd_half(drain_rd_half),
+      .i_drain_rd_addr(drain_rd_addr),
+      .o_drain_rd_data(drain_rd_data)
+  );
+
+  // Drain
+  cor_dedisp_drain u_drain (
+      .clk(clk),
+      .rst_n(rst_n),
+      .i_done_valid(done_valid),
+      .i_done(done),
+      .i_done_stale(done_stale),
+      .i_kill(kill),
+      .o_bank_release(bank_release),
+      .o_rd_en(drain_rd_en),
+      .o_rd_bank(drain_rd_bank),
+      .o_rd_half(drain_rd_half),
+      .o_rd_addr(drain_rd_addr),
+      .i_rd_data(drain_rd_data),
+      .o_drain_valid(o_drain_valid),
+      .i_drain_ready(i_drain_ready),
+      .o_drain(o_drain),
+      .o_block_done(o_block_done)
+  );
+
+  // A killed job still reading its ring holds off the instance's writer
+  always_comb begin
+    for (int i = 0; i < NUM_INST; i++) begin
+      o_fetch_busy[i] = reading_valid && reading_stale && (reading_inst == INST_W'(i));
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Reads go to the owner of the job
+  a_read_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      o_rd_req_valid |-> o_rd_req.owner == cor_owner_e'({1'b0, reading_inst}));
+`endif
+
+endmodule

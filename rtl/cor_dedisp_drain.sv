@@ -1,0 +1,188 @@
+// Dedispersion drain
+
+module cor_dedisp_drain
+  import cor_pkg::*;
+  import cor_dedisp_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Full banks in job order
+    input logic i_done_valid,
+    input cor_dedisp_done_t i_done,
+    input logic i_done_stale,
+    input logic [NUM_INST-1:0] i_kill,
+    output logic [NUM_ACC_BANKS-1:0] o_bank_release,
+
+    // Bank reads
+    output logic o_rd_en,
+    output logic [ACC_BANK_W-1:0] o_rd_bank,
+    output logic o_rd_half,
+    output logic [ACC_ADDR_W-1:0] o_rd_addr,
+    input logic [ACC_ROW_W-1:0] i_rd_data,
+
+    // Rows to the boxcar
+    output logic o_drain_valid,
+    input logic i_drain_ready,
+    output cor_drain_beat_t o_drain,
+    output logic [NUM_INST-1:0] o_block_done
+);
+
+  // One entry per bank, in a power-of-two queue
+  localparam int PTR_W = $clog2(NUM_ACC_BANKS);
+  localparam int BANK_QUEUE_DEPTH = 2 ** PTR_W;
+  localparam int QUEUE_W = PTR_W + 1;
+
+  typedef enum logic [1:0] {
+    ST_IDLE,
+    ST_READ,
+    ST_WAIT,
+    ST_EMIT
+  } state_e;
+
+  state_e state_r;
+  cor_dedisp_done_t queue_r[BANK_QUEUE_DEPTH];
+  logic [BANK_QUEUE_DEPTH-1:0] stale_r;
+  logic [PTR_W-1:0] head_r;
+  logic [PTR_W-1:0] tail_r;
+  logic [QUEUE_W-1:0] count_r;
+  cor_dedisp_done_t head;
+  logic [TRIAL_IDX_W-1:0] trial_r;
+  logic [1:0] row_r;
+  logic [1:0] part_r;
+  logic [NUM_LANES-1:0][ACC_W-1:0] row_data_r;
+  logic [DRAIN_LANES-1:0][ACC_W-1:0] part_sums;
+  logic last_row;
+  logic beat_take;
+  logic pop;
+
+  assign head = queue_r[head_r];
+  assign last_row = (trial_r == TRIAL_IDX_W'(head.job.trials - 1'b1)) && (row_r == 2'd3);
+  assign beat_take = (state_r == ST_EMIT) && i_drain_ready;
+  assign pop = ((state_r == ST_IDLE) && (count_r != '0) && stale_r[head_r]) ||
+      (beat_take && (part_r == 2'd3) && last_row);
+
+  // Queue of full banks, at most one per bank
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_r  <= '0;
+      tail_r  <= '0;
+      count_r <= '0;
+      stale_r <= '0;
+    end else begin
+      // Drop jobs of killed instances that have not started draining
+      for (int q = 0; q < BANK_QUEUE_DEPTH; q++) begin
+        if (i_kill[queue_r[q].job.inst] && !(PTR_W'(q) == head_r && state_r != ST_IDLE)) begin
+          stale_r[q] <= 1'b1;
+        end
+      end
+      if (i_done_valid) begin
+        queue_r[tail_r] <= i_done;
+        stale_r[tail_r] <= i_done_stale || i_kill[i_done.job.inst];
+        tail_r <= tail_r + 1'b1;
+      end
+      if (pop) begin
+        head_r <= head_r + 1'b1;
+      end
+      count_r <= count_r + QUEUE_W'(i_done_valid) - QUEUE_W'(pop);
+    end
+  end
+
+  // Read each row and send it as four beats
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_r <= ST_IDLE;
+      trial_r <= '0;
+      row_r <= '0;
+      part_r <= '0;
+      o_bank_release <= '0;
+      o_block_done <= '0;
+    end else begin
+      o_bank_release <= '0;
+      o_block_done   <= '0;
+      unique case (state_r)
+        ST_IDLE: begin
+          trial_r <= '0;
+          row_r   <= '0;
+          part_r  <= '0;
+          if (count_r != '0) begin
+            if (stale_r[head_r]) begin
+              o_bank_release[head.bank] <= 1'b1;
+            end else begin
+              state_r <= ST_READ;
+            end
+          end
+        end
+        ST_READ: state_r <= ST_WAIT;
+        ST_WAIT: state_r <= ST_EMIT;
+        ST_EMIT: begin
+          if (beat_take) begin
+            part_r <= part_r + 1'b1;
+            if (part_r == 2'd3) begin
+              row_r <= row_r + 1'b1;
+              if (row_r == 2'd3) begin
+                trial_r <= trial_r + 1'b1;
+              end
+              if (last_row) begin
+                state_r <= ST_IDLE;
+                o_bank_release[head.bank] <= 1'b1;
+                o_block_done[head.job.inst] <= head.job.last_of_block;
+              end else begin
+                state_r <= ST_READ;
+              end
+            end
+          end
+        end
+        default: state_r <= ST_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_r == ST_WAIT) begin
+      row_data_r <= i_rd_data;
+    end
+  end
+
+  // Bank read
+  assign o_rd_en   = (state_r == ST_READ);
+  assign o_rd_bank = head.bank;
+  assign o_rd_half = row_r[0];
+  assign o_rd_addr = {trial_r, row_r[1]};
+
+  // Output beat
+  always_comb begin
+    for (int l = 0; l < DRAIN_LANES; l++) begin
+      part_sums[l] = row_data_r[{part_r, 4'(l)}];
+    end
+  end
+
+  assign o_drain_valid = (state_r == ST_EMIT);
+
+  always_comb begin
+    o_drain.inst = head.job.inst;
+    o_drain.block = TIME_W'(head.job.block);
+    o_drain.dm = head.job.dm_lo + DM_W'(trial_r);
+    o_drain.row = row_r;
+    o_drain.part = part_r;
+    o_drain.last_of_dm = (row_r == 2'd3) && (part_r == 2'd3);
+    o_drain.last_of_job = last_row && (part_r == 2'd3);
+    o_drain.last_of_block = last_row && (part_r == 2'd3) && head.job.last_of_block;
+    o_drain.sum = part_sums;
+  end
+
+`ifndef SYNTHESIS
+  // Queue never overflows
+  a_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      i_done_valid |-> (count_r < QUEUE_W'(NUM_ACC_BANKS)) || pop);
+
+  // Beat held until taken
+  a_drain_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      o_drain_valid && !i_drain_ready |=> o_drain_valid && $stable(
+      o_drain
+  ));
+`endif
+
+endmodule

@@ -1,0 +1,545 @@
+// Dedispersion window fetch
+
+module cor_dedisp_fetch
+  import cor_pkg::*;
+  import cor_dedisp_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Granted jobs
+    input logic i_job_valid,
+    output logic o_job_ready,
+    input cor_dedisp_job_t i_job,
+    input logic [NUM_INST-1:0] i_kill,
+
+    // Delay table
+    input logic i_delay_wr_valid,
+    input logic [CHAN_W-1:0] i_delay_wr_addr,
+    input logic [UFRAC_W-1:0] i_delay_wr_data,
+    input logic i_delay_bank,
+
+    // Memory read client
+    output logic o_rd_req_valid,
+    input logic i_rd_req_ready,
+    output cor_mem_req_t o_rd_req,
+    input logic i_rd_data_valid,
+    input logic [AXI_DATA_W-1:0] i_rd_data,
+    input logic i_rd_last,
+    input logic i_rd_err,
+    input logic i_rd_req_fault,
+
+    // Window buffer writes
+    output logic o_win_wr_en,
+    output logic o_win_wr_half,
+    output logic [WIN_BANK_W-1:0] o_win_wr_bank,
+    output logic [WIN_DEPTH_W-1:0] o_win_wr_addr,
+    output logic [FFT_LANES-1:0] o_win_wr_lane_en,
+    output logic [AXI_DATA_W-1:0] o_win_wr_data,
+
+    // Loaded halves for the accumulator
+    output logic [1:0] o_task_valid,
+    output cor_dedisp_task_t o_task[2],
+    output logic [1:0] o_task_stale,
+    output logic [1:0][BLOCK_CHANS-1:0][UFRAC_W-1:0] o_task_ufrac,
+    input logic [1:0] i_half_release,
+
+    // Job whose reads are not complete
+    output logic o_reading_valid,
+    output logic [INST_W-1:0] o_reading_inst,
+    output logic [BLOCK_W-1:0] o_reading_block,
+    output logic o_reading_stale,
+    output logic [NUM_INST-1:0] o_fault
+);
+
+  localparam int TAG_DEPTH = 16;
+  localparam int TAG_PTR_W = $clog2(TAG_DEPTH);
+  localparam int OUT_W = $clog2(FETCH_MAX_READS + 1);
+  localparam int PREP_STAGES = 4;
+  localparam int ROW_BYTES_W = CHAN_CNT_W + 4;
+  localparam int ROW_ADDR_W = ROW_BYTES_W + REL_TILE_W;
+  localparam int PAGE_BEATS_W = 7;
+
+  typedef enum logic [2:0] {
+    ST_IDLE,
+    ST_PREP,
+    ST_BASE,
+    ST_ROW,
+    ST_ISSUE
+  } state_e;
+
+  typedef enum logic [1:0] {
+    HALF_FREE,
+    HALF_BUSY,
+    HALF_LOADED
+  } half_e;
+
+  typedef struct packed {
+    logic half;
+    logic [REL_TILE_W-1:0] tile;
+    logic [GROUP_W-1:0] group;
+  } tag_t;
+
+  state_e state_r;
+  half_e half_state_r[2];
+  logic fill_half_r;
+  logic [1:0] issue_done_r;
+  logic [OUT_W-1:0] pend_r[2];
+  cor_dedisp_task_t task_r[2];
+  logic [1:0] task_stale_r;
+  logic [1:0][BLOCK_CHANS-1:0][UFRAC_W-1:0] ufrac_r;
+  logic [1:0][BLOCK_CHANS-1:0][REL_TILE_W-1:0] tile_lo_r;
+  logic [1:0][BLOCK_CHANS-1:0][REL_TILE_W-1:0] tile_hi_r;
+
+  // Current job
+  logic job_active_r;
+  cor_dedisp_job_t job_r;
+  logic job_stale_r;
+  logic [BDM_W-1:0] bdm_hi_r;
+  logic [CBLOCK_W-1:0] cblock_r;
+  logic [CBLOCK_W-1:0] cblock_count;
+  logic [CHAN_W-1:0] cprime_r;
+  logic last_cblock;
+  logic [BLOCK_CHAN_W:0] nchan;
+  logic job_take;
+
+  // Delay preparation
+  logic [BLOCK_CHAN_W:0] prep_issue_r;
+  logic [BLOCK_CHAN_W:0] prep_done_r;
+  logic [PREP_STAGES-1:0] prep_valid_r;
+  logic [PREP_STAGES-1:0][BLOCK_CHAN_W-1:0] prep_index_r;
+  logic table_read;
+  logic [UFRAC_W-1:0] table_rdata[2];
+  logic [UFRAC_W-1:0] prep_ufrac_r;
+  logic [UFRAC_W-1:0] prep_ufrac_mid_r;
+  logic [UFRAC_W-1:0] prep_ufrac_hold_r;
+  logic [BDM_W+7:0] prep_lo_lo_r;
+  logic [BDM_W+7:0] prep_lo_hi_r;
+  logic [BDM_W+7:0] prep_hi_lo_r;
+  logic [BDM_W+7:0] prep_hi_hi_r;
+  logic [DELAY_W-1:0] prep_delay_lo_r;
+  logic [DELAY_W-1:0] prep_delay_hi_r;
+  logic [BDM_W+UFRAC_W-1:0] prep_product_lo;
+  logic [BDM_W+UFRAC_W-1:0] prep_product_hi;
+  logic [REL_TILE_W-1:0] prep_tile_lo;
+  logic [REL_TILE_W-1:0] prep_tile_hi;
+  logic [REL_TILE_W-1:0] union_lo_r;
+  logic [REL_TILE_W-1:0] union_hi_r;
+
+  // Burst issue
+  logic [REL_TILE_W-1:0] tile_r;
+  logic [REL_TILE_W-1:0] ring_row_r;
+  logic [ROW_ADDR_W-1:0] row_addr_r;
+  logic [ROW_BYTES_W-1:0] row_bytes;
+  logic [AXI_ADDR_W-1:0] cblock_base_r;
+  logic [GROUP_W:0] group_r;
+  logic [GROUP_W:0] block_groups;
+  logic [AXI_ADDR_W-1:0] burst_addr;
+  logic [11:6] burst_page;
+  logic [PAGE_BEATS_W-1:0] page_beats;
+  logic [GROUP_W:0] burst_beats;
+  logic [GROUP_W:0] burst_span;
+  logic [GROUP_W:0] burst_end;
+  logic [1:0] burst_tiles;
+  logic pair_ok;
+  logic issue_last;
+  logic req_load;
+  logic req_valid_r;
+  cor_mem_req_t req_r;
+  logic [OUT_W-1:0] outstanding_r;
+  logic [OUT_W-1:0] outstanding_nxt;
+  logic fault_mode_r;
+
+  // Read tags
+  tag_t tag_mem_r[TAG_DEPTH];
+  tag_t tag_new;
+  tag_t tag_head;
+  logic [TAG_PTR_W-1:0] tag_wr_r;
+  logic [TAG_PTR_W-1:0] tag_rd_r;
+  logic [TAG_PTR_W:0] tag_level_r;
+  logic [GROUP_W-1:0] beat_group_r;
+  logic burst_done;
+
+  // Beat write stage
+  logic [UNIT_W-1:0] beat_unit;
+  logic [FFT_LANES-1:0] beat_lane_en;
+  logic [GROUP_W-1:0] beat_group;
+  logic [GROUP_W-1:0] beat_pos;
+  logic beat_wide;
+  logic [REL_TILE_W-1:0] beat_tile;
+
+  // Job geometry
+  assign cblock_count = CBLOCK_W'((32'(job_r.chans) + BLOCK_CHANS - 1) >> BLOCK_CHAN_W);
+  assign last_cblock = (cblock_r == cblock_count - 1'b1);
+  assign nchan = ((32'(job_r.chans) - 32'(cblock_r) * BLOCK_CHANS) >= BLOCK_CHANS) ?
+      (BLOCK_CHAN_W + 1)'(BLOCK_CHANS) : (BLOCK_CHAN_W + 1)'(BLOCK_CHANS / 2);
+  assign block_groups = (GROUP_W + 1)'(nchan >> 2);
+  assign row_bytes = ROW_BYTES_W'(job_r.chans) << 4;
+
+  // Take a new job only when the last one has no read in flight, so every read
+  // in flight belongs to one job and a fault names its instance.
+  assign o_job_ready = (state_r == ST_IDLE) && !job_active_r && (outstanding_r == '0) &&
+      !req_valid_r && !fault_mode_r && (half_state_r[fill_half_r] == HALF_FREE);
+  assign job_take = i_job_valid && o_job_ready;
+
+  // Delay table, active and shadow banks
+  assign table_read = (state_r == ST_PREP) && (prep_issue_r < nchan) && !job_stale_r;
+
+  for (genvar b = 0; b < 2; b++) begin : g_table
+    logic write;
+
+    assign write = i_delay_wr_valid && (i_delay_bank != 1'(b));
+
+    cor_ram_sp #(
+        .DEPTH(MAX_CHANNELS),
+        .WIDTH(UFRAC_W)
+    ) u_table (
+        .clk(clk),
+        .i_en(write || (table_read && (i_delay_bank == 1'(b)))),
+        .i_we(write),
+        .i_addr(write ? i_delay_wr_addr : cprime_r),
+        .i_wdata(i_delay_wr_data),
+        .o_rdata(table_rdata[b])
+    );
+  end
+
+  // Delay products, split in bytes of u for timing
+  assign prep_product_lo = (BDM_W + UFRAC_W)'(prep_lo_lo_r) + ((BDM_W + UFRAC_W)'(prep_lo_hi_r) << 8);
+  assign prep_product_hi = (BDM_W + UFRAC_W)'(prep_hi_lo_r) + ((BDM_W + UFRAC_W)'(prep_hi_hi_r) << 8);
+  assign prep_tile_lo = REL_TILE_W'(prep_delay_lo_r >> 4);
+  assign prep_tile_hi = REL_TILE_W'((32'(prep_delay_hi_r) + BLOCK_SAMPLES - 1) >> 4);
+
+  always_ff @(posedge clk) begin
+    prep_ufrac_r <= table_rdata[i_delay_bank];
+    prep_lo_lo_r <= job_r.bdm_lo * prep_ufrac_r[7:0];
+    prep_lo_hi_r <= job_r.bdm_lo * prep_ufrac_r[15:8];
+    prep_hi_lo_r <= bdm_hi_r * prep_ufrac_r[7:0];
+    prep_hi_hi_r <= bdm_hi_r * prep_ufrac_r[15:8];
+    prep_delay_lo_r <= DELAY_W'((prep_product_lo + (1 << 23)) >> 24);
+    prep_delay_hi_r <= DELAY_W'((prep_product_hi + (1 << 23)) >> 24);
+    bdm_hi_r <= job_r.bdm_lo + BDM_W'(job_r.trials - 1'b1) * BDM_W'(job_r.dm_step);
+  end
+
+  // Burst address
+  assign burst_addr = cblock_base_r + AXI_ADDR_W'(row_addr_r) + (AXI_ADDR_W'(group_r) << 6);
+  assign burst_page = cblock_base_r[11:6] + row_addr_r[11:6] + 6'(group_r);
+  assign page_beats = PAGE_BEATS_W'(64 - 32'(burst_page));
+
+  // With 16 channels a tile row is 4 beats and the next row follows it, so one
+  // burst covers two rows and 12 reads still keep 96 beats in flight.
+  assign pair_ok = (job_r.chans == CHAN_CNT_W'(BLOCK_CHANS / 2)) && (group_r == '0) &&
+      (tile_r != union_hi_r) && (ring_row_r != REL_TILE_W'(RING_TILES - 1));
+  assign burst_span = pair_ok ? (GROUP_W + 1)'(BLOCK_GROUPS) : block_groups - group_r;
+  assign burst_beats = (32'(page_beats) < 32'(burst_span)) ? (GROUP_W + 1)'(page_beats) : burst_span;
+  assign burst_end = group_r + burst_beats;
+  assign burst_tiles = (burst_end == (GROUP_W + 1)'(BLOCK_GROUPS) && block_groups != burst_end) ? 2'd2 :
+      (burst_end == block_groups) ? 2'd1 : 2'd0;
+  assign issue_last = req_load && (burst_tiles != 2'd0) &&
+      (tile_r + REL_TILE_W'(burst_tiles) - 1'b1 == union_hi_r);
+  assign req_load = (state_r == ST_ISSUE) && !job_stale_r && (!req_valid_r || i_rd_req_ready) &&
+      (outstanding_r < OUT_W'(FETCH_MAX_READS)) && (32'(tag_level_r) < TAG_DEPTH);
+
+  assign tag_new = '{half: fill_half_r, tile: tile_r, group: GROUP_W'(group_r)};
+  assign tag_head = tag_mem_r[tag_rd_r];
+  assign burst_done = i_rd_data_valid && i_rd_last;
+
+  // Reads in flight, counted from the burst's load into the request register
+  always_comb begin
+    outstanding_nxt = outstanding_r;
+    if (req_load) begin
+      outstanding_nxt = outstanding_nxt + 1'b1;
+    end
+    if (burst_done) begin
+      outstanding_nxt = outstanding_nxt - 1'b1;
+    end
+    if (i_rd_req_fault) begin
+      outstanding_nxt = outstanding_nxt - 1'b1;
+    end
+  end
+
+  // Sequence the channel blocks of a job
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_r <= ST_IDLE;
+      job_active_r <= 1'b0;
+      job_stale_r <= 1'b0;
+      job_r <= '0;
+      cblock_r <= '0;
+      cprime_r <= '0;
+      fill_half_r <= 1'b0;
+      issue_done_r <= '0;
+      half_state_r[0] <= HALF_FREE;
+      half_state_r[1] <= HALF_FREE;
+      task_stale_r <= '0;
+      prep_issue_r <= '0;
+      prep_done_r <= '0;
+      prep_valid_r <= '0;
+      req_valid_r <= 1'b0;
+      outstanding_r <= '0;
+      fault_mode_r <= 1'b0;
+      tag_wr_r <= '0;
+      tag_rd_r <= '0;
+      tag_level_r <= '0;
+      beat_group_r <= '0;
+      pend_r[0] <= '0;
+      pend_r[1] <= '0;
+      o_fault <= '0;
+    end else begin
+      o_fault <= '0;
+      outstanding_r <= outstanding_nxt;
+      prep_valid_r <= {prep_valid_r[PREP_STAGES-2:0], table_read};
+
+      // Mark killed jobs
+      if (i_kill[job_r.inst]) begin
+        job_stale_r <= 1'b1;
+      end
+      for (int h = 0; h < 2; h++) begin
+        if (half_state_r[h] != HALF_FREE && i_kill[task_r[h].job.inst]) begin
+          task_stale_r[h] <= 1'b1;
+        end
+      end
+
+      unique case (state_r)
+        ST_IDLE: begin
+          if (job_take) begin
+            job_r <= i_job;
+            job_active_r <= !i_kill[i_job.inst];
+            job_stale_r <= i_kill[i_job.inst];
+            cblock_r <= '0;
+            cprime_r <= CHAN_W'(i_job.nf >> 1);
+          end else if (job_active_r && half_state_r[fill_half_r] == HALF_FREE) begin
+            // Open the next channel block, or close a killed job at once
+            task_r[fill_half_r] <= '{
+                job: job_r,
+                cblock: cblock_r,
+                nchan: nchan,
+                first_of_job: (cblock_r == '0),
+                last_of_job: last_cblock || job_stale_r
+            };
+            task_stale_r[fill_half_r] <= job_stale_r;
+            half_state_r[fill_half_r] <= HALF_BUSY;
+            issue_done_r[fill_half_r] <= job_stale_r;
+            if (job_stale_r) begin
+              job_active_r <= 1'b0;
+              fill_half_r  <= !fill_half_r;
+            end else begin
+              state_r <= ST_PREP;
+              prep_issue_r <= '0;
+              prep_done_r <= '0;
+              union_lo_r <= '1;
+              union_hi_r <= '0;
+              cblock_base_r <= job_r.base + (AXI_ADDR_W'(cblock_r) << 9);
+            end
+          end
+        end
+
+        ST_PREP: begin
+          if (table_read) begin
+            prep_issue_r <= prep_issue_r + 1'b1;
+            cprime_r <= cprime_r + CHAN_W'(job_r.nf);
+          end
+          if (job_stale_r && prep_valid_r == '0) begin
+            state_r <= ST_ISSUE;
+          end else if (prep_done_r == nchan) begin
+            state_r <= ST_BASE;
+          end
+        end
+
+        ST_BASE: begin
+          tile_r <= union_lo_r;
+          ring_row_r <= REL_TILE_W'({job_r.block, 4'd0} + BLOCK_W'(union_lo_r));
+          state_r <= ST_ROW;
+        end
+
+        ST_ROW: begin
+          row_addr_r <= ROW_ADDR_W'(ring_row_r) * ROW_ADDR_W'(row_bytes);
+          group_r <= '0;
+          state_r <= ST_ISSUE;
+        end
+
+        ST_ISSUE: begin
+          if (req_load) begin
+            if (burst_tiles != 2'd0) begin
+              group_r <= '0;
+              tile_r <= tile_r + REL_TILE_W'(burst_tiles);
+              ring_row_r <= ring_row_r + REL_TILE_W'(burst_tiles);
+              row_addr_r <= (32'(ring_row_r) + 32'(burst_tiles) >= RING_TILES) ? '0 :
+                  row_addr_r + ROW_ADDR_W'(row_bytes) * ROW_ADDR_W'(burst_tiles);
+            end else begin
+              group_r <= burst_end;
+            end
+          end
+          if (job_stale_r || issue_last) begin
+            issue_done_r[fill_half_r] <= 1'b1;
+            fill_half_r <= !fill_half_r;
+            state_r <= ST_IDLE;
+            cblock_r <= cblock_r + 1'b1;
+            if (last_cblock || job_stale_r) begin
+              job_active_r <= 1'b0;
+            end
+          end
+        end
+
+        default: state_r <= ST_IDLE;
+      endcase
+
+      // Store each channel's tile range and delay fraction
+      if (prep_valid_r[PREP_STAGES-1]) begin
+        prep_done_r <= prep_done_r + 1'b1;
+        if (prep_tile_lo < union_lo_r) begin
+          union_lo_r <= prep_tile_lo;
+        end
+        if (prep_tile_hi > union_hi_r) begin
+          union_hi_r <= prep_tile_hi;
+        end
+      end
+
+      // Present one burst at a time
+      if (req_load) begin
+        req_valid_r <= 1'b1;
+        req_r.addr <= burst_addr;
+        req_r.len <= AXI_LEN_W'(burst_beats - 1'b1);
+        req_r.owner <= cor_owner_e'({1'b0, job_r.inst});
+        tag_mem_r[tag_wr_r] <= tag_new;
+        tag_wr_r <= tag_wr_r + 1'b1;
+        pend_r[fill_half_r] <= pend_r[fill_half_r] + 1'b1;
+      end else if (i_rd_req_ready) begin
+        req_valid_r <= 1'b0;
+      end
+
+      // Follow the beats of the burst at the tag head
+      if (i_rd_data_valid) begin
+        beat_group_r <= i_rd_last ? '0 : beat_group_r + 1'b1;
+      end
+      if (burst_done && !fault_mode_r) begin
+        tag_rd_r <= tag_rd_r + 1'b1;
+        pend_r[tag_head.half] <= pend_r[tag_head.half] - 1'b1 +
+            OUT_W'(req_load && fill_half_r == tag_head.half);
+      end
+      tag_level_r <= tag_level_r + (TAG_PTR_W + 1)'(req_load) - (TAG_PTR_W + 1)'(burst_done && !fault_mode_r);
+
+      // A refused burst or an error response ends the job. The refused burst
+      // returns no data and the tags lose track of the beats, so every later
+      // beat is dropped until the count of reads in flight reaches zero.
+      if ((i_rd_data_valid && i_rd_err) || i_rd_req_fault) begin
+        fault_mode_r <= 1'b1;
+        job_stale_r <= 1'b1;
+        o_fault[job_r.inst] <= 1'b1;
+      end
+      if (fault_mode_r && outstanding_nxt == '0 && !(i_rd_req_fault || (i_rd_data_valid && i_rd_err))) begin
+        fault_mode_r <= 1'b0;
+        tag_rd_r <= '0;
+        tag_wr_r <= '0;
+        tag_level_r <= '0;
+        beat_group_r <= '0;
+        pend_r[0] <= '0;
+        pend_r[1] <= '0;
+      end
+
+      // Mark halves loaded and free them on release
+      for (int h = 0; h < 2; h++) begin
+        if (half_state_r[h] == HALF_BUSY && issue_done_r[h] && pend_r[h] == '0 && !fault_mode_r) begin
+          half_state_r[h] <= HALF_LOADED;
+        end
+        if (i_half_release[h]) begin
+          half_state_r[h] <= HALF_FREE;
+          issue_done_r[h] <= 1'b0;
+          task_stale_r[h] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Write the prepared channel entries
+  always_ff @(posedge clk) begin
+    prep_index_r <= {prep_index_r[PREP_STAGES-2:0], BLOCK_CHAN_W'(prep_issue_r)};
+    if (prep_valid_r[PREP_STAGES-1]) begin
+      ufrac_r[fill_half_r][prep_index_r[PREP_STAGES-1]]   <= prep_ufrac_hold_r;
+      tile_lo_r[fill_half_r][prep_index_r[PREP_STAGES-1]] <= prep_tile_lo;
+      tile_hi_r[fill_half_r][prep_index_r[PREP_STAGES-1]] <= prep_tile_hi;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    prep_ufrac_mid_r  <= prep_ufrac_r;
+    prep_ufrac_hold_r <= prep_ufrac_mid_r;
+  end
+
+  // Write each beat into its unit of every channel whose window holds the tile
+  assign beat_pos   = tag_head.group + beat_group_r;
+  assign beat_wide  = (task_r[tag_head.half].nchan == (BLOCK_CHAN_W + 1)'(BLOCK_CHANS));
+  assign beat_group = beat_wide ? beat_pos : {1'b0, beat_pos[GROUP_W-2:0]};
+  assign beat_tile  = tag_head.tile + ((beat_wide || !beat_pos[GROUP_W-1]) ? '0 : REL_TILE_W'(1));
+  assign beat_unit  = UNIT_W'({job_r.block[1:0], 4'd0} + beat_tile);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      o_win_wr_en <= 1'b0;
+    end else begin
+      o_win_wr_en <= i_rd_data_valid && !fault_mode_r && !i_rd_err;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    o_win_wr_half <= tag_head.half;
+    o_win_wr_bank <= beat_unit[WIN_BANK_W-1:0];
+    o_win_wr_addr <= {beat_group, beat_unit[UNIT_W-1:WIN_BANK_W]};
+    o_win_wr_data <= i_rd_data;
+    o_win_wr_lane_en <= beat_lane_en;
+  end
+
+  always_comb begin
+    for (int l = 0; l < FFT_LANES; l++) begin
+      logic [BLOCK_CHAN_W-1:0] chan;
+      chan = {beat_group, 2'(l)};
+      beat_lane_en[l] = (beat_tile >= tile_lo_r[tag_head.half][chan]) &&
+          (beat_tile <= tile_hi_r[tag_head.half][chan]);
+    end
+  end
+
+  // Outputs
+  assign o_rd_req_valid = req_valid_r;
+  assign o_rd_req = req_r;
+  assign o_task_stale = task_stale_r;
+  assign o_task_ufrac = ufrac_r;
+  assign o_reading_valid = job_active_r || (outstanding_r != '0) || req_valid_r;
+  assign o_reading_inst = job_r.inst;
+  assign o_reading_block = job_r.block;
+  assign o_reading_stale = job_stale_r;
+
+  always_comb begin
+    for (int h = 0; h < 2; h++) begin
+      o_task_valid[h] = (half_state_r[h] == HALF_LOADED);
+      o_task[h] = task_r[h];
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Reads in flight stay within the cap
+  a_outstanding_cap :
+  assert property (@(posedge clk) disable iff (!rst_n) outstanding_r <= OUT_W'(FETCH_MAX_READS));
+
+  // Request held until taken
+  a_req_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      o_rd_req_valid && !i_rd_req_ready |=> o_rd_req_valid && $stable(
+      o_rd_req
+  ));
+
+  // Every beat has a tag
+  a_beat_tagged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      i_rd_data_valid && !fault_mode_r |-> tag_level_r != '0);
+
+  // Bursts never cross 4 KB
+  a_no_page_cross :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      o_rd_req_valid |-> 32'(o_rd_req.addr[11:0]) + (32'(o_rd_req.len) + 1) * BEAT_BYTES <= PAGE_BYTES);
+
+  // Halves are released only when loaded
+  a_release_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      i_half_release[0] |-> half_state_r[0] == HALF_LOADED);
+`endif
+
+endmodule

@@ -1,0 +1,79 @@
+// Dedispersion engine types
+
+package cor_dedisp_pkg;
+  import cor_pkg::*;
+
+  // Engine sizes
+  localparam int BLOCK_CHANS = 32;
+  localparam int BLOCK_GROUPS = BLOCK_CHANS / FFT_LANES;
+  localparam int BLOCK_CHAN_W = $clog2(BLOCK_CHANS);
+  localparam int GROUP_W = $clog2(BLOCK_GROUPS);
+  localparam int CBLOCK_W = CHAN_W - BLOCK_CHAN_W + 1;
+  localparam int TRIAL_W = 7;
+  localparam int TRIAL_IDX_W = 6;
+  localparam int JOB_IDX_W = 6;
+  localparam int BLOCK_W = TIME_W - 8;
+  localparam int BDM_W = DM0_W + 1;
+  localparam int WIN_SAMPLES = 1024;
+  localparam int WIN_ADDR_W = $clog2(WIN_SAMPLES);
+  localparam int WIN_UNITS = WIN_SAMPLES / TILE_SAMPLES;
+  localparam int UNIT_W = $clog2(WIN_UNITS);
+  localparam int WIN_BANKS = 8;
+  localparam int WIN_BANK_W = $clog2(WIN_BANKS);
+  localparam int WIN_DEPTH = BLOCK_GROUPS * WIN_UNITS / WIN_BANKS;
+  localparam int WIN_DEPTH_W = $clog2(WIN_DEPTH);
+  localparam int UNIT_BITS = TILE_SAMPLES * SAMPLE_W;
+  localparam int ROW_UNITS = ROW_SAMPLES / TILE_SAMPLES + 1;
+  localparam int REL_TILE_W = 10;
+  localparam int NUM_ACC_BANKS = 3;
+  localparam int ACC_BANK_W = 2;
+  localparam int ACC_DEPTH = NUM_LANES * 2;
+  localparam int ACC_ADDR_W = $clog2(ACC_DEPTH);
+  localparam int ACC_ROW_W = NUM_LANES * ACC_W;
+  localparam int DRAIN_PARTS = NUM_LANES / DRAIN_LANES;
+
+  // Credit in half engine clocks, held within plus and minus the largest job
+  localparam int CREDIT_FRAC_W = 23;
+  localparam int COST_W = 22;
+  localparam int CREDIT_BITS = COST_W + 2;
+  localparam int CREDIT_LIMIT = 1 << 21;
+
+  // One granted job with the block configuration it runs with
+  typedef struct packed {
+    logic [INST_W-1:0] inst;
+    logic [BLOCK_W-1:0] block;
+    logic [DM_W-1:0] dm_lo;
+    logic [TRIAL_W-1:0] trials;
+    logic last_of_block;
+    logic [BDM_W-1:0] bdm_lo;
+    logic [DMSTEP_W-1:0] dm_step;
+    logic [CHAN_CNT_W-1:0] chans;
+    logic [NF_W-1:0] nf;
+    logic [AXI_ADDR_W-1:0] base;
+  } cor_dedisp_job_t;
+
+  // Channel block loaded into one half of the window buffer
+  typedef struct packed {
+    cor_dedisp_job_t job;
+    logic [CBLOCK_W-1:0] cblock;
+    logic [BLOCK_CHAN_W:0] nchan;
+    logic first_of_job;
+    logic last_of_job;
+  } cor_dedisp_task_t;
+
+  // Job fields that the drain needs
+  typedef struct packed {
+    logic [INST_W-1:0] inst;
+    logic [BLOCK_W-1:0] block;
+    logic [DM_W-1:0] dm_lo;
+    logic [TRIAL_W-1:0] trials;
+    logic last_of_block;
+  } cor_dedisp_tag_t;
+
+  // Full accumulator bank waiting for the drain
+  typedef struct packed {
+    cor_dedisp_tag_t job;
+    logic [ACC_BANK_W-1:0] bank;
+  } cor_dedisp_done_t;
+
+endpackage
