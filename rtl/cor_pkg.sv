@@ -396,6 +396,7 @@ package cor_pkg;
     logic last_of_dm;
     logic last_of_job;
     logic last_of_block;
+    logic stale;
     logic signed [DRAIN_LANES-1:0][ACC_W-1:0] sum;
   } cor_drain_beat_t;
 
