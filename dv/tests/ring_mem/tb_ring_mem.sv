@@ -1,0 +1,1000 @@
+// Ring writer and memory manager testbench
+
+module tb_ring_mem;
+  import cor_pkg::*;
+  import cor_tb_pkg::*;
+
+  localparam logic [AXI_ADDR_W-1:0] RING_BASE = 40'h01_2345_0000;
+  localparam int SEG_LOG2 = 16;
+  localparam int NSEG = 5;
+  localparam int RING_BYTES = NSEG << SEG_LOG2;
+  localparam logic [AXI_ADDR_W-1:0] INST_BASE[NUM_INST] = '{
+      40'h02_0000_0000,
+      40'h02_0010_0000,
+      40'h02_0020_0000,
+      40'h02_0030_0000
+  };
+  localparam logic [AXI_ADDR_W-1:0] INST_SIZE = 40'h1_0000;
+
+  logic clk = 1'b0;
+  logic rst_n;
+  always #1 clk = ~clk;
+
+  // Ring input and configuration
+  logic req_valid;
+  cor_req_beat_t req;
+  cor_window_t ring_window;
+  logic ring_enable;
+  logic ring_running;
+  logic [SEG_W-1:0] ring_segment;
+  logic [SLOT_SEQ_W-1:0] ring_slot;
+  logic ring_drop_event;
+  logic ring_fault;
+
+  // Memory clients
+  logic [NUM_WR_CLIENTS-1:0] wr_req_valid;
+  logic [NUM_WR_CLIENTS-1:0] wr_req_ready;
+  cor_mem_req_t wr_req[NUM_WR_CLIENTS];
+  logic [NUM_WR_CLIENTS-1:0] wr_data_valid;
+  logic [NUM_WR_CLIENTS-1:0] wr_data_ready;
+  logic [AXI_DATA_W-1:0] wr_data[NUM_WR_CLIENTS];
+  logic [NUM_WR_CLIENTS-1:0] wr_resp_valid;
+  logic [NUM_WR_CLIENTS-1:0] wr_resp_err;
+  logic [NUM_WR_CLIENTS-1:0] wr_req_fault;
+  logic [NUM_RD_CLIENTS-1:0] rd_req_valid;
+  logic [NUM_RD_CLIENTS-1:0] rd_req_ready;
+  cor_mem_req_t rd_req[NUM_RD_CLIENTS];
+  logic [NUM_RD_CLIENTS-1:0] rd_data_valid;
+  logic [AXI_DATA_W-1:0] rd_data;
+  logic [NUM_RD_CLIENTS-1:0] rd_last;
+  logic [NUM_RD_CLIENTS-1:0] rd_err;
+  logic [NUM_RD_CLIENTS-1:0] rd_req_fault;
+  cor_window_t window[NUM_OWNERS];
+  logic [NUM_OWNERS-1:0] window_en;
+  logic [NUM_OWNERS-1:0] owner_fault;
+
+  // Ring client and direct clients merged
+  logic ring_req_valid;
+  cor_mem_req_t ring_req;
+  logic ring_data_valid;
+  logic [AXI_DATA_W-1:0] ring_data;
+  // Unpacked, so that concurrent client tasks never share a variable
+  logic cl_req_valid[NUM_WR_CLIENTS];
+  cor_mem_req_t cl_req[NUM_WR_CLIENTS];
+  logic cl_data_valid[NUM_WR_CLIENTS];
+  logic [AXI_DATA_W-1:0] cl_data[NUM_WR_CLIENTS];
+
+  assign wr_req_valid[0] = ring_req_valid;
+  assign wr_data_valid[0] = ring_data_valid;
+  assign wr_req[0] = ring_req;
+  assign wr_data[0] = ring_data;
+  for (genvar c = 1; c < NUM_WR_CLIENTS; c++) begin : g_client
+    assign wr_req_valid[c] = cl_req_valid[c];
+    assign wr_data_valid[c] = cl_data_valid[c];
+    assign wr_req[c] = cl_req[c];
+    assign wr_data[c] = cl_data[c];
+  end
+
+  // AXI4
+  logic awvalid, awready, wvalid, wready, wlast, bvalid, bready;
+  logic arvalid, arready, rvalid, rready, rlast;
+  logic [AXI_ID_W-1:0] awid, bid, arid, rid;
+  logic [AXI_ADDR_W-1:0] awaddr, araddr;
+  logic [AXI_LEN_W-1:0] awlen, arlen;
+  logic [2:0] awsize, arsize;
+  logic [1:0] awburst, arburst, bresp, rresp;
+  logic [AXI_DATA_W-1:0] wdata, rdata;
+  logic [AXI_STRB_W-1:0] wstrb;
+
+  cor_ring u_ring (
+      .clk(clk),
+      .rst_n(rst_n),
+      .i_req_valid(req_valid),
+      .i_req(req),
+      .i_ring_window(ring_window),
+      .i_seg_log2(SEG_LOG2_W'(SEG_LOG2)),
+      .i_nseg(SEG_CNT_W'(NSEG)),
+      .i_enable(ring_enable),
+      .o_running(ring_running),
+      .o_segment(ring_segment),
+      .o_slot(ring_slot),
+      .o_ring_drop_event(ring_drop_event),
+      .o_wr_req_valid(ring_req_valid),
+      .i_wr_req_ready(wr_req_ready[WR_RING]),
+      .o_wr_req(ring_req),
+      .o_wr_data_valid(ring_data_valid),
+      .i_wr_data_ready(wr_data_ready[WR_RING]),
+      .o_wr_data(ring_data),
+      .i_wr_resp_valid(wr_resp_valid[WR_RING]),
+      .i_wr_resp_err(wr_resp_err[WR_RING]),
+      .i_wr_req_fault(wr_req_fault[WR_RING]),
+      .o_fault(ring_fault)
+  );
+
+  cor_mem u_mem (
+      .clk(clk),
+      .rst_n(rst_n),
+      .i_wr_req_valid(wr_req_valid),
+      .o_wr_req_ready(wr_req_ready),
+      .i_wr_req(wr_req),
+      .i_wr_data_valid(wr_data_valid),
+      .o_wr_data_ready(wr_data_ready),
+      .i_wr_data(wr_data),
+      .o_wr_resp_valid(wr_resp_valid),
+      .o_wr_resp_err(wr_resp_err),
+      .o_wr_req_fault(wr_req_fault),
+      .i_rd_req_valid(rd_req_valid),
+      .o_rd_req_ready(rd_req_ready),
+      .i_rd_req(rd_req),
+      .o_rd_data_valid(rd_data_valid),
+      .o_rd_data(rd_data),
+      .o_rd_last(rd_last),
+      .o_rd_err(rd_err),
+      .o_rd_req_fault(rd_req_fault),
+      .i_window(window),
+      .i_window_en(window_en),
+      .o_owner_fault(owner_fault),
+      .o_m_axi_awvalid(awvalid),
+      .i_m_axi_awready(awready),
+      .o_m_axi_awid(awid),
+      .o_m_axi_awaddr(awaddr),
+      .o_m_axi_awlen(awlen),
+      .o_m_axi_awsize(awsize),
+      .o_m_axi_awburst(awburst),
+      .o_m_axi_wvalid(wvalid),
+      .i_m_axi_wready(wready),
+      .o_m_axi_wdata(wdata),
+      .o_m_axi_wstrb(wstrb),
+      .o_m_axi_wlast(wlast),
+      .i_m_axi_bvalid(bvalid),
+      .o_m_axi_bready(bready),
+      .i_m_axi_bid(bid),
+      .i_m_axi_bresp(bresp),
+      .o_m_axi_arvalid(arvalid),
+      .i_m_axi_arready(arready),
+      .o_m_axi_arid(arid),
+      .o_m_axi_araddr(araddr),
+      .o_m_axi_arlen(arlen),
+      .o_m_axi_arsize(arsize),
+      .o_m_axi_arburst(arburst),
+      .i_m_axi_rvalid(rvalid),
+      .o_m_axi_rready(rready),
+      .i_m_axi_rid(rid),
+      .i_m_axi_rdata(rdata),
+      .i_m_axi_rresp(rresp),
+      .i_m_axi_rlast(rlast)
+  );
+
+  // Segment table sequencer and segment finder on their own, for the pin checks
+  localparam int PIN_NSEG = 40;
+
+  logic table_clear;
+  logic table_wr_valid;
+  logic table_wr_ready;
+  cor_ring_pkg::cor_seg_req_t table_wr_req;
+  logic table_wr_done;
+  logic table_wr_ok;
+  logic table_pin_valid;
+  logic table_pin_ready;
+  cor_ring_pkg::cor_seg_req_t table_pin_req;
+  logic table_pin_done;
+  logic table_pin_ok;
+  cor_seg_entry_t table_pin_entry;
+  logic [MAX_SEGMENTS-1:0] table_pinned;
+  logic finder_start;
+  logic finder_from_zero;
+  logic [SEG_W-1:0] finder_after;
+  logic finder_done;
+  logic finder_found;
+  logic [SEG_W-1:0] finder_segment;
+
+  cor_ring_seq u_table (
+      .clk(clk),
+      .rst_n(rst_n),
+      .i_clear(table_clear),
+      .i_wr_valid(table_wr_valid),
+      .o_wr_ready(table_wr_ready),
+      .i_wr_req(table_wr_req),
+      .o_wr_done(table_wr_done),
+      .o_wr_ok(table_wr_ok),
+      .i_pin_valid(table_pin_valid),
+      .o_pin_ready(table_pin_ready),
+      .i_pin_req(table_pin_req),
+      .o_pin_done(table_pin_done),
+      .o_pin_ok(table_pin_ok),
+      .o_pin_entry(table_pin_entry),
+      .o_pinned(table_pinned)
+  );
+
+  cor_ring_pick u_finder (
+      .clk(clk),
+      .rst_n(rst_n),
+      .i_start(finder_start),
+      .i_from_zero(finder_from_zero),
+      .i_after(finder_after),
+      .i_pinned(table_pinned),
+      .i_nseg(SEG_CNT_W'(PIN_NSEG)),
+      .o_done(finder_done),
+      .o_found(finder_found),
+      .o_segment(finder_segment)
+  );
+
+  cor_axi_mem_model u_memory (
+      .clk(clk),
+      .rst_n(rst_n),
+      .i_awvalid(awvalid),
+      .o_awready(awready),
+      .i_awid(awid),
+      .i_awaddr(awaddr),
+      .i_awlen(awlen),
+      .i_awsize(awsize),
+      .i_awburst(awburst),
+      .i_wvalid(wvalid),
+      .o_wready(wready),
+      .i_wdata(wdata),
+      .i_wstrb(wstrb),
+      .i_wlast(wlast),
+      .o_bvalid(bvalid),
+      .i_bready(bready),
+      .o_bid(bid),
+      .o_bresp(bresp),
+      .i_arvalid(arvalid),
+      .o_arready(arready),
+      .i_arid(arid),
+      .i_araddr(araddr),
+      .i_arlen(arlen),
+      .i_arsize(arsize),
+      .i_arburst(arburst),
+      .o_rvalid(rvalid),
+      .i_rready(rready),
+      .o_rid(rid),
+      .o_rdata(rdata),
+      .o_rresp(rresp),
+      .o_rlast(rlast)
+  );
+
+  string outdir;
+  int errors = 0;
+  longint unsigned cycle = 0;
+  longint unsigned max_cycles = 1000000;
+  cor_tb_rng rng;
+  int frame_file;
+  int req_file;
+  int seg_file;
+  int slot_file;
+  int drop_file;
+  int burst_file;
+  logic [FRAME_W-1:0] prev_frame;
+  int drops = 0;
+  bit logging = 1'b0;
+  bit feeding = 1'b0;
+  int aw_count[16];
+  int fetch_outstanding = 0;
+  int fetch_peak = 0;
+
+  // Stream data of one beat, reproduced by the checker
+  function automatic logic [CHAN_TDATA_W-1:0] beat_data(int unsigned frame, int unsigned beat);
+    logic [CHAN_TDATA_W-1:0] data;
+    for (int word = 0; word < 4; word++) begin
+      logic [31:0] value;
+      value = 32'(frame * 4096 + beat * 4 + 32'(word));
+      value = 32'(value * 32'h9E37_79B1);
+      value = value ^ (value >> 16);
+      data[32*word+:32] = value;
+    end
+    return data;
+  endfunction
+
+  // Client data of a direct write, one pattern per address
+  function automatic logic [AXI_DATA_W-1:0] client_data(logic [AXI_ADDR_W-1:0] addr);
+    return {16{32'(addr[31:0] ^ 32'hA5A5_0000)}};
+  endfunction
+
+  // Clock count, watchdog and logs
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > max_cycles) begin
+      $error("tb: watchdog expired after %0d cycles", cycle);
+      $display("TEST FAILED watchdog");
+      $finish;
+    end
+    if (rst_n && logging) begin
+      if (ring_req_valid && wr_req_ready[WR_RING]) begin
+        $fdisplay(req_file, "%h", ring_req.addr);
+      end
+      if (u_ring.u_seq.ram_en && u_ring.u_seq.ram_we) begin
+        $fdisplay(seg_file, "%0d %h", u_ring.u_seq.ram_addr, u_ring.u_seq.ram_wdata);
+      end
+      if (u_ring.take && u_ring.admit) begin
+        $fdisplay(burst_file, "%0d %h", u_ring.i_req.frame, u_ring.addr_now);
+      end
+      if (u_ring.move) begin
+        $fdisplay(slot_file, "%0d %0d", u_ring.res_seq_r, u_ring.res_seg_r);
+      end
+      if (ring_drop_event) $fdisplay(drop_file, "%0d", prev_frame);
+    end
+    if (rst_n && ring_drop_event) drops++;
+    prev_frame <= req.frame;
+    if (rst_n && awvalid && awready) aw_count[awid]++;
+    if (rst_n && rd_req_valid[RD_FETCH] && rd_req_ready[RD_FETCH]) fetch_outstanding++;
+    if (rst_n && rd_data_valid[RD_FETCH] && rd_last[RD_FETCH]) fetch_outstanding--;
+    if (fetch_outstanding > fetch_peak) fetch_peak = fetch_outstanding;
+  end
+
+  // Outputs quiet in reset and in the first clock after it
+  logic in_reset_r = 1'b1;
+  always @(posedge clk) begin
+    in_reset_r <= !rst_n;
+  end
+
+  always @(negedge clk) begin
+    if (!rst_n || in_reset_r) begin
+      if (awvalid || wvalid || arvalid || bready || rready || (|wr_req_ready) ||
+          (|wr_data_ready) || (|rd_req_ready) || (|rd_data_valid) || (|wr_resp_valid)) begin
+        errors++;
+        $error(
+            "tb: a valid or ready is high in or just after reset at cycle %0d: %b %b %b %b %b %h %h %h %h %h",
+            cycle, awvalid, wvalid, arvalid, bready, rready, wr_req_ready, wr_data_ready,
+            rd_req_ready, rd_data_valid, wr_resp_valid);
+      end
+    end
+  end
+
+  task automatic fail(input string message);
+    errors++;
+    $error("tb: %s", message);
+  endtask
+
+  // Feed frames at one beat per clock
+  task automatic send_frame(input int unsigned number, input int unsigned epoch,
+                            input int unsigned channels);
+    int beats;
+    beats = int'(channels) / FFT_LANES;
+    if (logging) $fdisplay(frame_file, "%0d %0d %0d %0d", number, epoch, channels, cycle);
+    for (int beat = 0; beat < beats; beat++) begin
+      req_valid <= 1'b1;
+      req <= '0;
+      req.data <= beat_data(number, beat);
+      req.sof <= beat == 0;
+      req.eof <= beat == beats - 1;
+      req.frame <= number;
+      req.epoch <= EPOCH_W'(epoch);
+      @(posedge clk);
+    end
+  endtask
+
+  // Leave the stream idle, which also ends the last frame
+  task automatic idle(input int clocks);
+    req_valid <= 1'b0;
+    repeat (clocks) @(posedge clk);
+  endtask
+
+  // One write burst from a direct client, returns 1 on a fault, 2 on an error response
+  task automatic client_write(input int client, input cor_owner_e owner,
+                              input logic [AXI_ADDR_W-1:0] addr, input int beats,
+                              output int outcome, input bit now = 1'b0);
+    int pulled;
+    int waited;
+    bit took;
+
+    // Drive on falling edges and sample on rising ones, so concurrent tasks never race
+    if (!now) @(negedge clk);
+    cl_req[client] = '{addr: addr, len: AXI_LEN_W'(beats - 1), owner: owner};
+    cl_req_valid[client] = 1'b1;
+    cl_data_valid[client] = 1'b1;
+    cl_data[client] = client_data(addr);
+    do @(posedge clk); while (!wr_req_ready[client]);
+    @(negedge clk);
+    cl_req_valid[client] = 1'b0;
+    pulled = 0;
+    outcome = -1;
+    waited = 0;
+    while ((pulled < beats || outcome < 0) && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+      took = wr_data_ready[client] && wr_data_valid[client];
+      if (took) pulled++;
+      if (wr_req_fault[client]) outcome = 1;
+      if (wr_resp_valid[client]) outcome = wr_resp_err[client] ? 2 : 0;
+      @(negedge clk);
+      if (took) begin
+        cl_data[client] = client_data(addr + AXI_ADDR_W'(pulled * BEAT_BYTES));
+        if (pulled == beats) cl_data_valid[client] = 1'b0;
+      end
+    end
+    cl_data_valid[client] = 1'b0;
+    if (pulled != beats)
+      fail($sformatf("client %0d: %0d of %0d beats pulled", client, pulled, beats));
+    if (outcome < 0) fail($sformatf("client %0d: no response", client));
+  endtask
+
+  // One read burst, returns 1 on a fault, 2 on an error beat
+  task automatic client_read(input int client, input cor_owner_e owner,
+                             input logic [AXI_ADDR_W-1:0] addr, input int beats,
+                             output int outcome);
+    int received;
+    int waited;
+    @(negedge clk);
+    rd_req[client] = '{addr: addr, len: AXI_LEN_W'(beats - 1), owner: owner};
+    rd_req_valid[client] = 1'b1;
+    do @(posedge clk); while (!rd_req_ready[client]);
+    @(negedge clk);
+    rd_req_valid[client] = 1'b0;
+    received = 0;
+    outcome = -1;
+    waited = 0;
+    while (outcome < 0 && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+      if (rd_req_fault[client]) outcome = 1;
+      if (rd_data_valid[client]) begin
+        if (rd_err[client]) outcome = 2;
+        else if (rd_data != client_data(addr + AXI_ADDR_W'(received * BEAT_BYTES)))
+          fail($sformatf("read client %0d: beat %0d data wrong", client, received));
+        received++;
+        if (rd_last[client] != (received == beats))
+          fail($sformatf("read client %0d: last on beat %0d", client, received));
+        if (rd_last[client] && outcome < 0) outcome = 0;
+      end
+    end
+    if (outcome < 0) fail($sformatf("read client %0d: no data", client));
+  endtask
+
+  // Keep a client requesting one-beat bursts for a while, return the grants it got
+  task automatic hammer(input int client, input int clocks, output int grants);
+    cor_owner_e owner;
+    logic [AXI_ADDR_W-1:0] addr;
+    int pulled;
+    int responses;
+    owner = (client == WR_HIST) ? OWNER_INST0 : cor_owner_e'(client - 1);
+    addr = INST_BASE[int'(owner)] + ((client == WR_HIST) ? 40'hC000 : 40'h8000);
+    grants = 0;
+    pulled = 0;
+    responses = 0;
+    @(negedge clk);
+    cl_req[client] = '{addr: addr, len: AXI_LEN_W'(0), owner: owner};
+    cl_data[client] = client_data(addr);
+    cl_req_valid[client] = 1'b1;
+    cl_data_valid[client] = 1'b1;
+    for (int clock = 0; clock < clocks || pulled < grants || responses < grants; clock++) begin
+      @(posedge clk);
+      if (wr_req_valid[client] && wr_req_ready[client]) grants++;
+      if (wr_data_valid[client] && wr_data_ready[client]) pulled++;
+      if (wr_resp_valid[client]) responses++;
+      @(negedge clk);
+      if (clock >= clocks) cl_req_valid[client] = 1'b0;
+      cl_data_valid[client] = pulled < grants || cl_req_valid[client];
+      if (clock > clocks + 2000) begin
+        fail($sformatf(
+             "hammer client %0d: %0d grants, %0d pulled, %0d responses",
+             client,
+             grants,
+             pulled,
+             responses
+             ));
+        break;
+      end
+    end
+    cl_req_valid[client]  = 1'b0;
+    cl_data_valid[client] = 1'b0;
+  endtask
+
+  task automatic expect_value(input string what, input int got, input int want);
+    if (got != want) fail($sformatf("%s: got %0d, expected %0d", what, got, want));
+    else $display("tb: %s = %0d as expected", what, got);
+  endtask
+
+  // Phase 1, frames into the ring with a memory stall in the middle
+  // Other write clients at moderate load while the ring runs
+  cor_tb_rng background_rng;
+  bit background_run = 1'b0;
+  int background_active = 0;
+  int background_bursts = 0;
+  logic [AXI_ADDR_W-1:0] background_beats[$];
+
+  task automatic background_writer(input int client);
+    cor_owner_e owner;
+    logic [AXI_ADDR_W-1:0] base;
+    int offset;
+    int beats;
+    int outcome;
+    owner  = (client == WR_HIST) ? OWNER_INST0 : cor_owner_e'(client - 1);
+    base   = INST_BASE[int'(owner)] + ((client == WR_HIST) ? 40'hC000 : 40'h8000);
+    offset = 0;
+    background_active++;
+    while (background_run) begin
+      beats = int'(background_rng.range(1, 8));
+      client_write(client, owner, base + AXI_ADDR_W'(offset), beats, outcome);
+      if (outcome != 0) fail($sformatf("background client %0d: outcome %0d", client, outcome));
+      for (int beat = 0; beat < beats; beat++) begin
+        background_beats.push_back(base + AXI_ADDR_W'(offset + beat * BEAT_BYTES));
+      end
+      offset = (offset + 512) % 32'h4000;
+      background_bursts++;
+      repeat (background_rng.range(20, 200)) @(posedge clk);
+    end
+    background_active--;
+  endtask
+
+  // Stall the memory for a while, logged for the checker
+  task automatic stall_memory(input int clocks);
+    $display("tb: memory stalls at cycle %0d", cycle);
+    $fdisplay(frame_file, "stall %0d", cycle);
+    u_memory.set_backpressure(0, 100);
+    fork
+      begin
+        repeat (clocks) @(posedge clk);
+        u_memory.set_backpressure(80, 90);
+        $fdisplay(frame_file, "resume %0d", cycle);
+        $display("tb: memory resumes at cycle %0d", cycle);
+      end
+    join_none
+  endtask
+
+  // Phase 1, random frames with mode changes, then two stalls that cut frames
+  task automatic ring_traffic(input int frames_total, output int next_frame);
+    int number;
+    int epoch;
+    int channels;
+    int run;
+    int sizes[4] = '{256, 768, 1024, 2048};
+    number = 0;
+    epoch  = 3;
+    while (number < frames_total) begin
+      channels = sizes[rng.range(0, 3)];
+      run = int'(rng.range(3, 16));
+      // Open with 3 KB frames past a segment end, so one frame spans two segments
+      if (number == 0) begin
+        channels = 768;
+        run = 25;
+      end
+      for (int index = 0; index < run && number < frames_total; index++) begin
+        send_frame(number, epoch, channels);
+        if (rng.chance(20)) idle(int'(rng.range(1, 30)));
+        number++;
+      end
+      epoch = (epoch + 1) % 256;
+      // The channelizer leaves at least four new hops between modes
+      idle(256);
+    end
+
+    // Stall at the start of an 8 KB frame, which loses its fifth burst
+    stall_memory(1500);
+    for (int index = 0; index < 6; index++) begin
+      send_frame(number, epoch, 2048);
+      number++;
+    end
+    idle(1200);
+
+    // Stall once an 8 KB frame has crossed a segment end
+    while (u_ring.offset_r < u_ring.seg_bytes - 3 * 1024 || u_ring.offset_r == u_ring.seg_bytes) begin
+      send_frame(number, epoch, 768);
+      number++;
+    end
+    fork
+      begin
+        while (!u_ring.pending_r) @(posedge clk);
+        stall_memory(1500);
+      end
+    join_none
+    for (int index = 0; index < 6; index++) begin
+      send_frame(number, epoch, 2048);
+      number++;
+    end
+    idle(1200);
+    for (int index = 0; index < 4; index++) begin
+      send_frame(number, epoch, 1024);
+      number++;
+    end
+    next_frame = number;
+  endtask
+
+  // One segment table operation through the writer or the pin port
+  task automatic table_op(input bit pin_port, input cor_ring_pkg::cor_seg_op_e op,
+                          input int segment, input int inst, input int seq, output bit ok);
+    cor_ring_pkg::cor_seg_req_t request;
+    request = '0;
+    request.op = op;
+    request.segment = SEG_W'(segment);
+    request.inst = INST_W'(inst);
+    request.entry.seq = SLOT_SEQ_W'(seq);
+    request.entry.written = op == cor_ring_pkg::SEG_OP_CLOSE;
+    request.entry.valid_bytes = SEG_BYTES_W'(1 << SEG_LOG2);
+    if (pin_port) begin
+      table_pin_req   <= request;
+      table_pin_valid <= 1'b1;
+      do @(posedge clk); while (!table_pin_ready);
+      table_pin_valid <= 1'b0;
+      do @(posedge clk); while (!table_pin_done);
+      ok = table_pin_ok;
+    end else begin
+      table_wr_req   <= request;
+      table_wr_valid <= 1'b1;
+      do @(posedge clk); while (!table_wr_ready);
+      table_wr_valid <= 1'b0;
+      do @(posedge clk); while (!table_wr_done);
+      ok = table_wr_ok;
+    end
+  endtask
+
+  // Next unpinned segment after a start, by a plain search over the pins set here
+  function automatic int next_free(input bit pins[PIN_NSEG], input int after, input bit from_zero);
+    for (int step = from_zero ? 0 : 1; step <= PIN_NSEG; step++) begin
+      int candidate;
+      candidate = from_zero ? step : (after + step) % PIN_NSEG;
+      if (step < PIN_NSEG && !pins[candidate] && (from_zero || candidate != after))
+        return candidate;
+    end
+    return -1;
+  endfunction
+
+  task automatic find(input int after, input bit from_zero, output int segment);
+    finder_after <= SEG_W'(after);
+    finder_from_zero <= from_zero;
+    finder_start <= 1'b1;
+    @(posedge clk);
+    finder_start <= 1'b0;
+    do @(posedge clk); while (!finder_done);
+    segment = finder_found ? int'(finder_segment) : -1;
+  endtask
+
+  // Phase 4, pins in the segment table and the unpinned segment finder
+  task automatic pin_checks();
+    bit ok;
+    bit pins[PIN_NSEG];
+    int got;
+    int want;
+    int mismatches;
+    table_clear <= 1'b1;
+    @(posedge clk);
+    table_clear <= 1'b0;
+    do @(posedge clk); while (!table_wr_ready);
+
+    // Pin rules
+    table_op(0, cor_ring_pkg::SEG_OP_RESERVE, 3, 0, 7, ok);
+    expect_value("reserve of a free segment", int'(ok), 1);
+    table_op(1, cor_ring_pkg::SEG_OP_PIN, 3, 1, 7, ok);
+    expect_value("pin of a reserved segment", int'(ok), 0);
+    table_op(0, cor_ring_pkg::SEG_OP_CLOSE, 3, 0, 7, ok);
+    table_op(1, cor_ring_pkg::SEG_OP_PIN, 3, 1, 6, ok);
+    expect_value("pin with a stale sequence number", int'(ok), 0);
+    table_op(1, cor_ring_pkg::SEG_OP_PIN, 3, 1, 7, ok);
+    expect_value("pin of a written segment", int'(ok), 1);
+    expect_value("pinned bit", int'(table_pinned[3]), 1);
+    table_op(0, cor_ring_pkg::SEG_OP_RESERVE, 3, 0, 8, ok);
+    expect_value("reserve of a pinned segment", int'(ok), 0);
+    table_op(1, cor_ring_pkg::SEG_OP_PIN, 3, 2, 7, ok);
+    table_op(1, cor_ring_pkg::SEG_OP_UNPIN, 3, 1, 0, ok);
+    expect_value("pinned bit with one pin left", int'(table_pinned[3]), 1);
+    expect_value("pins read back", int'(table_pin_entry.pins), 6);
+    table_op(1, cor_ring_pkg::SEG_OP_UNPIN, 3, 2, 0, ok);
+    expect_value("pinned bit after the last unpin", int'(table_pinned[3]), 0);
+
+    // Random pins against a plain search
+    foreach (pins[index]) pins[index] = 0;
+    mismatches = 0;
+    for (int round = 0; round < 24; round++) begin
+      int segment;
+      segment = int'(rng.range(0, PIN_NSEG - 1));
+      if (pins[segment]) begin
+        table_op(1, cor_ring_pkg::SEG_OP_UNPIN, segment, 0, 0, ok);
+        pins[segment] = 0;
+      end else begin
+        table_op(0, cor_ring_pkg::SEG_OP_RESERVE, segment, 0, 100 + round, ok);
+        table_op(0, cor_ring_pkg::SEG_OP_CLOSE, segment, 0, 100 + round, ok);
+        table_op(1, cor_ring_pkg::SEG_OP_PIN, segment, 0, 100 + round, ok);
+        pins[segment] = 1;
+      end
+      for (int probe = 0; probe < 4; probe++) begin
+        int after;
+        bit from_zero;
+        after = int'(rng.range(0, PIN_NSEG - 1));
+        from_zero = probe == 0;
+        find(after, from_zero, got);
+        want = next_free(pins, after, from_zero);
+        if (got != want) begin
+          mismatches++;
+          fail(
+              $sformatf(
+              "finder after %0d (from zero %0d) gave %0d, expected %0d", after, from_zero, got, want
+              ));
+        end
+      end
+    end
+    expect_value("finder mismatches over 96 searches", mismatches, 0);
+
+    // A clear drops every pin
+    table_clear <= 1'b1;
+    @(posedge clk);
+    table_clear <= 1'b0;
+    do @(posedge clk); while (!table_wr_ready);
+    expect_value("pins after a clear", $countones(table_pinned), 0);
+  endtask
+
+  initial begin
+    int outcome;
+    int next_frame;
+    int aw_before;
+    int frames_total;
+    int summary;
+    outdir = plusarg_outdir();
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    rng = new(plusarg_seed(5));
+    frame_file = $fopen({outdir, "/frames.txt"}, "w");
+    req_file = $fopen({outdir, "/reqs.txt"}, "w");
+    seg_file = $fopen({outdir, "/seg_writes.txt"}, "w");
+    slot_file = $fopen({outdir, "/slot_writes.txt"}, "w");
+    drop_file = $fopen({outdir, "/ring_drops.txt"}, "w");
+    burst_file = $fopen({outdir, "/bursts.txt"}, "w");
+
+    // Configure windows and hold reset
+    rst_n = 1'b0;
+    req_valid = 1'b0;
+    req = '0;
+    ring_enable = 1'b0;
+    ring_window = '{base: RING_BASE, size: AXI_ADDR_W'(RING_BYTES)};
+    for (int c = 0; c < NUM_WR_CLIENTS; c++) begin
+      cl_req_valid[c]  = 1'b0;
+      cl_data_valid[c] = 1'b0;
+    end
+    rd_req_valid = '0;
+    for (int c = 1; c < NUM_WR_CLIENTS; c++) begin
+      cl_req[c]  = '0;
+      cl_data[c] = '0;
+    end
+    for (int c = 0; c < NUM_RD_CLIENTS; c++) rd_req[c] = '0;
+    table_clear = 1'b0;
+    table_wr_valid = 1'b0;
+    table_wr_req = '0;
+    table_pin_valid = 1'b0;
+    table_pin_req = '0;
+    finder_start = 1'b0;
+    finder_from_zero = 1'b0;
+    finder_after = '0;
+    for (int i = 0; i < NUM_INST; i++) window[i] = '{base: INST_BASE[i], size: INST_SIZE};
+    window[OWNER_RING_IDX] = ring_window;
+    window_en = '1;
+    u_memory.set_latency(100, 100, 20);
+    u_memory.set_backpressure(80, 90);
+    logging = 1'b1;
+    idle(5);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    // Phase 1
+    $display("tb: phase 1, ring traffic at 16 B per clock");
+    ring_enable <= 1'b1;
+    idle(1200);
+    frames_total   = 120;
+    background_rng = new(plusarg_seed(9));
+    background_run = 1'b1;
+    for (int client = 1; client < NUM_WR_CLIENTS; client++) begin
+      fork
+        automatic int writer = client;
+        background_writer(writer);
+      join_none
+    end
+    ring_traffic(frames_total, next_frame);
+    idle(1);
+    background_run = 1'b0;
+    while (background_active != 0) @(posedge clk);
+    foreach (background_beats[index]) begin
+      if (u_memory.peek(background_beats[index]) != client_data(background_beats[index])) begin
+        fail($sformatf("background write at %h not in memory", background_beats[index]));
+        break;
+      end
+    end
+    $display("tb: %0d background bursts beside the ring, data checked", background_bursts);
+    idle(200);
+    ring_enable <= 1'b0;
+    idle(600);
+    logging = 1'b0;
+    if (ring_running) fail("ring still running after disable");
+    if (ring_fault) fail("ring fault in phase 1");
+    u_memory.dump_range(RING_BASE, 64'(RING_BYTES), {outdir, "/ring_mem.txt"});
+    $display("tb: phase 1 done at cycle %0d, %0d frames, %0d ring drops", cycle, next_frame, drops);
+    summary = $fopen({outdir, "/summary.txt"}, "w");
+    $fdisplay(summary, "drops %0d", drops);
+    $fclose(summary);
+    $fclose(frame_file);
+    $fclose(req_file);
+    $fclose(seg_file);
+    $fclose(slot_file);
+    $fclose(drop_file);
+    $fclose(burst_file);
+
+    // Phase 2, direct clients of the memory manager
+    $display("tb: phase 2, window checks, 4 KB rule, errors and reads");
+    u_memory.set_backpressure(90, 90);
+    u_memory.set_latency(100, 100, 0);
+    aw_before = aw_count[2];
+    client_write(2, OWNER_INST1, INST_BASE[1] + INST_SIZE - 64 * 2, 4, outcome);
+    expect_value("write past the window end refused", outcome, 1);
+    expect_value("AW issued for the refused write", aw_count[2] - aw_before, 0);
+    client_write(2, OWNER_INST1, INST_BASE[0], 1, outcome);
+    expect_value("write into another window refused", outcome, 1);
+    client_write(2, OWNER_INST1, INST_BASE[1] + 40'h400, 4, outcome);
+    expect_value("write inside the window", outcome, 0);
+    for (int beat = 0; beat < 4; beat++) begin
+      if (u_memory.peek(
+              INST_BASE[1] + 40'h400 + AXI_ADDR_W'(beat * BEAT_BYTES)
+          ) != client_data(
+              INST_BASE[1] + 40'h400 + AXI_ADDR_W'(beat * BEAT_BYTES)
+          ))
+        fail($sformatf("write inside the window: beat %0d not in memory", beat));
+    end
+    aw_before = aw_count[3];
+    client_write(3, OWNER_INST2, INST_BASE[2] + 40'h1000 - 64, 2, outcome);
+    expect_value("write across 4 KB refused", outcome, 1);
+    expect_value("AW issued for the 4 KB crossing", aw_count[3] - aw_before, 0);
+    if (u_memory.peek(INST_BASE[2] + 40'h1000 - 64) != '0) fail("refused write reached memory");
+    u_memory.add_error_range(INST_BASE[3] + 40'h800, INST_BASE[3] + 40'hFFF, 2'b10);
+    fork
+      begin : watch_fault
+        bit seen;
+        seen = 0;
+        repeat (600) begin
+          @(posedge clk);
+          if (owner_fault[OWNER_INST3]) seen = 1;
+        end
+        expect_value("owner fault on SLVERR", int'(seen), 1);
+      end
+      begin
+        client_write(4, OWNER_INST3, INST_BASE[3] + 40'h800, 2, outcome);
+        expect_value("write with SLVERR response", outcome, 2);
+      end
+    join
+    client_write(5, OWNER_INST0, INST_BASE[0] + 40'h40, 1, outcome);
+    expect_value("history write inside the window", outcome, 0);
+    client_read(RD_FETCH, OWNER_INST1, INST_BASE[1] + 40'h400, 4, outcome);
+    expect_value("read inside the window", outcome, 0);
+    client_read(RD_HIST, OWNER_INST0, INST_BASE[0] + INST_SIZE, 1, outcome);
+    expect_value("read outside the window refused", outcome, 1);
+    client_read(RD_DUMP, OWNER_RING, RING_BASE + 40'hFC0, 2, outcome);
+    expect_value("read across 4 KB refused", outcome, 1);
+    client_read(RD_DUMP, OWNER_INST3, INST_BASE[3] + 40'h800, 1, outcome);
+    expect_value("read with SLVERR response", outcome, 2);
+    window_en[OWNER_INST2] = 1'b0;
+    client_write(3, OWNER_INST2, INST_BASE[2], 1, outcome);
+    expect_value("write to a disabled window refused", outcome, 1);
+    window_en[OWNER_INST2] = 1'b1;
+
+    // Five clients asking at once share the writes in turn
+    begin
+      int grants[NUM_WR_CLIENTS];
+      int total;
+      fork
+        hammer(1, 1500, grants[1]);
+        hammer(2, 1500, grants[2]);
+        hammer(3, 1500, grants[3]);
+        hammer(4, 1500, grants[4]);
+        hammer(5, 1500, grants[5]);
+      join
+      total = 0;
+      for (int client = 1; client < NUM_WR_CLIENTS; client++) total += grants[client];
+      for (int client = 1; client < NUM_WR_CLIENTS; client++) begin
+        $display("tb: client %0d got %0d of %0d grants", client, grants[client], total);
+        if (grants[client] * 10 < total) fail($sformatf("client %0d starved", client));
+      end
+    end
+
+    // Reads of three clients at once come back to their own client
+    fork
+      begin
+        for (int index = 0; index < 4; index++) begin
+          client_read(RD_FETCH, OWNER_INST1, INST_BASE[1] + 40'h400, 4, outcome);
+          expect_value("concurrent fetch read", outcome, 0);
+        end
+      end
+      begin
+        for (int index = 0; index < 4; index++) begin
+          client_read(RD_HIST, OWNER_INST0, INST_BASE[0] + 40'h40, 1, outcome);
+          expect_value("concurrent history read", outcome, 0);
+        end
+      end
+      begin
+        for (int index = 0; index < 4; index++) begin
+          client_read(RD_DUMP, OWNER_INST1, INST_BASE[1] + 40'h440, 3, outcome);
+          expect_value("concurrent dump read", outcome, 0);
+        end
+      end
+    join
+
+    // Many fetch reads at once stay under the fetch cap
+    fetch_peak = 0;
+    rd_req[RD_FETCH] <= '{addr: INST_BASE[1] + 40'h400, len: AXI_LEN_W'(1), owner: OWNER_INST1};
+    rd_req_valid[RD_FETCH] <= 1'b1;
+    u_memory.set_latency(200, 100, 0);
+    idle(400);
+    rd_req_valid[RD_FETCH] <= 1'b0;
+    idle(600);
+    expect_value("fetch reads in flight at most", fetch_peak, FETCH_MAX_READS);
+    expect_value("fetch reads left over", fetch_outstanding, 0);
+
+    // Phase 3, reset in mid-traffic and a request in the first clock after it
+    $display("tb: phase 3, reset in mid-traffic");
+    u_memory.set_latency(100, 100, 20);
+    u_memory.set_backpressure(80, 90);
+    ring_enable <= 1'b1;
+    idle(1200);
+    fork
+      send_frame(1000, 7, 2048);
+      begin
+        repeat (300) @(posedge clk);
+        @(negedge clk);
+        rst_n = 1'b0;
+        repeat (3) @(posedge clk);
+        @(negedge clk);
+        rst_n = 1'b1;
+        client_write(2, OWNER_INST1, INST_BASE[1] + 40'h800, 2, outcome, 1'b1);
+        expect_value("write presented in the first clock after reset", outcome, 0);
+      end
+    join
+    aw_before = aw_count[0];
+    idle(1200);
+    send_frame(1001, 8, 1024);
+    send_frame(1002, 8, 1024);
+    idle(600);
+    if (aw_count[0] - aw_before != 8)
+      fail($sformatf("ring after reset wrote %0d bursts, expected 8", aw_count[0] - aw_before));
+    else $display("tb: ring writes again after reset");
+    if (ring_fault) fail("ring fault after reset");
+
+    // The ring keeps pace while every other write client asks all the time
+    begin
+      int grants[NUM_WR_CLIENTS];
+      int drops_before;
+      drops_before = drops;
+      aw_before = aw_count[0];
+      fork
+        hammer(1, 3000, grants[1]);
+        hammer(2, 3000, grants[2]);
+        hammer(3, 3000, grants[3]);
+        hammer(4, 3000, grants[4]);
+        hammer(5, 3000, grants[5]);
+        begin
+          for (int index = 0; index < 10; index++) send_frame(1010 + index, 8, 1024);
+          idle(400);
+        end
+      join
+      expect_value("ring drops with every client busy", drops - drops_before, 0);
+      expect_value("ring bursts with every client busy", aw_count[0] - aw_before, 40);
+    end
+
+    // An error response on a ring write faults the ring and stops it
+    u_memory.add_error_range(RING_BASE, RING_BASE + AXI_ADDR_W'(RING_BYTES - 1), 2'b10);
+    fork
+      begin : watch_ring
+        bit seen;
+        seen = 0;
+        repeat (1200) begin
+          @(posedge clk);
+          if (owner_fault[OWNER_RING]) seen = 1;
+        end
+        expect_value("ring owner fault on SLVERR", int'(seen), 1);
+      end
+      begin
+        send_frame(1003, 8, 1024);
+        send_frame(1004, 8, 1024);
+        idle(600);
+      end
+    join
+    expect_value("ring fault after SLVERR", int'(ring_fault), 1);
+    expect_value("ring stopped after the fault", int'(ring_running), 0);
+    ring_enable <= 1'b0;
+    idle(4);
+    expect_value("ring fault cleared by disable", int'(ring_fault), 0);
+    u_memory.clear_error_ranges();
+    if (u_memory.error_count != 0)
+      fail($sformatf("memory model saw %0d protocol errors", u_memory.error_count));
+
+    $display("tb: phase 4, pins and the segment finder");
+    pin_checks();
+
+    $display("tb: done at cycle %0d", cycle);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED %0d errors", errors);
+    $finish;
+  end
+
+endmodule

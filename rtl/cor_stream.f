@@ -1,0 +1,9 @@
+rtl/cor_ring_pkg.sv
+rtl/cor_mem_fifo.sv
+rtl/cor_requant.sv
+rtl/cor_ring_pick.sv
+rtl/cor_ring_seq.sv
+rtl/cor_ring_buffer.sv
+rtl/cor_ring.sv
+rtl/cor_mem_port.sv
+rtl/cor_mem.sv
