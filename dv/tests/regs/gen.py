@@ -1,0 +1,701 @@
+#!/usr/bin/env python3
+"""Command script and expected values for the control register test.
+
+Writes OUTDIR/commands.txt, one command per line as four hex fields:
+  W addr data -        write and wait for the response
+  R addr expect mask   read and compare the masked value
+  P addr expect mask   poll until the masked value matches
+  S id value -         drive a testbench input (1 fault, 2 pinned, 3 mode-change delay, 4 ring running)
+  X id index expect    compare a port of the unit
+  H addr data -        write that must be held until the mode change takes effect
+  E cycles - -         random events, then counters, logs and sticky flags checked by the testbench
+  B count - -          back-to-back reads and writes
+  Z - - -              reset in mid-traffic, then an access in the first clock after it
+  C cycles - -         wait
+  M step - -           progress marker
+"""
+
+import random
+import sys
+from pathlib import Path
+
+# Register map, typed from the interface specification
+ID_VALUE = 0x43465242
+VERSION_VALUE = 0x00010000
+CAPS_VALUE = 0x0400404C
+ID, VERSION, CAPS, SCRATCH = 0x000, 0x004, 0x008, 0x00C
+CHAN_MODE, CHAN_SCALE, CHAN_SHIFT, CHAN_COMMIT = 0x010, 0x014, 0x018, 0x01C
+CHAN_STATUS, CHAN_ACTIVE = 0x020, 0x024
+COEF_ADDR, COEF_DATA, GAIN_ADDR, GAIN_DATA, DELAY_ADDR, DELAY_DATA = 0x030, 0x034, 0x038, 0x03C, 0x040, 0x044
+RING_BASE_LO, RING_BASE_HI, RING_SEG, RING_CTRL, RING_STATUS, RING_SLOT = 0x050, 0x054, 0x058, 0x05C, 0x060, 0x064
+COUNTERS = [0x080, 0x084, 0x088, 0x08C, 0x090, 0x094, 0x098, 0x09C, 0x0A0, 0x0A4, 0x0A8, 0x0AC]
+IRQ_STATUS, IRQ_ENABLE = 0x0C0, 0x0C4
+
+INST_BASE, INST_STRIDE = 0x1000, 0x100
+CMD, STATE, NDM, DM0, DMSTEP, INTEG, NORM = 0x00, 0x04, 0x08, 0x0C, 0x10, 0x14, 0x18
+SK_LOW, SK_HIGH, THRESH, BOXCAR, SIFT = 0x1C, 0x20, 0x24, 0x28, 0x2C
+WIN_BASE_LO, WIN_BASE_HI, WIN_SIZE_LO, WIN_SIZE_HI = 0x30, 0x34, 0x38, 0x3C
+PIN_QUOTA, TOKEN, DUMP_SPAN, LOAD = 0x40, 0x44, 0x48, 0x4C
+INST_IRQ_STATUS, INST_IRQ_ENABLE = 0xA0, 0xA4
+
+# Writable bits of each RW register
+GLOBAL_RW = {
+    SCRATCH: 0xFFFFFFFF, CHAN_MODE: 0x707, CHAN_SCALE: 0x3FFF, CHAN_SHIFT: 0xF0F,
+    COEF_ADDR: 0x7FFF, GAIN_ADDR: 0xFFF, DELAY_ADDR: 0xFFF,
+    RING_BASE_LO: 0xFFFF0000, RING_BASE_HI: 0xFF, RING_SEG: 0x07FF001F, IRQ_ENABLE: 0xFF,
+}
+INST_RW = {
+    NDM: 0xFFF, DM0: 0xFFFFF, DMSTEP: 0xFFF, INTEG: 0x1F01FF, NORM: 0x33F, SK_LOW: 0xFFFF,
+    SK_HIGH: 0xFFFF, THRESH: 0xFFFFFFFF, BOXCAR: 0xF1F, SIFT: 0xFF03FFFF,
+    WIN_BASE_LO: 0xFFFFFFFF, WIN_BASE_HI: 0xFF, WIN_SIZE_LO: 0xFFFFFFFF, WIN_SIZE_HI: 0xFF,
+    PIN_QUOTA: 0x7FF, TOKEN: 0x07FFFFFF, DUMP_SPAN: 0xFFFFFFFF, INST_IRQ_ENABLE: 0x3F,
+}
+
+# Commit results
+OK, RANGE, LOADR, DELAY, STEP, NF, WSIZE, OVERLAP, QUOTA, BUSY = 0, 1, 2, 3, 4, 5, 6, 7, 8, 9
+IDLE, RUNNING, FAULTED = 0, 1, 2
+CHANNELS = [256, 512, 768, 1024, 1536, 2048, 3072, 4096]
+LOAD_LIMIT = 15099494  # floor(14.4 x 2^20)
+ALL = 0xFFFFFFFF
+BACK_TO_BACK = 64
+
+# Observed ports
+OBS_COMMITS, OBS_RESTARTS, OBS_RING_ENABLE, OBS_IRQ_GLOBAL, OBS_IRQ_INST = 0, 1, 2, 3, 4
+OBS_COEF_COUNT, OBS_COEF_ADDR, OBS_COEF_DATA, OBS_COEF_MODE = 6, 7, 8, 9
+OBS_GAIN_COUNT, OBS_GAIN_ADDR, OBS_GAIN_DATA = 10, 11, 12
+OBS_DELAY_COUNT, OBS_DELAY_ADDR, OBS_DELAY_DATA = 13, 14, 15
+OBS_STATE, OBS_NDM, OBS_NT, OBS_NF, OBS_WIN_BASE, OBS_QUOTA = 16, 17, 18, 19, 20, 21
+OBS_RING_BASE, OBS_RING_SIZE, OBS_NSEG, OBS_SEG_LOG2, OBS_CHAN_MODE, OBS_LOAD = 22, 23, 24, 25, 26, 27
+
+
+def ceil_div(a, b):
+    return -(-a // b)
+
+
+def admitted_load(ndm, dm0, step, nt, nf):
+    """Load of a block, written from the admission rule."""
+    jobs = ceil_div(ndm, 64)
+    sizes = [ndm // jobs + (1 if j < ndm % jobs else 0) for j in range(jobs)]
+    assert sum(sizes) == ndm and max(sizes) - min(sizes) <= 1
+    d_max = ceil_div(dm0 + (ndm - 1) * step, 256)
+    tiles = ceil_div(d_max + 256, 16) + 1
+    work = sum(max(128 * g, 9 * tiles) for g in sizes)
+    return ceil_div(2**13 * work, nf * nt)
+
+
+def overlap(base_a, size_a, base_b, size_b):
+    return size_a > 0 and size_b > 0 and base_a < base_b + size_b and base_b < base_a + size_a
+
+
+class Model:
+    """Register state the test predicts."""
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.shadow = [self.empty_cfg() for _ in range(4)]
+        self.active = [self.empty_cfg() for _ in range(4)]
+        self.state = [IDLE] * 4
+        self.load = [0] * 4
+        self.result = [OK] * 4
+        self.cause = [0] * 4
+        self.pinned = [0] * 4
+        self.inst_irq = [0] * 4
+        self.restarts = [0] * 4
+        self.mode = 0
+        self.chan_shadow_mode = 0
+        self.commits = 0
+        self.ring = dict(base=0, log2=0, nseg=0, enabled=False, refused=False)
+
+    @staticmethod
+    def empty_cfg():
+        return dict(ndm=0, dm0=0, step=0, nt=0, nf=0, sk=0, base=0, size=0, quota=0)
+
+    def ring_window(self):
+        return self.ring["base"], self.ring["nseg"] << self.ring["log2"]
+
+    def quota_sum(self, committing=None, quota=0):
+        total = 0
+        for k in range(4):
+            if k == committing:
+                q = quota
+            elif self.state[k] != IDLE:
+                q = self.active[k]["quota"]
+            else:
+                q = 0
+            total += max(q, self.pinned[k])
+        return total
+
+    def check_instance(self, i):
+        """Result of a commit of instance i, in the documented order."""
+        cfg = self.shadow[i]
+        if self.state[i] == FAULTED:
+            return BUSY, None
+        if not (1 <= cfg["ndm"] <= 2048 and 1 <= cfg["nt"] <= 256 and 1 <= cfg["nf"] <= 16 and cfg["sk"] <= 2):
+            return RANGE, None
+        if cfg["dm0"] + (cfg["ndm"] - 1) * cfg["step"] >= 4096 * 256:
+            return DELAY, None
+        if cfg["step"] > 8 * 256:
+            return STEP, None
+        channels = CHANNELS[self.mode]
+        if channels % cfg["nf"]:
+            return NF, None
+        need = channels // cfg["nf"] * 16384 + cfg["ndm"] * 320
+        if cfg["base"] % 4096 or cfg["base"] + cfg["size"] > 2**40 or cfg["size"] < need:
+            return WSIZE, None
+        for k in range(4):
+            if k != i and self.state[k] != IDLE and overlap(cfg["base"], cfg["size"], self.active[k]["base"], self.active[k]["size"]):
+                return OVERLAP, None
+        if self.ring["enabled"] and overlap(cfg["base"], cfg["size"], *self.ring_window()):
+            return OVERLAP, None
+        if self.quota_sum(i, cfg["quota"]) > max(self.ring["nseg"] - 2, 0):
+            return QUOTA, None
+        load = admitted_load(cfg["ndm"], cfg["dm0"], cfg["step"], cfg["nt"], cfg["nf"])
+        others = sum(self.load[k] for k in range(4) if k != i and self.state[k] == RUNNING)
+        if others + load > LOAD_LIMIT:
+            return LOADR, load
+        return OK, load
+
+    def check_mode(self, new_mode):
+        channels = CHANNELS[new_mode]
+        for k in range(4):
+            if self.state[k] == RUNNING and channels % self.active[k]["nf"]:
+                return NF
+        for k in range(4):
+            cfg = self.active[k]
+            if self.state[k] == RUNNING and cfg["size"] < channels // cfg["nf"] * 16384 + cfg["ndm"] * 320:
+                return WSIZE
+        return OK
+
+    def check_ring(self):
+        ring = self.ring
+        if not (2 <= ring["nseg"] <= 1024 and 16 <= ring["log2"] <= 26):
+            return False
+        base, size = self.ring_window()
+        if base + size > 2**40:
+            return False
+        for k in range(4):
+            if self.state[k] != IDLE and overlap(base, size, self.active[k]["base"], self.active[k]["size"]):
+                return False
+        return self.quota_sum() <= max(ring["nseg"] - 2, 0)
+
+
+class Script:
+    def __init__(self, rng):
+        self.rng = rng
+        self.lines = []
+        self.model = Model()
+        self.step = 0
+
+    def emit(self, op, a=0, b=0, c=0):
+        self.lines.append(f"{op} {a:x} {b:x} {c:x}")
+
+    def marker(self, text):
+        self.step += 1
+        self.lines.append(f"M {self.step:x} 0 0")
+        print(f"step {self.step}: {text}")
+
+    def write(self, addr, data):
+        self.emit("W", addr, data & ALL)
+
+    def read(self, addr, expect, mask=ALL):
+        self.emit("R", addr, expect & mask, mask)
+
+    def poll(self, addr, expect, mask):
+        self.emit("P", addr, expect & mask, mask)
+
+    def observe(self, what, index, expect):
+        self.emit("X", what, index, expect)
+
+    # Instance helpers
+    def inst(self, i, offset):
+        return INST_BASE + INST_STRIDE * i + offset
+
+    def program(self, i, ndm=1, dm0=0, step=0, nt=1, nf=1, sk=0, base=0, size=0, quota=0):
+        cfg = dict(ndm=ndm, dm0=dm0, step=step, nt=nt, nf=nf, sk=sk, base=base, size=size, quota=quota)
+        self.write(self.inst(i, NDM), ndm)
+        self.write(self.inst(i, DM0), dm0)
+        self.write(self.inst(i, DMSTEP), step)
+        self.write(self.inst(i, INTEG), nt | (nf << 16))
+        self.write(self.inst(i, NORM), sk << 4)
+        self.write(self.inst(i, WIN_BASE_LO), base & ALL)
+        self.write(self.inst(i, WIN_BASE_HI), base >> 32)
+        self.write(self.inst(i, WIN_SIZE_LO), size & ALL)
+        self.write(self.inst(i, WIN_SIZE_HI), size >> 32)
+        self.write(self.inst(i, PIN_QUOTA), quota)
+        masks = dict(ndm=0xFFF, dm0=0xFFFFF, step=0xFFF, nt=0x1FF, nf=0x1F, sk=3, base=2**40 - 1, size=2**40 - 1, quota=0x7FF)
+        self.model.shadow[i] = {key: value & masks[key] for key, value in cfg.items()}
+
+    def state_word(self, i):
+        m = self.model
+        return m.state[i] | (m.cause[i] << 4) | (m.result[i] << 8)
+
+    def commit(self, i, expect=None):
+        """Commit instance i and check the outcome against the model."""
+        m = self.model
+        result, load = m.check_instance(i)
+        if expect is not None:
+            assert result == expect, f"case meant to give {expect} gives {result}"
+        self.write(self.inst(i, CMD), 1)
+        self.apply(i, result, load)
+        return result, load
+
+    def apply(self, i, result, load):
+        """Expected state once the commit of instance i is decided."""
+        m = self.model
+        m.result[i] = result
+        if result == OK:
+            m.active[i] = dict(m.shadow[i])
+            m.state[i] = RUNNING
+            m.load[i] = load
+            m.restarts[i] += 1
+            m.inst_irq[i] |= 1 << 3
+        else:
+            m.inst_irq[i] |= 1 << 4
+        self.poll(self.inst(i, STATE), 0, 1 << 12)
+        self.read(self.inst(i, STATE), self.state_word(i), 0x1FFF)
+        self.read(self.inst(i, LOAD), m.load[i])
+        self.observe(OBS_LOAD, i, m.load[i])
+        self.read(self.inst(i, INST_IRQ_STATUS), m.inst_irq[i], 0x3F)
+        self.observe(OBS_RESTARTS, i, m.restarts[i])
+        self.observe(OBS_STATE, i, m.state[i])
+        if result == OK:
+            self.observe(OBS_NDM, i, m.active[i]["ndm"])
+            self.observe(OBS_NT, i, m.active[i]["nt"])
+            self.observe(OBS_NF, i, m.active[i]["nf"])
+            self.observe(OBS_WIN_BASE, i, m.active[i]["base"] & ALL)
+            self.observe(OBS_QUOTA, i, m.active[i]["quota"])
+
+    def stop(self, i):
+        m = self.model
+        self.write(self.inst(i, CMD), 2)
+        if m.state[i] == RUNNING:
+            m.state[i] = IDLE
+        self.read(self.inst(i, STATE), self.state_word(i), 0x1FFF)
+
+    def clear_irq(self, i):
+        self.write(self.inst(i, INST_IRQ_STATUS), 0x3F)
+        self.model.inst_irq[i] = 0
+
+    def ring_config(self, base, log2, nseg):
+        self.write(RING_BASE_LO, base & ALL)
+        self.write(RING_BASE_HI, base >> 32)
+        self.write(RING_SEG, log2 | (nseg << 16))
+        ring = self.model.ring
+        if not ring["enabled"]:
+            ring.update(base=base & 0xFF_FFFF_0000, log2=log2 & 0x1F, nseg=nseg & 0x7FF)
+
+    def ring_enable(self):
+        m = self.model
+        if not m.ring["enabled"]:
+            ok = m.check_ring()
+            m.ring["enabled"] = ok
+            m.ring["refused"] = not ok
+        self.write(RING_CTRL, 1)
+        self.poll(RING_CTRL, int(m.ring["enabled"]), 1)
+        self.read(RING_STATUS, int(m.ring["refused"]) << 1, 0x2)
+        self.observe(OBS_RING_ENABLE, 0, int(m.ring["enabled"]))
+        return m.ring["enabled"]
+
+    def ring_disable(self):
+        self.write(RING_CTRL, 0)
+        self.model.ring["enabled"] = False
+        self.read(RING_CTRL, 0, 1)
+
+    def chan_commit(self, mode, expect=None):
+        m = self.model
+        self.write(CHAN_MODE, mode)
+        m.chan_shadow_mode = mode
+        result = m.check_mode(mode)
+        if expect is not None:
+            assert result == expect, f"mode case meant to give {expect} gives {result}"
+        self.write(CHAN_COMMIT, 1)
+        self.poll(CHAN_STATUS, 0, 1)
+        self.read(CHAN_STATUS, (result << 4) | (int(result != OK) << 1), 0xF3)
+        if result == OK:
+            m.mode = mode
+            m.commits += 1
+        self.observe(OBS_COMMITS, 0, m.commits)
+        self.observe(OBS_CHAN_MODE, 0, m.mode)
+        return result
+
+
+def window(slot, size):
+    """Disjoint 4 GB slots keep windows apart unless a case wants otherwise."""
+    return slot << 32, size
+
+
+def build(rng):
+    s = Script(rng)
+    m = s.model
+
+    s.marker("reset values")
+    for addr, value in [(ID, ID_VALUE), (VERSION, VERSION_VALUE), (CAPS, CAPS_VALUE)]:
+        s.read(addr, value)
+    s.read(RING_STATUS, 0x2A5 << 16)
+    for addr in list(GLOBAL_RW) + [CHAN_STATUS, CHAN_ACTIVE, RING_CTRL, RING_SLOT, IRQ_STATUS] + COUNTERS:
+        s.read(addr, 0)
+    for i in range(4):
+        for offset in list(INST_RW) + [STATE, LOAD, INST_IRQ_STATUS, 0x50, 0x60, 0x64, 0x80, 0x94]:
+            s.read(s.inst(i, offset), 0)
+    for i in range(4):
+        s.observe(OBS_STATE, i, IDLE)
+    s.observe(OBS_RING_ENABLE, 0, 0)
+    s.observe(OBS_IRQ_GLOBAL, 0, 0)
+    s.observe(OBS_IRQ_INST, 0, 0)
+
+    s.marker("read and write of every RW register")
+    for addr, mask in GLOBAL_RW.items():
+        for value in (ALL, 0, rng.getrandbits(32)):
+            s.write(addr, value)
+            s.read(addr, value & mask)
+    for i in range(4):
+        for offset, mask in INST_RW.items():
+            value = rng.getrandbits(32)
+            s.write(s.inst(i, offset), value)
+            s.read(s.inst(i, offset), value & mask)
+    for addr in GLOBAL_RW:
+        s.write(addr, 0)
+    for i in range(4):
+        for offset in INST_RW:
+            s.write(s.inst(i, offset), 0)
+    m.ring.update(base=0, log2=0, nseg=0)
+
+    s.marker("unmapped addresses and read-only registers")
+    for addr in (0x028, 0x048, 0x0B0, 0x0FC, 0x0FFC, 0x1400, 0x14A0, 0x1F00, 0x10FC, 0x8000, 0xFFFC):
+        s.write(addr, ALL)
+        s.read(addr, 0)
+    for addr, value in [(ID, ID_VALUE), (VERSION, VERSION_VALUE), (CAPS, CAPS_VALUE)]:
+        s.write(addr, 0x12345678)
+        s.read(addr, value)
+    s.write(s.inst(0, LOAD), ALL)
+    s.read(s.inst(0, LOAD), 0)
+
+    s.marker("back-to-back accesses")
+    s.emit("B", BACK_TO_BACK)
+
+    s.marker("table load ports with auto-increment")
+    s.write(CHAN_MODE, 5)
+    for port, (addr_reg, data_reg, count_obs, addr_obs, data_obs, mask, addr_mask) in enumerate([
+        (COEF_ADDR, COEF_DATA, OBS_COEF_COUNT, OBS_COEF_ADDR, OBS_COEF_DATA, 0x3FFFF, 0x7FFF),
+        (GAIN_ADDR, GAIN_DATA, OBS_GAIN_COUNT, OBS_GAIN_ADDR, OBS_GAIN_DATA, 0xFFFF, 0xFFF),
+        (DELAY_ADDR, DELAY_DATA, OBS_DELAY_COUNT, OBS_DELAY_ADDR, OBS_DELAY_DATA, 0xFFFF, 0xFFF),
+    ]):
+        start = rng.randrange(addr_mask + 1)
+        s.write(addr_reg, start)
+        for n in range(5):
+            value = rng.getrandbits(32)
+            s.write(data_reg, value)
+            s.observe(count_obs, 0, n + 1 + (2 * BACK_TO_BACK if port == 0 else 0))
+            s.observe(addr_obs, 0, (start + n) & addr_mask)
+            s.observe(data_obs, 0, value & mask)
+        s.read(addr_reg, (start + 5) & addr_mask)
+        s.read(data_reg, 0)
+    s.observe(OBS_COEF_MODE, 0, 5)
+    s.write(COEF_ADDR, 0x7FFF)
+    s.write(COEF_DATA, 1)
+    s.read(COEF_ADDR, 0)
+    s.write(CHAN_MODE, 0)
+
+    s.marker("channelizer mode commit and its pending state")
+    s.emit("S", 3, 40)
+    s.chan_commit(7, OK)
+    s.read(CHAN_ACTIVE, 7, 7)
+    s.read(CHAN_STATUS, 1 << 8, 0xFF00)
+    s.chan_commit(0, OK)
+    s.read(IRQ_STATUS, (1 << 5), 0xFF)
+
+    s.marker("mode commit while one is pending is refused")
+    s.emit("S", 3, 300)
+    s.write(CHAN_MODE, 2)
+    s.write(CHAN_COMMIT, 1)
+    s.read(CHAN_STATUS, 1, 0x3)
+    s.write(CHAN_MODE, 3)
+    s.write(CHAN_COMMIT, 1)
+    s.read(CHAN_STATUS, 1 | 2 | (BUSY << 4), 0xF3)
+    s.read(CHAN_MODE, 3, 7)
+    m.mode = 2
+    m.commits += 1
+    s.marker("table data write held while the mode change is pending")
+    s.write(COEF_ADDR, 0x100)
+    s.emit("H", COEF_DATA, 0x2ABCD)
+    s.observe(OBS_COEF_ADDR, 0, 0x100)
+    s.observe(OBS_COEF_DATA, 0, 0x2ABCD)
+    s.observe(OBS_COEF_MODE, 0, 3)
+    s.read(COEF_ADDR, 0x101)
+    s.read(CHAN_STATUS, 2 | (BUSY << 4), 0xF3)
+    s.observe(OBS_CHAN_MODE, 0, 2)
+    s.read(IRQ_STATUS, (1 << 5) | (1 << 6), 0xFF)
+    s.write(IRQ_STATUS, 1 << 6)
+    s.read(IRQ_STATUS, 1 << 5, 0xFF)
+    s.emit("S", 3, 20)
+    s.chan_commit(0, OK)
+    s.write(IRQ_STATUS, 0xFF)
+    s.read(IRQ_STATUS, 0, 0xFF)
+
+    s.marker("admission examples of the specification")
+    s.ring_config(0xF0_0000_0000, 16, 64)
+    big = 1 << 30
+    cases = [
+        dict(ndm=65, dm0=0, step=256, nf=1, nt=16, load=4259840),
+        dict(ndm=14, dm0=0, step=2048, nf=1, nt=1, load=14680064),
+        dict(ndm=1, dm0=1048320, step=0, nf=1, nt=2, load=10063872),
+    ]
+    for case in cases:
+        s.program(0, ndm=case["ndm"], dm0=case["dm0"], step=case["step"], nt=case["nt"], nf=case["nf"],
+                  base=0, size=big)
+        assert admitted_load(case["ndm"], case["dm0"], case["step"], case["nt"], case["nf"]) == case["load"]
+        s.commit(0, OK)
+    s.program(0, ndm=1, dm0=1048320, step=0, nt=1, nf=1, base=0, size=big)
+    s.commit(0, LOADR)
+    s.stop(0)
+    s.clear_irq(0)
+
+    s.marker("loads of large DM grids")
+    for ndm, nt, nf in [(2047, 256, 16), (1000, 64, 4), (575, 128, 2), (1999, 256, 8), (130, 16, 1)]:
+        s.program(0, ndm=ndm, dm0=rng.randint(0, 4096), step=rng.randint(0, 256), nt=nt, nf=nf, base=0, size=big)
+        jobs = ceil_div(ndm, 64)
+        print(f"N_DM {ndm}: {jobs} jobs, {ndm % jobs} of them larger")
+        s.commit(0, OK)
+    s.stop(0)
+    s.clear_irq(0)
+
+    s.marker("every instance refusal reason")
+    good = dict(ndm=64, dm0=0, step=256, nt=16, nf=1, base=0, size=big)
+    refusals = [
+        (dict(ndm=0), RANGE), (dict(ndm=2049), RANGE), (dict(nt=0), RANGE), (dict(nt=257), RANGE),
+        (dict(nf=0), RANGE), (dict(nf=17), RANGE), (dict(sk=3), RANGE),
+        (dict(ndm=2048, dm0=0, step=513), DELAY), (dict(ndm=1, dm0=0xFFFFF, step=0), OK),
+        (dict(ndm=2, dm0=0xFFFFF, step=1), DELAY), (dict(step=2049, ndm=2), STEP), (dict(step=2048, ndm=2), OK),
+        (dict(nf=3), NF), (dict(nf=5), NF), (dict(nf=16, nt=1), OK),
+        (dict(size=256 * 16384 + 64 * 320 - 1), WSIZE), (dict(size=256 * 16384 + 64 * 320), OK),
+        (dict(base=0x800), WSIZE), (dict(base=2**40 - 2**30, size=2**30 + 4096), WSIZE),
+        (dict(base=2**40 - 2**30, size=2**30), OK),
+    ]
+    for change, expect in refusals:
+        cfg = dict(good)
+        cfg.update(change)
+        s.program(0, **cfg)
+        s.commit(0, expect)
+    s.stop(0)
+
+    s.marker("window overlap with an instance and with the ring")
+    s.program(1, **dict(good, base=0x10_0000_0000, size=big))
+    s.commit(1, OK)
+    s.program(0, **dict(good, base=0x10_0000_0000 + big - 4096, size=big))
+    s.commit(0, OVERLAP)
+    s.program(0, **dict(good, base=0x10_0000_0000 + big, size=big))
+    s.commit(0, OK)
+    s.stop(0)
+    s.ring_config(0x20_0000_0000, 20, 16)
+    s.ring_enable()
+    s.program(0, **dict(good, base=0x20_0000_0000 + (15 << 20), size=big))
+    s.commit(0, OVERLAP)
+    s.program(0, **dict(good, base=0x20_0000_0000 + (16 << 20), size=big))
+    s.commit(0, OK)
+    s.stop(0)
+    s.stop(1)
+
+    s.marker("pin quota sum")
+    s.program(0, **dict(good, base=0, size=big, quota=10))
+    s.commit(0, OK)
+    s.program(1, **dict(good, base=0x10_0000_0000, size=big, quota=5))
+    s.commit(1, QUOTA)
+    s.program(1, **dict(good, base=0x10_0000_0000, size=big, quota=4))
+    s.commit(1, OK)
+    s.emit("S", 2, 2 | (9 << 8))
+    m.pinned[2] = 9
+    s.program(2, **dict(good, base=0x30_0000_0000, size=big, quota=0))
+    s.commit(2, QUOTA)
+    s.emit("S", 2, 2 | (0 << 8))
+    m.pinned[2] = 0
+    s.program(0, **dict(good, base=0, size=big, quota=0))
+    s.emit("S", 2, 0 | (7 << 8))
+    m.pinned[0] = 7
+    s.program(2, **dict(good, base=0x30_0000_0000, size=big, quota=4))
+    s.commit(0, OK)
+    s.commit(2, QUOTA)
+    s.emit("S", 2, 0)
+    m.pinned[0] = 0
+    s.commit(2, OK)
+    for i in range(3):
+        s.stop(i)
+
+    s.marker("load sum over running instances")
+    s.program(0, ndm=2048, dm0=0, step=256, nt=256, nf=1, base=0, size=big)
+    s.commit(0, OK)
+    s.program(1, ndm=512, dm0=0, step=256, nt=128, nf=1, base=0x10_0000_0000, size=big)
+    s.commit(1, OK)
+    s.program(2, ndm=128, dm0=0, step=256, nt=64, nf=1, base=0x30_0000_0000, size=big)
+    s.commit(2, OK)
+    s.program(3, ndm=64, dm0=0, step=256, nt=64, nf=1, base=0x40_0000_0000, size=big)
+    s.commit(3, LOADR)
+    s.stop(2)
+    s.commit(3, OK)
+    s.program(1, ndm=1024, dm0=0, step=256, nt=128, nf=1, base=0x10_0000_0000, size=big)
+    s.commit(1, LOADR)
+
+    s.marker("busy while pending, faults, stop and clear")
+    result, load = m.check_instance(0)
+    s.write(s.inst(0, CMD), 1)
+    s.write(s.inst(0, CMD), 1)
+    s.read(s.inst(0, STATE), (1 << 12) | (BUSY << 8), 0x1F00)
+    m.inst_irq[0] |= 1 << 4
+    s.apply(0, result, load)
+    s.write(s.inst(1, INST_IRQ_ENABLE), 1 << 1)
+    s.emit("S", 1, 1 | (2 << 4))
+    m.state[1], m.cause[1] = FAULTED, 2
+    m.inst_irq[1] |= 1 << 1
+    s.read(s.inst(1, STATE), s.state_word(1), 0x1FFF)
+    s.observe(OBS_IRQ_INST, 0, 1 << 1)
+    s.commit(1, BUSY)
+    s.write(s.inst(1, CMD), 2)
+    s.write(s.inst(1, CMD), 6)
+    s.read(s.inst(1, STATE), s.state_word(1), 0x1FFF)
+    s.write(s.inst(1, CMD), 4)
+    m.state[1], m.cause[1] = IDLE, 0
+    s.read(s.inst(1, STATE), s.state_word(1), 0x1FFF)
+    s.observe(OBS_IRQ_INST, 0, 1 << 1)
+    s.write(s.inst(1, INST_IRQ_STATUS), 1 << 1)
+    m.inst_irq[1] &= ~(1 << 1)
+    s.observe(OBS_IRQ_INST, 0, 0)
+    s.emit("S", 1, 2 | (3 << 4))
+    s.read(s.inst(2, STATE), s.state_word(2), 0x1FFF)
+    s.write(s.inst(3, CMD), 1)
+    s.emit("S", 1, 3 | (1 << 4))
+    m.state[3], m.cause[3] = FAULTED, 1
+    m.result[3] = BUSY
+    m.inst_irq[3] |= (1 << 1) | (1 << 4)
+    s.poll(s.inst(3, STATE), 0, 1 << 12)
+    s.read(s.inst(3, STATE), s.state_word(3), 0x1FFF)
+    s.read(s.inst(3, INST_IRQ_STATUS), m.inst_irq[3], 0x3F)
+    s.write(s.inst(3, CMD), 4)
+    m.state[3], m.cause[3] = IDLE, 0
+    for i in range(4):
+        s.stop(i)
+        s.clear_irq(i)
+
+    s.marker("mode commit refused by running instances")
+    s.program(0, **dict(good, nf=3, base=0, size=big))
+    s.chan_commit(2, OK)
+    s.commit(0, OK)
+    s.chan_commit(3, NF)
+    s.program(1, **dict(good, nf=1, base=0x10_0000_0000, size=256 * 16384 + 64 * 320))
+    s.stop(0)
+    s.chan_commit(0, OK)
+    s.commit(1, OK)
+    s.chan_commit(7, WSIZE)
+    s.stop(1)
+    s.chan_commit(7, OK)
+    s.chan_commit(0, OK)
+
+    s.marker("ring enable checks")
+    s.ring_disable()
+    for base, log2, nseg in [(0x50_0000_0000, 16, 1), (0x50_0000_0000, 16, 1025), (0x50_0000_0000, 15, 8),
+                             (0x50_0000_0000, 27, 8), (2**40 - (8 << 20), 20, 9), (2**40 - (8 << 20), 20, 8)]:
+        s.ring_config(base, log2, nseg)
+        s.ring_enable()
+        s.ring_disable()
+    s.program(0, **dict(good, base=0x50_0000_0000, size=big, quota=3))
+    s.commit(0, OK)
+    s.ring_config(0x50_0000_0000 + big - 65536, 16, 8)
+    s.ring_enable()
+    s.ring_config(0x50_0000_0000 + big, 16, 4)
+    s.ring_enable()
+    s.ring_config(0x50_0000_0000 + big, 16, 5)
+    s.ring_enable()
+    s.observe(OBS_RING_BASE, 0, (0x50_0000_0000 + big) >> 16)
+    s.observe(OBS_RING_SIZE, 0, 5 << 16)
+    s.observe(OBS_NSEG, 0, 5)
+    s.observe(OBS_SEG_LOG2, 0, 16)
+    s.write(RING_SEG, 20 | (9 << 16))
+    s.read(RING_SEG, 16 | (5 << 16))
+    s.emit("S", 4, 1)
+    s.ring_disable()
+    s.write(RING_SEG, 20 | (9 << 16))
+    s.read(RING_SEG, 16 | (5 << 16))
+    s.emit("S", 4, 0)
+    s.ring_config(0x50_0000_0000 + big, 17, 5)
+    s.read(RING_SEG, 17 | (5 << 16))
+    s.stop(0)
+
+    s.marker("random admission cases")
+    s.ring_config(0x60_0000_0000, 20, 1024)
+    s.ring_enable()
+    results = {}
+    for _ in range(40):
+        i = rng.randrange(4)
+        ndm = rng.choice([rng.randint(1, 2048), rng.randint(1, 130), rng.choice([0, 1, 64, 65, 2048, 2049])])
+        step = rng.choice([rng.randint(0, 2048), rng.randint(0, 64), rng.randint(2040, 2100)])
+        dm0 = rng.choice([0, rng.randint(0, 0xFFFFF), rng.randint(0, 4096)])
+        nt = rng.choice([rng.randint(1, 256), rng.randint(1, 8), 256])
+        nf = rng.choice([1, 2, 4, 8, 16, 3, 6, 12, rng.randint(0, 17)])
+        size = rng.choice([big, rng.randint(1, 2**27) & ~0xFFF, 2**28])
+        s.program(i, ndm=ndm, dm0=dm0, step=step, nt=nt, nf=nf, base=i << 32, size=size, quota=rng.randint(0, 300))
+        result, _ = s.commit(i)
+        results[result] = results.get(result, 0) + 1
+        if m.state[i] == RUNNING and rng.random() < 0.5:
+            s.stop(i)
+    print(f"random commit results: {dict(sorted(results.items()))}")
+
+    s.marker("interrupt enables and levels")
+    for i in range(4):
+        s.stop(i)
+        s.clear_irq(i)
+    s.write(s.inst(2, INST_IRQ_ENABLE), 1 << 4)
+    s.program(2, ndm=0)
+    s.commit(2, RANGE)
+    s.observe(OBS_IRQ_INST, 0, 1 << 2)
+    s.write(s.inst(2, INST_IRQ_ENABLE), 0)
+    s.observe(OBS_IRQ_INST, 0, 0)
+    s.write(s.inst(2, INST_IRQ_ENABLE), 1 << 4)
+    s.observe(OBS_IRQ_INST, 0, 1 << 2)
+    s.clear_irq(2)
+    s.observe(OBS_IRQ_INST, 0, 0)
+    s.write(IRQ_STATUS, 0xFF)
+    s.write(IRQ_ENABLE, 1 << 6)
+    s.chan_commit(1, OK)
+    s.observe(OBS_IRQ_GLOBAL, 0, 0)
+    s.program(0, **dict(good, nf=1, base=0, size=512 * 16384 + 64 * 320))
+    s.commit(0, OK)
+    s.chan_commit(7, WSIZE)
+    s.observe(OBS_IRQ_GLOBAL, 0, 1)
+    s.write(IRQ_ENABLE, 1 << 5)
+    s.observe(OBS_IRQ_GLOBAL, 0, 1)
+    s.write(IRQ_STATUS, 1 << 5)
+    s.observe(OBS_IRQ_GLOBAL, 0, 0)
+    s.stop(0)
+    s.write(IRQ_STATUS, 0xFF)
+    s.write(IRQ_ENABLE, 0)
+
+    s.marker("counters, logs and sticky flags under random events")
+    s.emit("E", 3000)
+
+    s.marker("reset in mid-traffic")
+    s.emit("Z")
+    m.reset()
+    s.read(SCRATCH, 0)
+    s.read(CHAN_MODE, 0)
+    for i in range(4):
+        s.read(s.inst(i, STATE), 0)
+        s.observe(OBS_STATE, i, IDLE)
+    s.observe(OBS_RING_ENABLE, 0, 0)
+    s.emit("S", 3, 10)
+    s.chan_commit(6, OK)
+
+    s.marker("done")
+    return s
+
+
+def main():
+    outdir = Path(sys.argv[1])
+    seed = int(sys.argv[2])
+    outdir.mkdir(parents=True, exist_ok=True)
+    script = build(random.Random(seed))
+    (outdir / "commands.txt").write_text("\n".join(script.lines) + "\n")
+    print(f"wrote {len(script.lines)} commands to {outdir / 'commands.txt'}")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,8 @@
+rtl/cor_pkg.sv
+rtl/cor_regs_pkg.sv
+rtl/cor_regs_counter.sv
+rtl/cor_regs_divider.sv
+rtl/cor_regs_axil.sv
+rtl/cor_regs_inst.sv
+rtl/cor_regs_admit.sv
+rtl/cor_regs.sv

@@ -1,0 +1,609 @@
+// Commit admission checks
+
+module cor_regs_admit
+  import cor_pkg::*;
+#(
+    localparam int REQ_ID_W = 3,
+    localparam int REQ_CHAN = NUM_INST,
+    localparam int REQ_RING = NUM_INST + 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Requests in bus order, instances 0 to NUM_INST-1, then REQ_CHAN and REQ_RING
+    input logic i_push_valid,
+    input logic [REQ_ID_W-1:0] i_push_id,
+
+    // Instances
+    input cor_inst_cfg_t i_inst_shadow[NUM_INST],
+    input cor_inst_cfg_t i_inst_cfg[NUM_INST],
+    input cor_inst_state_e i_inst_state[NUM_INST],
+    input logic [AXIL_DATA_W-1:0] i_inst_load[NUM_INST],
+    input logic [SEG_CNT_W-1:0] i_inst_pinned[NUM_INST],
+
+    // Channelizer
+    input cor_mode_e i_chan_mode,
+    input cor_mode_e i_chan_new_mode,
+
+    // Ring
+    input cor_window_t i_ring_window,
+    input logic i_ring_enabled,
+    input logic [SEG_LOG2_W-1:0] i_ring_seg_log2,
+    input logic [SEG_CNT_W-1:0] i_ring_nseg,
+
+    // Results
+    output logic [NUM_INST-1:0] o_inst_done,
+    output logic o_chan_done,
+    output logic o_ring_done,
+    output logic o_accept,
+    output cor_commit_e o_result,
+    output logic [AXIL_DATA_W-1:0] o_load
+);
+
+  localparam int NEED_W = 28;
+  localparam int END_W = AXI_ADDR_W + 1;
+  localparam int RING_SIZE_W = SEG_CNT_W + 32;
+  localparam int RING_END_W = RING_SIZE_W + 1;
+  localparam int QUOTA_SUM_W = SEG_CNT_W + 2;
+  localparam int LOAD_SUM_W = AXIL_DATA_W + 2;
+  localparam int PROD_W = NDM_W + DMSTEP_W;
+  localparam int DBOT_W = PROD_W + 1;
+  localparam int DMAX_W = DBOT_W - DELAY_FRAC_BITS + 1;
+  localparam int JOBS_W = NDM_W - 5;
+  localparam int SPLIT_W = 3;
+  localparam int PART_W = 20;
+  localparam int FETCH_W = PART_W;
+  localparam int WORK_W = 28;
+  localparam int NFNT_W = NF_W + NT_W;
+  // Scale W by 2^13 so that 2^20 stands for N_DM / (N_f N_t) = 1, the unit of LOAD_LIMIT.
+  // A block costs W x C/32 clocks in a period of 64 N_t M clocks, one sixteenth of the engine per unit.
+  localparam int LOAD_SHIFT = 13;
+  localparam int LOAD_NUM_W = PART_W + LOAD_SHIFT;
+  localparam int RING_BYTES_LOG2 = 14;
+  localparam int TRIAL_CLOCKS_LOG2 = 7;
+  localparam int JOB_TRIALS_LOG2 = 6;
+  localparam int TILE_LOG2 = 4;
+  localparam int TILES_W = DMAX_W - TILE_LOG2 + 1;
+  localparam int FETCH_CLOCKS_PER_TILE = 9;
+  localparam logic [DBOT_W-1:0] DELAY_LIMIT = DBOT_W'(MAX_DELAY) << DELAY_FRAC_BITS;
+  localparam logic [DMSTEP_W-1:0] STEP_LIMIT = DMSTEP_W'(8) << DELAY_FRAC_BITS;
+  localparam logic [END_W-1:0] ADDR_SPACE = END_W'(1) << AXI_ADDR_W;
+
+  typedef enum logic [4:0] {
+    ST_IDLE,
+    ST_I_CAPTURE,
+    ST_I_PREP,
+    ST_I_BOUNDS,
+    ST_I_DELAY,
+    ST_I_TILES,
+    ST_I_JOBS,
+    ST_I_PARTS,
+    ST_I_MERGE,
+    ST_I_SUM,
+    ST_I_DIVIDE,
+    ST_I_WAIT,
+    ST_I_TOTAL,
+    ST_I_DECIDE,
+    ST_C_NEED,
+    ST_C_DECIDE,
+    ST_R_SIZE,
+    ST_R_END,
+    ST_R_DECIDE
+  } state_e;
+
+  // Whether N_f divides M
+  function automatic logic nf_divides(cor_mode_e mode, logic [NF_W-1:0] nf);
+    unique case (nf)
+      5'd1, 5'd2, 5'd4, 5'd8, 5'd16: return 1'b1;
+      5'd3, 5'd6, 5'd12: return mode_radix3(mode);
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // Instance channels C = M / N_f, zero when N_f does not divide M
+  function automatic logic [CHAN_CNT_W-1:0] inst_channels(cor_mode_e mode, logic [NF_W-1:0] nf);
+    logic [CHAN_CNT_W-1:0] channels;
+    logic [CHAN_CNT_W-1:0] pow2;
+    channels = mode_channels(mode);
+    pow2 = CHAN_CNT_W'(1) << mode_log2(mode);
+    unique case (nf)
+      5'd1: return channels;
+      5'd2: return channels >> 1;
+      5'd4: return channels >> 2;
+      5'd8: return channels >> 3;
+      5'd16: return channels >> 4;
+      5'd3: return mode_radix3(mode) ? pow2 : '0;
+      5'd6: return mode_radix3(mode) ? pow2 >> 1 : '0;
+      5'd12: return mode_radix3(mode) ? pow2 >> 2 : '0;
+      default: return '0;
+    endcase
+  endfunction
+
+  // Window bytes for the ring (16,384 bytes per channel) and the 320-byte records
+  function automatic logic [NEED_W-1:0] window_need(logic [CHAN_CNT_W-1:0] channels,
+                                                    logic [NDM_W-1:0] ndm);
+    return (NEED_W'(channels) << RING_BYTES_LOG2) + (NEED_W'(ndm) << 8) + (NEED_W'(ndm) << 6);
+  endfunction
+
+  localparam int REQ_DEPTH = NUM_INST + 2;
+  localparam int QUEUE_CNT_W = $clog2(REQ_DEPTH + 1);
+
+  state_e state_r;
+  logic [INST_W-1:0] sel_r;
+  logic sel_valid_r;
+  logic [REQ_ID_W-1:0] queue_r[REQ_DEPTH];
+  logic [QUEUE_CNT_W-1:0] count_r;
+  logic [REQ_ID_W-1:0] head;
+  logic pop;
+
+  // Captured instance request
+  logic [NDM_W-1:0] ndm_r;
+  logic [DM0_W-1:0] dm0_r;
+  logic [DMSTEP_W-1:0] step_r;
+  logic [NT_W-1:0] nt_r;
+  logic [NF_W-1:0] nf_r;
+  logic [1:0] sk_code_r;
+  cor_window_t window_r;
+  logic [SEG_CNT_W-1:0] quota_r;
+
+  // Intermediate results
+  logic range_bad_r;
+  logic step_bad_r;
+  logic delay_bad_r;
+  logic nf_bad_r;
+  logic size_bad_r;
+  logic align_bad_r;
+  logic overlap_bad_r;
+  logic quota_bad_r;
+  logic load_bad_r;
+  logic [PROD_W-1:0] prod_r;
+  logic [DBOT_W-1:0] dbot_r;
+  logic [DMAX_W-1:0] dmax_r;
+  logic [FETCH_W-1:0] fetch_r;
+  logic [NFNT_W-1:0] nfnt_r;
+  logic [JOBS_W-1:0] jobs_r;
+  logic [NEED_W-1:0] need_r;
+  logic [END_W-1:0] end_r;
+  logic [QUOTA_SUM_W-1:0] quota_sum_r;
+  logic [LOAD_SUM_W-1:0] others_load_r;
+  logic [PART_W-1:0] high_r;
+  logic [PART_W-1:0] low_r;
+  logic [JOBS_W-1:0] low_jobs_r;
+  logic [WORK_W-1:0] high_lsbs_r;
+  logic [WORK_W-1:0] high_msbs_r;
+  logic [WORK_W-1:0] low_lsbs_r;
+  logic [WORK_W-1:0] low_msbs_r;
+  logic [WORK_W-1:0] part_high_r;
+  logic [WORK_W-1:0] part_low_r;
+  logic [WORK_W-1:0] work_r;
+  logic [LOAD_NUM_W-1:0] load_r;
+  logic [END_W-1:0] inst_end_r[NUM_INST];
+  logic [END_W-1:0] ring_end_r;
+
+  // Channel and ring checks
+  logic [NUM_INST-1:0] chan_nf_bad_r;
+  logic [NEED_W-1:0] chan_need_r[NUM_INST];
+  logic ring_range_bad_r;
+  logic [RING_SIZE_W-1:0] ring_size_r;
+  logic [RING_END_W-1:0] ring_new_end_r;
+
+  // Results
+  logic [NUM_INST-1:0] inst_done_r;
+  logic chan_done_r;
+  logic ring_done_r;
+  logic accept_r;
+  cor_commit_e result_r;
+  logic [AXIL_DATA_W-1:0] result_load_r;
+
+  // Dividers
+  logic jobs_start;
+  logic jobs_busy;
+  logic [NDM_W-1:0] jobs_quot;
+  logic [JOBS_W-1:0] jobs_rem;
+  logic load_start;
+  logic load_busy;
+  logic [LOAD_NUM_W-1:0] load_num;
+  logic [LOAD_NUM_W-1:0] load_quot;
+  logic [NFNT_W-1:0] load_rem;
+
+  // Combinational helpers
+  logic [QUOTA_SUM_W-1:0] quota_sum;
+  logic [LOAD_SUM_W-1:0] load_pairs[NUM_INST/2];
+  logic [LOAD_SUM_W-1:0] others_load;
+  logic [LOAD_SUM_W-1:0] load_pairs_r[NUM_INST/2];
+  logic [SEG_CNT_W-1:0] quota_terms[NUM_INST];
+  logic overlap_any;
+  logic ring_overlap_any;
+  logic chan_size_bad;
+  logic [SEG_CNT_W-1:0] quota_term;
+  logic [TILES_W-1:0] tiles;
+  logic [PART_W-1:0] compute_low;
+  logic [PART_W-1:0] compute_high;
+  logic done_any;
+
+  assign done_any = |inst_done_r || chan_done_r || ring_done_r;
+
+  // Queue requests in the order the bus took them
+  assign head = queue_r[0];
+  assign pop = (state_r == ST_IDLE) && (count_r != '0) && !done_any;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      count_r <= '0;
+    end else begin
+      count_r <= count_r + QUEUE_CNT_W'(i_push_valid) - QUEUE_CNT_W'(pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int slot = 0; slot < REQ_DEPTH; slot++) begin
+      if (pop) begin
+        queue_r[slot] <= (slot + 1 < REQ_DEPTH) ? queue_r[(slot+1)%REQ_DEPTH] : '0;
+      end
+      if (i_push_valid && (QUEUE_CNT_W'(slot) == count_r - QUEUE_CNT_W'(pop))) begin
+        queue_r[slot] <= i_push_id;
+      end
+    end
+  end
+
+  // Track the end of every window in force
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < NUM_INST; k++) begin
+      inst_end_r[k] <= END_W'(i_inst_cfg[k].window.base) + END_W'(i_inst_cfg[k].window.size);
+    end
+    ring_end_r <= END_W'(i_ring_window.base) + END_W'(i_ring_window.size);
+  end
+
+  // Sum pin quotas with the new quota in place, as a tree of pairs
+  always_comb begin
+    for (int k = 0; k < NUM_INST; k++) begin
+      if (sel_valid_r && (INST_W'(k) == sel_r)) begin
+        quota_term = quota_r;
+      end else if (i_inst_state[k] != INST_IDLE) begin
+        quota_term = i_inst_cfg[k].pin_quota;
+      end else begin
+        quota_term = '0;
+      end
+      quota_terms[k] = (i_inst_pinned[k] > quota_term) ? i_inst_pinned[k] : quota_term;
+    end
+    quota_sum = '0;
+    for (int pair = 0; pair < NUM_INST / 2; pair++) begin
+      quota_sum = quota_sum + (QUOTA_SUM_W'(quota_terms[2*pair]) + QUOTA_SUM_W'(quota_terms[2*pair+1]));
+    end
+  end
+
+  // Pair the loads of the other running instances, the pairs are added a clock later
+  always_comb begin
+    for (int pair = 0; pair < NUM_INST / 2; pair++) begin
+      load_pairs[pair] = '0;
+      for (int k = 2 * pair; k < 2 * pair + 2; k++) begin
+        if ((INST_W'(k) != sel_r) && (i_inst_state[k] == INST_RUNNING)) begin
+          load_pairs[pair] = load_pairs[pair] + LOAD_SUM_W'(i_inst_load[k]);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    others_load = '0;
+    for (int pair = 0; pair < NUM_INST / 2; pair++) begin
+      others_load = others_load + load_pairs_r[pair];
+    end
+  end
+
+  // Compare the new window with every other window in force
+  always_comb begin
+    overlap_any = 1'b0;
+    ring_overlap_any = 1'b0;
+    for (int k = 0; k < NUM_INST; k++) begin
+      if ((INST_W'(k) != sel_r) && (i_inst_state[k] != INST_IDLE) &&
+          (END_W'(window_r.base) < inst_end_r[k]) &&
+          (END_W'(i_inst_cfg[k].window.base) < end_r)) begin
+        overlap_any = 1'b1;
+      end
+      if ((i_inst_state[k] != INST_IDLE) &&
+          (RING_END_W'(i_ring_window.base) < RING_END_W'(inst_end_r[k])) &&
+          (RING_END_W'(i_inst_cfg[k].window.base) < ring_new_end_r)) begin
+        ring_overlap_any = 1'b1;
+      end
+    end
+    if (i_ring_enabled && (END_W'(window_r.base) < ring_end_r) &&
+        (END_W'(i_ring_window.base) < end_r)) begin
+      overlap_any = 1'b1;
+    end
+  end
+
+  // Running instances against the new channel count
+  always_comb begin
+    chan_size_bad = 1'b0;
+    for (int k = 0; k < NUM_INST; k++) begin
+      if ((i_inst_state[k] == INST_RUNNING) &&
+          (i_inst_cfg[k].window.size < AXI_ADDR_W'(chan_need_r[k]))) begin
+        chan_size_bad = 1'b1;
+      end
+    end
+  end
+
+  // Fetch bound and compute clocks of a job
+  assign tiles = TILES_W'((dmax_r + DMAX_W'(BLOCK_SAMPLES + TILE_SAMPLES - 1)) >> TILE_LOG2) + 1'b1;
+  assign compute_low = PART_W'(jobs_quot) << TRIAL_CLOCKS_LOG2;
+  assign compute_high = PART_W'(jobs_quot + 1'b1) << TRIAL_CLOCKS_LOG2;
+
+  // Scale the work by 2^13, saturating values only an out-of-range request reaches
+  assign load_num = (work_r >= WORK_W'(1 << PART_W)) ? '1 : {work_r[PART_W-1:0], LOAD_SHIFT'(0)};
+
+  assign jobs_start = (state_r == ST_I_BOUNDS);
+  assign load_start = (state_r == ST_I_DIVIDE);
+
+  cor_regs_divider #(
+      .NUM_W(NDM_W),
+      .DEN_W(JOBS_W)
+  ) u_jobs_divider (
+      .clk(clk),
+      .rst_n(rst_n),
+      .i_start(jobs_start),
+      .i_num(ndm_r),
+      .i_den(jobs_r),
+      .o_busy(jobs_busy),
+      .o_quot(jobs_quot),
+      .o_rem(jobs_rem)
+  );
+
+  cor_regs_divider #(
+      .NUM_W(LOAD_NUM_W),
+      .DEN_W(NFNT_W)
+  ) u_load_divider (
+      .clk(clk),
+      .rst_n(rst_n),
+      .i_start(load_start),
+      .i_num(load_num),
+      .i_den(nfnt_r),
+      .o_busy(load_busy),
+      .o_quot(load_quot),
+      .o_rem(load_rem)
+  );
+
+  // Step through one check at a time
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_r <= ST_IDLE;
+      sel_r <= '0;
+      sel_valid_r <= 1'b0;
+      inst_done_r <= '0;
+      chan_done_r <= 1'b0;
+      ring_done_r <= 1'b0;
+      accept_r <= 1'b0;
+      result_r <= COMMIT_OK;
+      result_load_r <= '0;
+    end else begin
+      inst_done_r <= '0;
+      chan_done_r <= 1'b0;
+      ring_done_r <= 1'b0;
+      unique case (state_r)
+        ST_IDLE: begin
+          // Wait one clock after a result so the requester sees it first
+          if (pop) begin
+            sel_r <= INST_W'(head);
+            sel_valid_r <= (head < REQ_ID_W'(NUM_INST));
+            if (head == REQ_ID_W'(REQ_CHAN)) begin
+              state_r <= ST_C_NEED;
+            end else if (head == REQ_ID_W'(REQ_RING)) begin
+              state_r <= ST_R_SIZE;
+            end else begin
+              state_r <= ST_I_CAPTURE;
+            end
+          end
+        end
+        ST_I_CAPTURE: state_r <= ST_I_PREP;
+        ST_I_PREP: state_r <= ST_I_BOUNDS;
+        ST_I_BOUNDS: state_r <= ST_I_DELAY;
+        ST_I_DELAY: state_r <= ST_I_TILES;
+        ST_I_TILES: state_r <= ST_I_JOBS;
+        ST_I_JOBS: begin
+          if (!jobs_busy) begin
+            state_r <= ST_I_PARTS;
+          end
+        end
+        ST_I_PARTS: state_r <= ST_I_MERGE;
+        ST_I_MERGE: state_r <= ST_I_SUM;
+        ST_I_SUM: state_r <= ST_I_DIVIDE;
+        ST_I_DIVIDE: state_r <= ST_I_WAIT;
+        ST_I_WAIT: begin
+          if (!load_busy) begin
+            state_r <= ST_I_TOTAL;
+          end
+        end
+        ST_I_TOTAL: state_r <= ST_I_DECIDE;
+        ST_I_DECIDE: begin
+          inst_done_r[sel_r] <= 1'b1;
+          accept_r <= 1'b0;
+          result_load_r <= load_r[AXIL_DATA_W-1:0];
+          if (range_bad_r) begin
+            result_r <= COMMIT_RANGE;
+          end else if (delay_bad_r) begin
+            result_r <= COMMIT_DELAY;
+          end else if (step_bad_r) begin
+            result_r <= COMMIT_STEP;
+          end else if (nf_bad_r) begin
+            result_r <= COMMIT_NF;
+          end else if (size_bad_r) begin
+            result_r <= COMMIT_WINDOW_SIZE;
+          end else if (overlap_bad_r) begin
+            result_r <= COMMIT_WINDOW_OVERLAP;
+          end else if (quota_bad_r) begin
+            result_r <= COMMIT_QUOTA;
+          end else if (load_bad_r) begin
+            result_r <= COMMIT_LOAD;
+          end else begin
+            result_r <= COMMIT_OK;
+            accept_r <= 1'b1;
+          end
+          state_r <= ST_IDLE;
+        end
+        ST_C_NEED: state_r <= ST_C_DECIDE;
+        ST_C_DECIDE: begin
+          chan_done_r <= 1'b1;
+          accept_r <= 1'b0;
+          if (|chan_nf_bad_r) begin
+            result_r <= COMMIT_NF;
+          end else if (chan_size_bad) begin
+            result_r <= COMMIT_WINDOW_SIZE;
+          end else begin
+            result_r <= COMMIT_OK;
+            accept_r <= 1'b1;
+          end
+          state_r <= ST_IDLE;
+        end
+        ST_R_SIZE: state_r <= ST_R_END;
+        ST_R_END: state_r <= ST_R_DECIDE;
+        ST_R_DECIDE: begin
+          ring_done_r <= 1'b1;
+          accept_r <= 1'b0;
+          if (ring_range_bad_r) begin
+            result_r <= COMMIT_RANGE;
+          end else if (ring_new_end_r > RING_END_W'(ADDR_SPACE)) begin
+            result_r <= COMMIT_WINDOW_SIZE;
+          end else if (ring_overlap_any) begin
+            result_r <= COMMIT_WINDOW_OVERLAP;
+          end else if (quota_bad_r) begin
+            result_r <= COMMIT_QUOTA;
+          end else begin
+            result_r <= COMMIT_OK;
+            accept_r <= 1'b1;
+          end
+          state_r <= ST_IDLE;
+        end
+        default: state_r <= ST_IDLE;
+      endcase
+    end
+  end
+
+  // Compute the checks
+  always_ff @(posedge clk) begin
+    unique case (state_r)
+      ST_I_CAPTURE: begin
+        ndm_r <= i_inst_shadow[sel_r].ndm;
+        dm0_r <= i_inst_shadow[sel_r].dm0;
+        step_r <= i_inst_shadow[sel_r].dm_step;
+        nt_r <= i_inst_shadow[sel_r].nt;
+        nf_r <= i_inst_shadow[sel_r].nf;
+        sk_code_r <= i_inst_shadow[sel_r].sk_code;
+        window_r <= i_inst_shadow[sel_r].window;
+        quota_r <= i_inst_shadow[sel_r].pin_quota;
+      end
+      ST_I_PREP: begin
+        range_bad_r <= (ndm_r == '0) || (ndm_r > NDM_W'(MAX_DM)) || (nt_r == '0) ||
+            (nt_r > NT_W'(MAX_NT)) || (nf_r == '0) || (nf_r > NF_W'(MAX_NF)) ||
+            (sk_code_r == 2'd3);
+        step_bad_r <= step_r > STEP_LIMIT;
+        prod_r <= PROD_W'(ndm_r - 1'b1) * PROD_W'(step_r);
+        nfnt_r <= NFNT_W'(nf_r) * NFNT_W'(nt_r);
+        jobs_r <= JOBS_W'(((NDM_W + 1)'(ndm_r) + (NDM_W + 1)'(NUM_LANES - 1)) >> JOB_TRIALS_LOG2);
+        nf_bad_r <= !nf_divides(i_chan_mode, nf_r);
+        need_r <= window_need(inst_channels(i_chan_mode, nf_r), ndm_r);
+        end_r <= END_W'(window_r.base) + END_W'(window_r.size);
+        align_bad_r <= window_r.base[11:0] != '0;
+      end
+      ST_I_BOUNDS: begin
+        dbot_r <= DBOT_W'(dm0_r) + DBOT_W'(prod_r);
+        size_bad_r <= align_bad_r || (window_r.size < AXI_ADDR_W'(need_r)) || (end_r > ADDR_SPACE);
+        overlap_bad_r <= overlap_any;
+        quota_sum_r <= quota_sum;
+        load_pairs_r <= load_pairs;
+      end
+      ST_I_DELAY: begin
+        others_load_r <= others_load;
+        delay_bad_r <= dbot_r >= DELAY_LIMIT;
+        dmax_r <= DMAX_W'((dbot_r + DBOT_W'((1 << DELAY_FRAC_BITS) - 1)) >> DELAY_FRAC_BITS);
+        quota_bad_r <= (quota_sum_r != '0) &&
+            ((quota_sum_r + QUOTA_SUM_W'(2)) > QUOTA_SUM_W'(i_ring_nseg));
+      end
+      ST_I_TILES: begin
+        fetch_r <= FETCH_W'(tiles) * FETCH_W'(FETCH_CLOCKS_PER_TILE);
+      end
+      ST_I_JOBS: begin
+        high_r <= (compute_high > PART_W'(fetch_r)) ? compute_high : PART_W'(fetch_r);
+        low_r <= (compute_low > PART_W'(fetch_r)) ? compute_low : PART_W'(fetch_r);
+        low_jobs_r <= jobs_r - jobs_rem;
+      end
+      // Split the job-count multiplies over two clocks to meet the clock period
+      ST_I_PARTS: begin
+        high_lsbs_r <= WORK_W'(jobs_rem[SPLIT_W-1:0]) * WORK_W'(high_r);
+        high_msbs_r <= WORK_W'(jobs_rem[JOBS_W-1:SPLIT_W]) * WORK_W'(high_r);
+        low_lsbs_r  <= WORK_W'(low_jobs_r[SPLIT_W-1:0]) * WORK_W'(low_r);
+        low_msbs_r  <= WORK_W'(low_jobs_r[JOBS_W-1:SPLIT_W]) * WORK_W'(low_r);
+      end
+      ST_I_MERGE: begin
+        part_high_r <= high_lsbs_r + (high_msbs_r << SPLIT_W);
+        part_low_r  <= low_lsbs_r + (low_msbs_r << SPLIT_W);
+      end
+      ST_I_SUM: begin
+        work_r <= part_high_r + part_low_r;
+      end
+      ST_I_WAIT: begin
+        load_r <= load_quot + LOAD_NUM_W'(load_rem != '0);
+      end
+      ST_I_TOTAL: begin
+        load_bad_r <= (others_load_r + LOAD_SUM_W'(load_r)) > LOAD_SUM_W'(LOAD_LIMIT);
+      end
+      ST_C_NEED: begin
+        for (int k = 0; k < NUM_INST; k++) begin
+          chan_nf_bad_r[k] <= (i_inst_state[k] == INST_RUNNING) && !nf_divides(
+              i_chan_new_mode, i_inst_cfg[k].nf
+          );
+          chan_need_r[k] <= window_need(
+              inst_channels(i_chan_new_mode, i_inst_cfg[k].nf), i_inst_cfg[k].ndm
+          );
+        end
+      end
+      ST_R_SIZE: begin
+        ring_range_bad_r <= (i_ring_nseg < SEG_CNT_W'(2)) ||
+            (i_ring_nseg > SEG_CNT_W'(MAX_SEGMENTS)) ||
+            (i_ring_seg_log2 < SEG_LOG2_W'(SEG_LOG2_MIN)) ||
+            (i_ring_seg_log2 > SEG_LOG2_W'(SEG_LOG2_MAX));
+        ring_size_r <= RING_SIZE_W'(i_ring_nseg) << i_ring_seg_log2;
+      end
+      ST_R_END: begin
+        ring_new_end_r <= RING_END_W'(i_ring_window.base) + RING_END_W'(ring_size_r);
+        quota_bad_r <= (quota_sum != '0) && ((quota_sum + QUOTA_SUM_W'(2)) > QUOTA_SUM_W'(i_ring_nseg));
+      end
+      default: ;
+    endcase
+  end
+
+  assign o_inst_done = inst_done_r;
+  assign o_chan_done = chan_done_r;
+  assign o_ring_done = ring_done_r;
+  assign o_accept = accept_r;
+  assign o_result = result_r;
+  assign o_load = result_load_r;
+
+`ifndef SYNTHESIS
+  // One result at a time
+  a_one_result :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {inst_done_r, chan_done_r, ring_done_r}
+  ));
+
+  // Every requester waits at most once, so the queue never overflows
+  a_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      i_push_valid |-> (count_r < QUEUE_CNT_W'(REQ_DEPTH)) || pop);
+
+  // An accepted commit carries no refusal reason
+  a_accept_ok :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_any && accept_r |-> result_r == COMMIT_OK);
+
+  // An accepted instance load is within the limit
+  a_load_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (|inst_done_r) && accept_r |-> result_load_r <= AXIL_DATA_W'(LOAD_LIMIT));
+
+  // Divider results are read only when ready
+  a_divider_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_r inside {ST_I_PARTS, ST_I_TOTAL} |-> !jobs_busy && !load_busy);
+`endif
+
+endmodule

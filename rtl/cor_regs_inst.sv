@@ -1,0 +1,313 @@
+// Search instance register group
+
+module cor_regs_inst
+  import cor_pkg::*;
+  import cor_regs_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Register access, already decoded to this group
+    input logic i_wr_valid,
+    input logic [7:0] i_wr_offset,
+    input logic [AXIL_DATA_W-1:0] i_wr_data,
+    input logic [7:0] i_rd_offset,
+    output logic [AXIL_DATA_W-1:0] o_rd_data,
+
+    // Admission
+    output logic o_commit_push,
+    output cor_inst_cfg_t o_shadow,
+    input logic i_commit_done,
+    input logic i_commit_accept,
+    input cor_commit_e i_commit_result,
+    input logic [AXIL_DATA_W-1:0] i_commit_load,
+    output logic [AXIL_DATA_W-1:0] o_load,
+
+    // Instance control
+    output cor_inst_cfg_t o_cfg,
+    output cor_inst_state_e o_state,
+    output logic o_restart,
+    input logic i_fault,
+    input cor_fault_e i_fault_cause,
+    output logic o_irq
+);
+
+  cor_inst_cfg_t shadow_r;
+  cor_inst_cfg_t pend_cfg_r;
+  cor_inst_cfg_t cfg_r;
+  cor_inst_state_e state_r;
+  cor_fault_e cause_r;
+  cor_commit_e result_r;
+  logic req_r;
+  logic void_r;
+  logic restart_r;
+  logic [AXIL_DATA_W-1:0] load_r;
+  logic [INST_IRQ_W-1:0] irq_status_r;
+  logic [INST_IRQ_W-1:0] irq_enable_r;
+  logic [INST_IRQ_W-1:0] irq_set;
+  logic cmd_write;
+  logic commit_cmd;
+  logic stop_cmd;
+  logic clear_cmd;
+  logic busy_refuse;
+  logic commit_take;
+  logic fault_taken;
+  logic stop_taken;
+  logic clear_taken;
+  logic late_busy;
+  logic accept;
+  logic refuse;
+
+  // Decode commands, a write with more than one command bit is ignored
+  assign cmd_write = i_wr_valid && (i_wr_offset == INST_CMD);
+  assign commit_cmd = cmd_write && (i_wr_data[2:0] == (3'b001 << CMD_COMMIT));
+  assign stop_cmd = cmd_write && (i_wr_data[2:0] == (3'b001 << CMD_STOP));
+  assign clear_cmd = cmd_write && (i_wr_data[2:0] == (3'b001 << CMD_CLEAR));
+  assign busy_refuse = commit_cmd && (req_r || (state_r == INST_FAULTED));
+  assign commit_take = commit_cmd && !busy_refuse;
+  assign fault_taken = i_fault && (state_r == INST_RUNNING);
+  assign stop_taken = stop_cmd && (state_r == INST_RUNNING);
+  assign clear_taken = clear_cmd && (state_r == INST_FAULTED);
+
+  // A fault or stop while the commit waits turns its result into COMMIT_BUSY
+  assign late_busy = void_r || fault_taken || stop_taken;
+  assign accept = i_commit_done && i_commit_accept && !late_busy;
+  assign refuse = (i_commit_done && !accept) || busy_refuse;
+
+  // Write the shadow configuration
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      shadow_r <= '0;
+    end else if (i_wr_valid) begin
+      unique case (i_wr_offset)
+        INST_NDM: shadow_r.ndm <= i_wr_data[NDM_COUNT_LSB+:NDM_COUNT_W];
+        INST_DM0: shadow_r.dm0 <= i_wr_data[DM0_VALUE_LSB+:DM0_VALUE_W];
+        INST_DMSTEP: shadow_r.dm_step <= i_wr_data[DMSTEP_VALUE_LSB+:DMSTEP_VALUE_W];
+        INST_INTEG: begin
+          shadow_r.nt <= i_wr_data[INTEG_NT_LSB+:INTEG_NT_W];
+          shadow_r.nf <= i_wr_data[INTEG_NF_LSB+:INTEG_NF_W];
+        end
+        INST_NORM: begin
+          shadow_r.norm_log2 <= i_wr_data[NORM_LOG2_LSB+:NORM_LOG2_W];
+          shadow_r.sk_code   <= i_wr_data[NORM_SK_CODE_LSB+:NORM_SK_CODE_W];
+          shadow_r.sk_enable <= i_wr_data[NORM_SK_ENABLE_LSB];
+          shadow_r.zero_dm   <= i_wr_data[NORM_ZERO_DM_LSB];
+        end
+        INST_SK_LOW: shadow_r.sk_low <= i_wr_data[SK_BOUND_LSB+:SK_BOUND_W];
+        INST_SK_HIGH: shadow_r.sk_high <= i_wr_data[SK_BOUND_LSB+:SK_BOUND_W];
+        INST_THRESH: begin
+          shadow_r.snr_thresh  <= i_wr_data[THRESH_SNR_LSB+:THRESH_SNR_W];
+          shadow_r.dump_thresh <= i_wr_data[THRESH_DUMP_LSB+:THRESH_DUMP_W];
+        end
+        INST_BOXCAR: begin
+          shadow_r.box_shift <= i_wr_data[BOXCAR_SHIFT_LSB+:BOXCAR_SHIFT_W];
+          shadow_r.warmup <= i_wr_data[BOXCAR_WARMUP_LSB+:BOXCAR_WARMUP_W];
+        end
+        INST_SIFT: begin
+          shadow_r.dm_tol <= i_wr_data[SIFT_DM_TOL_LSB+:SIFT_DM_TOL_W];
+          shadow_r.time_tol <= i_wr_data[SIFT_TIME_TOL_LSB+:SIFT_TIME_TOL_W];
+          shadow_r.width_tol <= i_wr_data[SIFT_WIDTH_TOL_LSB+:SIFT_WIDTH_TOL_W];
+          shadow_r.block_quota <= i_wr_data[SIFT_QUOTA_LSB+:SIFT_QUOTA_W];
+        end
+        INST_WIN_BASE_LO: shadow_r.window.base[31:0] <= i_wr_data;
+        INST_WIN_BASE_HI: shadow_r.window.base[AXI_ADDR_W-1:32] <= i_wr_data[WIN_HI_LSB+:WIN_HI_W];
+        INST_WIN_SIZE_LO: shadow_r.window.size[31:0] <= i_wr_data;
+        INST_WIN_SIZE_HI: shadow_r.window.size[AXI_ADDR_W-1:32] <= i_wr_data[WIN_HI_LSB+:WIN_HI_W];
+        INST_PIN_QUOTA: shadow_r.pin_quota <= i_wr_data[PIN_QUOTA_VALUE_LSB+:PIN_QUOTA_VALUE_W];
+        INST_TOKEN: begin
+          shadow_r.token_rate  <= i_wr_data[TOKEN_RATE_LSB+:TOKEN_RATE_W];
+          shadow_r.token_depth <= i_wr_data[TOKEN_DEPTH_LSB+:TOKEN_DEPTH_W];
+        end
+        INST_DUMP_SPAN: begin
+          shadow_r.dump_pre  <= i_wr_data[DUMP_SPAN_PRE_LSB+:DUMP_SPAN_PRE_W];
+          shadow_r.dump_post <= i_wr_data[DUMP_SPAN_POST_LSB+:DUMP_SPAN_POST_W];
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // Capture, decide and apply commits
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      req_r <= 1'b0;
+      void_r <= 1'b0;
+      result_r <= COMMIT_OK;
+      pend_cfg_r <= '0;
+      cfg_r <= '0;
+      load_r <= '0;
+    end else begin
+      if (i_commit_done) begin
+        req_r <= 1'b0;
+      end else if (commit_take) begin
+        req_r <= 1'b1;
+      end
+
+      if (commit_take) begin
+        void_r <= 1'b0;
+      end else if (req_r && (fault_taken || stop_taken)) begin
+        void_r <= 1'b1;
+      end
+
+      if (commit_take) begin
+        pend_cfg_r <= shadow_r;
+      end
+
+      if (i_commit_done) begin
+        result_r <= late_busy ? COMMIT_BUSY : i_commit_result;
+      end else if (busy_refuse) begin
+        result_r <= COMMIT_BUSY;
+      end
+
+      if (accept) begin
+        cfg_r  <= pend_cfg_r;
+        load_r <= i_commit_load;
+      end
+    end
+  end
+
+  // Move between idle, running and faulted
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_r   <= INST_IDLE;
+      cause_r   <= FAULT_NONE;
+      restart_r <= 1'b0;
+    end else begin
+      restart_r <= accept;
+      if (accept) begin
+        state_r <= INST_RUNNING;
+      end else if (fault_taken) begin
+        state_r <= INST_FAULTED;
+      end else if (stop_taken || clear_taken) begin
+        state_r <= INST_IDLE;
+      end
+
+      if (fault_taken) begin
+        cause_r <= i_fault_cause;
+      end else if (clear_taken) begin
+        cause_r <= FAULT_NONE;
+      end
+    end
+  end
+
+  // Set interrupt status. A new event wins over a clear in the same clock.
+  always_comb begin
+    irq_set = '0;
+    irq_set[IRQ_FAULT] = fault_taken;
+    irq_set[IRQ_COMMIT_DONE] = accept;
+    irq_set[IRQ_COMMIT_REFUSED] = refuse;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      irq_status_r <= '0;
+      irq_enable_r <= '0;
+    end else begin
+      if (i_wr_valid && (i_wr_offset == INST_IRQ_STATUS)) begin
+        irq_status_r <= (irq_status_r & ~i_wr_data[INST_IRQ_W-1:0]) | irq_set;
+      end else begin
+        irq_status_r <= irq_status_r | irq_set;
+      end
+      if (i_wr_valid && (i_wr_offset == INST_IRQ_ENABLE)) begin
+        irq_enable_r <= i_wr_data[INST_IRQ_W-1:0];
+      end
+    end
+  end
+
+  // Select read data
+  always_comb begin
+    o_rd_data = '0;
+    unique case (i_rd_offset)
+      INST_STATE: begin
+        o_rd_data[STATE_CODE_LSB+:STATE_CODE_W] = state_r;
+        o_rd_data[STATE_FAULT_LSB+:STATE_FAULT_W] = cause_r;
+        o_rd_data[STATE_RESULT_LSB+:STATE_RESULT_W] = result_r;
+        o_rd_data[STATE_PENDING_LSB] = req_r;
+      end
+      INST_NDM: o_rd_data[NDM_COUNT_LSB+:NDM_COUNT_W] = shadow_r.ndm;
+      INST_DM0: o_rd_data[DM0_VALUE_LSB+:DM0_VALUE_W] = shadow_r.dm0;
+      INST_DMSTEP: o_rd_data[DMSTEP_VALUE_LSB+:DMSTEP_VALUE_W] = shadow_r.dm_step;
+      INST_INTEG: begin
+        o_rd_data[INTEG_NT_LSB+:INTEG_NT_W] = shadow_r.nt;
+        o_rd_data[INTEG_NF_LSB+:INTEG_NF_W] = shadow_r.nf;
+      end
+      INST_NORM: begin
+        o_rd_data[NORM_LOG2_LSB+:NORM_LOG2_W] = shadow_r.norm_log2;
+        o_rd_data[NORM_SK_CODE_LSB+:NORM_SK_CODE_W] = shadow_r.sk_code;
+        o_rd_data[NORM_SK_ENABLE_LSB] = shadow_r.sk_enable;
+        o_rd_data[NORM_ZERO_DM_LSB] = shadow_r.zero_dm;
+      end
+      INST_SK_LOW: o_rd_data[SK_BOUND_LSB+:SK_BOUND_W] = shadow_r.sk_low;
+      INST_SK_HIGH: o_rd_data[SK_BOUND_LSB+:SK_BOUND_W] = shadow_r.sk_high;
+      INST_THRESH: begin
+        o_rd_data[THRESH_SNR_LSB+:THRESH_SNR_W]   = shadow_r.snr_thresh;
+        o_rd_data[THRESH_DUMP_LSB+:THRESH_DUMP_W] = shadow_r.dump_thresh;
+      end
+      INST_BOXCAR: begin
+        o_rd_data[BOXCAR_SHIFT_LSB+:BOXCAR_SHIFT_W]   = shadow_r.box_shift;
+        o_rd_data[BOXCAR_WARMUP_LSB+:BOXCAR_WARMUP_W] = shadow_r.warmup;
+      end
+      INST_SIFT: begin
+        o_rd_data[SIFT_DM_TOL_LSB+:SIFT_DM_TOL_W] = shadow_r.dm_tol;
+        o_rd_data[SIFT_TIME_TOL_LSB+:SIFT_TIME_TOL_W] = shadow_r.time_tol;
+        o_rd_data[SIFT_WIDTH_TOL_LSB+:SIFT_WIDTH_TOL_W] = shadow_r.width_tol;
+        o_rd_data[SIFT_QUOTA_LSB+:SIFT_QUOTA_W] = shadow_r.block_quota;
+      end
+      INST_WIN_BASE_LO: o_rd_data = shadow_r.window.base[31:0];
+      INST_WIN_BASE_HI: o_rd_data[WIN_HI_LSB+:WIN_HI_W] = shadow_r.window.base[AXI_ADDR_W-1:32];
+      INST_WIN_SIZE_LO: o_rd_data = shadow_r.window.size[31:0];
+      INST_WIN_SIZE_HI: o_rd_data[WIN_HI_LSB+:WIN_HI_W] = shadow_r.window.size[AXI_ADDR_W-1:32];
+      INST_PIN_QUOTA: o_rd_data[PIN_QUOTA_VALUE_LSB+:PIN_QUOTA_VALUE_W] = shadow_r.pin_quota;
+      INST_TOKEN: begin
+        o_rd_data[TOKEN_RATE_LSB+:TOKEN_RATE_W]   = shadow_r.token_rate;
+        o_rd_data[TOKEN_DEPTH_LSB+:TOKEN_DEPTH_W] = shadow_r.token_depth;
+      end
+      INST_DUMP_SPAN: begin
+        o_rd_data[DUMP_SPAN_PRE_LSB+:DUMP_SPAN_PRE_W]   = shadow_r.dump_pre;
+        o_rd_data[DUMP_SPAN_POST_LSB+:DUMP_SPAN_POST_W] = shadow_r.dump_post;
+      end
+      INST_LOAD: o_rd_data = load_r;
+      INST_IRQ_STATUS: o_rd_data[INST_IRQ_W-1:0] = irq_status_r;
+      INST_IRQ_ENABLE: o_rd_data[INST_IRQ_W-1:0] = irq_enable_r;
+      default: ;
+    endcase
+  end
+
+  assign o_commit_push = commit_take;
+  assign o_shadow = pend_cfg_r;
+  assign o_load = load_r;
+  assign o_cfg = cfg_r;
+  assign o_state = state_r;
+  assign o_restart = restart_r;
+  assign o_irq = |(irq_status_r & irq_enable_r);
+
+`ifndef SYNTHESIS
+  // Captured values never change under a pending commit
+  a_capture_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) req_r && $past(
+      req_r
+  ) |-> $stable(
+      pend_cfg_r
+  ));
+
+  // A result only for a pending request
+  a_done_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) i_commit_done |-> req_r);
+
+  // Restart follows exactly an accepted commit
+  a_restart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept |=> o_restart && (state_r == INST_RUNNING));
+
+  // A faulted instance leaves only through clear fault or stays
+  a_faulted_exit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (state_r == INST_FAULTED) && !clear_cmd |=> state_r == INST_FAULTED);
+
+  // Known state encoding
+  a_state_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_r inside {INST_IDLE, INST_RUNNING, INST_FAULTED});
+`endif
+
+endmodule
