@@ -1,0 +1,385 @@
+// Boxcar record prefetch
+
+module cor_boxcar_fetch
+  import cor_pkg::*;
+  import cor_boxcar_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Only the DM count, N_f and window base are read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cor_inst_cfg_t i_inst_cfg[NUM_INST],
+    /* verilator lint_on UNUSEDSIGNAL */
+    input cor_mode_e i_mode,
+
+    // Record the drain head needs
+    input logic i_demand_valid,
+    input logic [INST_W-1:0] i_demand_inst,
+    input logic [DM_W-1:0] i_demand_dm,
+
+    output logic o_rec_valid,
+    input logic i_rec_ready,
+    output logic [AXI_DATA_W-1:0] o_rec_beat,
+
+    // Records checked out until their write-back completes
+    input logic [TABLE_DEPTH-1:0] i_busy,
+    input logic [INST_W-1:0] i_busy_inst[TABLE_DEPTH],
+    input logic [DM_W-1:0] i_busy_dm[TABLE_DEPTH],
+    input logic i_table_full,
+    output logic o_take,
+    output logic [INST_W-1:0] o_take_inst,
+    output logic [DM_W-1:0] o_take_dm,
+
+    // Memory read client
+    output logic o_rd_req_valid,
+    input logic i_rd_req_ready,
+    output cor_mem_req_t o_rd_req,
+    input logic i_rd_data_valid,
+    input logic [AXI_DATA_W-1:0] i_rd_data,
+    // Every beat is used alike, an error response faults the instance elsewhere
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic i_rd_last,
+    input logic i_rd_err,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic i_rd_req_fault
+);
+
+  localparam int DATA_DEPTH = LIST_DEPTH * RECORD_BEATS;
+  localparam int DATA_LEVEL_W = $clog2(DATA_DEPTH + 1);
+  localparam int LEDGER_DEPTH = 2 * LIST_DEPTH;
+  localparam int LEDGER_W = $clog2(LEDGER_DEPTH);
+
+  typedef enum logic [1:0] {
+    ISSUE_IDLE,
+    ISSUE_FIRST,
+    ISSUE_SECOND
+  } cor_issue_e;
+
+  typedef enum logic [1:0] {
+    TAKE_IDLE,
+    TAKE_USE,
+    TAKE_DROP
+  } cor_take_e;
+
+  // Records requested, oldest at the head
+  logic [INST_W-1:0] list_inst_r[LIST_DEPTH];
+  logic [DM_W-1:0] list_dm_r[LIST_DEPTH];
+  logic [REC_BEAT_W-1:0] list_expect_r[LIST_DEPTH];
+  logic [REC_BEAT_W-1:0] list_recv_r[LIST_DEPTH];
+  logic [LIST_W-1:0] list_head_r;
+  logic [LIST_W-1:0] list_tail_r;
+  logic [LIST_W:0] list_count_r;
+  logic [LIST_DEPTH-1:0] list_live;
+  logic list_push;
+  logic list_pop;
+
+  // Bursts taken by the memory manager, oldest at the head
+  logic [LIST_W-1:0] ledger_entry_r[LEDGER_DEPTH];
+  logic [REC_BEAT_W-1:0] ledger_beats_r[LEDGER_DEPTH];
+  logic [REC_BEAT_W-1:0] ledger_recv_r[LEDGER_DEPTH];
+  logic [LEDGER_DEPTH-1:0] ledger_fault_r;
+  logic [LEDGER_W-1:0] ledger_head_r;
+  logic [LEDGER_W-1:0] ledger_tail_r;
+  logic [LEDGER_W:0] ledger_count_r;
+  logic [LEDGER_W-1:0] ledger_next;
+  logic [LEDGER_W-1:0] data_burst;
+  logic [LEDGER_W-1:0] fault_burst;
+  logic ledger_push;
+  logic ledger_pop;
+  logic head_burst_done;
+
+  // Predictor and issue
+  logic pred_valid_r;
+  logic [INST_W-1:0] pred_inst_r;
+  logic [DM_W-1:0] pred_dm_r;
+  logic pred_listed;
+  logic pred_busy;
+  logic demand_listed;
+  logic reset_pred;
+  cor_issue_e issue_r;
+  logic [LIST_W-1:0] issue_entry_r;
+  logic [AXI_ADDR_W-1:0] issue_addr_r;
+  logic [REC_BEAT_W-1:0] first_beats_r;
+  logic [REC_BEAT_W-1:0] issue_beats;
+  logic start_issue;
+  logic req_taken;
+
+  // Consumption
+  cor_take_e take_r;
+  logic [REC_BEAT_W-1:0] beat_r;
+  logic [REC_BEAT_W-1:0] drop_r;
+  logic head_live;
+  logic head_done;
+  logic head_void;
+  logic head_match;
+  logic data_ready;
+  logic data_valid;
+  logic [AXI_DATA_W-1:0] data_head;
+  logic data_pop;
+  logic [DATA_LEVEL_W-1:0] data_level;
+
+  // Live list entries
+  always_comb begin
+    for (int index = 0; index < LIST_DEPTH; index++) begin
+      logic [LIST_W:0] age;
+      age = (LIST_W + 1)'(LIST_W'(index) - list_head_r);
+      list_live[index] = age < list_count_r;
+    end
+  end
+
+  // Compare the predicted and demanded records with the list and the table
+  always_comb begin
+    pred_listed   = 1'b0;
+    demand_listed = 1'b0;
+    for (int index = 0; index < LIST_DEPTH; index++) begin
+      if (list_live[index] && list_inst_r[index] == pred_inst_r && list_dm_r[index] == pred_dm_r) begin
+        pred_listed = 1'b1;
+      end
+      if (list_live[index] && list_inst_r[index] == i_demand_inst && list_dm_r[index] == i_demand_dm) begin
+        demand_listed = 1'b1;
+      end
+    end
+    pred_busy = 1'b0;
+    for (int index = 0; index < TABLE_DEPTH; index++) begin
+      if (i_busy[index] && i_busy_inst[index] == pred_inst_r && i_busy_dm[index] == pred_dm_r) begin
+        pred_busy = 1'b1;
+      end
+    end
+  end
+
+  // Restart the prediction at a demand nothing covers
+  assign reset_pred = i_demand_valid && !demand_listed && (take_r == TAKE_IDLE) &&
+      !(pred_valid_r && pred_inst_r == i_demand_inst && pred_dm_r == i_demand_dm);
+
+  assign start_issue = (issue_r == ISSUE_IDLE) && pred_valid_r && !reset_pred && !pred_listed && !pred_busy &&
+      (list_count_r < (LIST_W + 1)'(LIST_DEPTH)) && (ledger_count_r <= (LEDGER_W + 1)'(LEDGER_DEPTH - 2));
+  assign list_push = start_issue;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pred_valid_r <= 1'b0;
+      issue_r <= ISSUE_IDLE;
+    end else begin
+      if (reset_pred) begin
+        pred_valid_r <= 1'b1;
+      end else if (start_issue) begin
+        pred_valid_r <= (NDM_W'(pred_dm_r) + 1'b1) < i_inst_cfg[pred_inst_r].ndm;
+      end
+      unique case (issue_r)
+        ISSUE_IDLE: if (start_issue) issue_r <= ISSUE_FIRST;
+        ISSUE_FIRST: begin
+          if (req_taken)
+            issue_r <= (first_beats_r == REC_BEAT_W'(RECORD_BEATS)) ? ISSUE_IDLE : ISSUE_SECOND;
+        end
+        ISSUE_SECOND: if (req_taken) issue_r <= ISSUE_IDLE;
+        default: issue_r <= ISSUE_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (reset_pred) begin
+      pred_inst_r <= i_demand_inst;
+      pred_dm_r   <= i_demand_dm;
+    end else if (start_issue) begin
+      pred_dm_r <= pred_dm_r + 1'b1;
+    end
+    if (start_issue) begin
+      issue_entry_r <= list_tail_r;
+      issue_addr_r <= record_addr(
+          i_inst_cfg[pred_inst_r].window.base,
+          CHAN_TABLE[{
+            i_mode, i_inst_cfg[pred_inst_r].nf
+          }],
+          pred_dm_r
+      );
+      first_beats_r <= record_first_beats(pred_dm_r);
+      o_rd_req.owner <= cor_owner_e'(pred_inst_r);
+    end else if (req_taken) begin
+      issue_addr_r <= issue_addr_r + AXI_ADDR_W'(first_beats_r) * AXI_ADDR_W'(BEAT_BYTES);
+    end
+  end
+
+  // Read requests, one or two bursts per record
+  assign issue_beats = (issue_r == ISSUE_FIRST) ? first_beats_r : REC_BEAT_W'(RECORD_BEATS) - first_beats_r;
+  assign o_rd_req_valid = (issue_r != ISSUE_IDLE);
+  assign o_rd_req.addr = issue_addr_r;
+  assign o_rd_req.len = AXI_LEN_W'(issue_beats - 1'b1);
+  assign req_taken = o_rd_req_valid && i_rd_req_ready;
+  assign ledger_push = req_taken;
+
+  // Route data and faults to bursts. A refused burst sends no data, and is
+  // taken to be the oldest burst that has received nothing yet.
+  assign ledger_next = ledger_head_r + 1'b1;
+  assign head_burst_done = ledger_fault_r[ledger_head_r] ||
+      (ledger_recv_r[ledger_head_r] == ledger_beats_r[ledger_head_r]);
+  assign data_burst = head_burst_done ? ledger_next : ledger_head_r;
+  assign fault_burst = (ledger_recv_r[ledger_head_r] == '0 && !ledger_fault_r[ledger_head_r]) ?
+      ledger_head_r : ledger_next;
+  assign ledger_pop = (ledger_count_r != '0) && head_burst_done;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ledger_head_r  <= '0;
+      ledger_tail_r  <= '0;
+      ledger_count_r <= '0;
+      ledger_fault_r <= '0;
+    end else begin
+      if (ledger_push) begin
+        ledger_tail_r <= ledger_tail_r + 1'b1;
+        ledger_fault_r[ledger_tail_r] <= 1'b0;
+      end
+      if (ledger_pop) begin
+        ledger_head_r <= ledger_next;
+      end
+      ledger_count_r <= ledger_count_r + (LEDGER_W + 1)'(ledger_push) - (LEDGER_W + 1)'(ledger_pop);
+      if (i_rd_req_fault) begin
+        ledger_fault_r[fault_burst] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ledger_push) begin
+      ledger_entry_r[ledger_tail_r] <= issue_entry_r;
+      ledger_beats_r[ledger_tail_r] <= issue_beats;
+      ledger_recv_r[ledger_tail_r]  <= '0;
+    end
+    if (i_rd_data_valid) begin
+      ledger_recv_r[data_burst] <= ledger_recv_r[data_burst] + 1'b1;
+    end
+  end
+
+  // Record list
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      list_head_r  <= '0;
+      list_tail_r  <= '0;
+      list_count_r <= '0;
+    end else begin
+      if (list_push) list_tail_r <= list_tail_r + 1'b1;
+      if (list_pop) list_head_r <= list_head_r + 1'b1;
+      list_count_r <= list_count_r + (LIST_W + 1)'(list_push) - (LIST_W + 1)'(list_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (list_push) begin
+      list_inst_r[list_tail_r] <= pred_inst_r;
+      list_dm_r[list_tail_r] <= pred_dm_r;
+      list_expect_r[list_tail_r] <= REC_BEAT_W'(RECORD_BEATS);
+      list_recv_r[list_tail_r] <= '0;
+    end
+    if (i_rd_data_valid) begin
+      list_recv_r[ledger_entry_r[data_burst]] <= list_recv_r[ledger_entry_r[data_burst]] + 1'b1;
+    end
+    if (i_rd_req_fault) begin
+      list_expect_r[ledger_entry_r[fault_burst]] <=
+          list_expect_r[ledger_entry_r[fault_burst]] - ledger_beats_r[fault_burst];
+    end
+  end
+
+  // Record data
+  cor_fifo #(
+      .WIDTH(AXI_DATA_W),
+      .DEPTH(DATA_DEPTH)
+  ) u_data_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .i_valid(i_rd_data_valid),
+      .o_ready(data_ready),
+      .i_data(i_rd_data),
+      .o_valid(data_valid),
+      .i_ready(data_pop),
+      .o_data(data_head),
+      .o_level(data_level)
+  );
+
+  // The head record is whole once every burst is either answered or refused
+  assign head_live = (list_count_r != '0);
+  assign head_done = head_live && (list_recv_r[list_head_r] == list_expect_r[list_head_r]) &&
+      !(issue_r != ISSUE_IDLE && issue_entry_r == list_head_r);
+  assign head_void = list_expect_r[list_head_r] != REC_BEAT_W'(RECORD_BEATS);
+  assign head_match = i_demand_valid && list_inst_r[list_head_r] == i_demand_inst &&
+      list_dm_r[list_head_r] == i_demand_dm;
+
+  // Hand the head record to the boxcar or drop it
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      take_r <= TAKE_IDLE;
+      beat_r <= '0;
+      drop_r <= '0;
+    end else begin
+      unique case (take_r)
+        TAKE_IDLE: begin
+          if (head_done && i_demand_valid) begin
+            beat_r <= '0;
+            drop_r <= '0;
+            if (!head_match || head_void) begin
+              take_r <= TAKE_DROP;
+            end else if (!i_table_full) begin
+              take_r <= TAKE_USE;
+            end
+          end
+        end
+        TAKE_USE: begin
+          if (o_rec_valid && i_rec_ready) begin
+            beat_r <= beat_r + 1'b1;
+            if (beat_r == REC_BEAT_W'(RECORD_BEATS - 1)) take_r <= TAKE_IDLE;
+          end
+        end
+        TAKE_DROP: begin
+          if (drop_r == list_recv_r[list_head_r]) begin
+            if (!head_match) begin
+              take_r <= TAKE_IDLE;
+            end else if (!i_table_full) begin
+              take_r <= TAKE_USE;
+            end
+          end else if (data_valid) begin
+            drop_r <= drop_r + 1'b1;
+          end
+        end
+        default: take_r <= TAKE_IDLE;
+      endcase
+    end
+  end
+
+  // A refused record reaches the boxcar as zeros, its instance has faulted
+  assign o_rec_valid = (take_r == TAKE_USE) && (head_void || data_valid);
+  assign o_rec_beat = head_void ? '0 : data_head;
+  assign data_pop = ((take_r == TAKE_USE) && !head_void && i_rec_ready && data_valid) ||
+      ((take_r == TAKE_DROP) && (drop_r != list_recv_r[list_head_r]) && data_valid);
+  assign o_take = (take_r == TAKE_USE) && o_rec_valid && i_rec_ready && (beat_r == REC_BEAT_W'(RECORD_BEATS - 1));
+  assign o_take_inst = list_inst_r[list_head_r];
+  assign o_take_dm = list_dm_r[list_head_r];
+  assign list_pop = o_take || ((take_r == TAKE_DROP) && (drop_r == list_recv_r[list_head_r]) && !head_match);
+
+`ifndef SYNTHESIS
+  // Data never overflows its buffer, a read is requested only with room
+  a_data_room :
+  assert property (@(posedge clk) disable iff (!rst_n) i_rd_data_valid |-> data_ready);
+  a_data_level :
+  assert property (@(posedge clk) disable iff (!rst_n) data_level <= DATA_LEVEL_W'(DATA_DEPTH));
+  a_data_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) i_rd_data_valid |-> ledger_count_r != '0);
+
+  // Request stays up until taken
+  a_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      o_rd_req_valid && !i_rd_req_ready |=> o_rd_req_valid && $stable(
+      o_rd_req
+  ));
+
+  // No record is requested twice, or while its write-back is pending
+  a_no_duplicate :
+  assert property (@(posedge clk) disable iff (!rst_n) start_issue |-> !pred_listed && !pred_busy);
+
+  // Lists stay within their depths
+  a_list_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) list_count_r <= (LIST_W + 1)'(LIST_DEPTH));
+  a_ledger_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) ledger_count_r <= (LEDGER_W + 1)'(LEDGER_DEPTH));
+`endif
+
+endmodule

@@ -1,0 +1,42 @@
+// Candidate sifter types
+
+package cor_sifter_pkg;
+  import cor_pkg::*;
+
+  localparam int CLUSTER_W = $clog2(MAX_CLUSTERS);
+  localparam int EVENT_FIFO_DEPTH = 32;
+  localparam int TRIG_FIFO_DEPTH = 4;
+  localparam int PEAK_COUNT_W = 16;
+  localparam int QUOTA_W = 8;
+  localparam int SPAN_W = CAND_TIME_W + 2;
+
+  // Open cluster, samples lo to hi are the hull of its peaks
+  typedef struct packed {
+    logic [DM_W-1:0] last_dm;
+    logic [DM_W-1:0] min_dm;
+    logic [DM_W-1:0] max_dm;
+    logic [CAND_TIME_W-1:0] lo;
+    logic [CAND_TIME_W-1:0] hi;
+    logic [CAND_TIME_W-1:0] best_sample;
+    logic [DM_W-1:0] best_dm;
+    logic [2:0] best_width;
+    logic [SNR_W-1:0] best_snr;
+    logic [PEAK_COUNT_W-1:0] peaks;
+  } cor_cluster_t;
+
+  // Candidate of a closed cluster, which leaves the hull and the last DM behind
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic cor_cand_t cluster_cand(cor_cluster_t cluster);
+    /* verilator lint_on UNUSEDSIGNAL */
+    cor_cand_t cand;
+    cand = '0;
+    cand.sample = cluster.best_sample;
+    cand.dm = cluster.best_dm;
+    cand.width_log2 = cluster.best_width;
+    cand.snr = cluster.best_snr;
+    cand.peaks = cluster.peaks;
+    cand.dm_extent = 16'(cluster.max_dm - cluster.min_dm);
+    return cand;
+  endfunction
+
+endpackage
