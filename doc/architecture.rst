@@ -32,14 +32,18 @@ flags gaps and packs samples into hop rows of 3M/4 samples. The polyphase
 filter keeps 17 hop rows of history per polarization and computes one frame
 of M branches in M/4 clocks from 12 taps per branch, with the circular shift
 that keeps channel phase continuous. The FFT is a four-lane pipeline with a
-bypassable radix-3 stage followed by radix-2 stages, and delivers the channels
-in natural order. The requantizer applies a gain per channel and feeds both
-the inversion stream and the voltage ring.
+bypassable radix-3 stage followed by up to 12 radix-2 stages, and delivers the
+channels in natural order from a double-buffered reorder buffer. The radix-2
+stages are single-delay feedback stages, each shared by the four lanes, except
+the last two, which work across the lanes. The requantizer applies a gain per
+channel and feeds both the inversion stream and the voltage ring.
 
-The search path taps the FFT output before the gain. The detector sums the
-power of both polarizations over N_f channels and N_t frames for each
-instance. The normalizer removes each channel's running mean and variance,
-flags interference by spectral kurtosis, and writes 8-bit samples into the
+The search path taps the FFT output before the gain. The detector forms the
+power of both polarizations with truncated squarers and sums it over N_f
+channels and N_t frames for each instance, in saturating 32-bit sums. The
+normalizer removes each channel's running mean, divides by its running
+standard deviation through a 192-entry reciprocal square root table, flags
+interference by spectral kurtosis, and writes 8-bit samples into the
 instance's filterbank ring in memory. The dedispersion engine reads those rings
 back in blocks of 256 samples and sums 64 output samples of one DM trial per
 clock. Boxcar filters of widths 1 to 128 find peaks, the sifter clusters them
@@ -57,15 +61,17 @@ Ingest                     ``cor_ingest``       counter check, gap and one-polar
 Polyphase filter           ``cor_pfb``          history banks, coefficient store with half
                                                 storage, 12-tap sum, circular shift, mode
                                                 change sequencing
-FFT                        ``cor_fft``          radix-3 and radix-2 stages, truncated
-                                                twiddle multipliers, borrow-save constants,
+FFT                        ``cor_fft``          radix-3 stage, single-delay feedback
+                                                radix-2 stages, truncated twiddle
+                                                multipliers, borrow-save constants,
                                                 scaling and saturation, reorder buffer
 Requantizer                ``cor_requant``      gain tables, 8-bit rounding, output FIFO
                                                 with whole-frame drops
 Detector and integrator    ``cor_detect``       truncated squarers, channel and time sums
                                                 for four contexts
-Normalizer                 ``cor_normalize``    running statistics, spectral kurtosis,
-                                                zero-DM, corner turn, filterbank writes
+Normalizer                 ``cor_normalize``    running statistics, reciprocal square
+                                                root table, spectral kurtosis, zero-DM,
+                                                corner turn, filterbank writes
 Dedispersion engine        ``cor_dedisp``       scheduler, delay table, window fetch,
                                                 64-lane accumulators
 Boxcar and threshold       ``cor_boxcar``       record prefetch and write-back, boxcar sums,
@@ -117,8 +123,11 @@ The engine works on jobs of up to 64 consecutive DM trials of one block of one
 instance. An instance is admitted only while the total load of the running
 instances stays within 90% of the engine's clocks, and the scheduler shares the
 engine by deficit round-robin on credits earned at each instance's admitted
-load. The filterbank ring holds 64 blocks, which gives every admitted instance
-enough slack to wait for the others' jobs. The sifter never stalls the engine,
+load. Credits are counted in engine clocks, and the last granted instance goes
+to the back of the round-robin order, so it takes another job at once only
+when no other ready instance has a credit that is not negative. The
+filterbank ring holds 64 blocks, which gives every admitted instance enough
+slack to wait for the others' jobs. The sifter never stalls the engine,
 so an instance flooded with interference loses only its own candidates.
 
 Modes and restarts
@@ -127,8 +136,10 @@ Modes and restarts
 A channelizer mode change lands at a hop boundary from shadow registers. The
 frames that straddle it are marked invalid, 12 in all, and every running
 search instance restarts its stream. An instance's own configuration changes
-at its block boundaries without touching the other instances. A fault in one
-instance stops that instance only.
+at its block boundaries without touching the other instances. At a restart
+the engine drops the instance's jobs that have not started to drain, and the
+restarted stream writes its ring only after the old stream's reads have
+completed. A fault in one instance stops that instance only.
 
 The ports, registers, formulas and ordering rules are given in the interface
 specification.

@@ -4,8 +4,9 @@ Coriander-FRB design review
 The plan was reviewed twice by reviewers who had no part in it and who worked
 concrete cases through it. Every fault they could show is listed below with
 its fix and the test that covers it. The first seven rows come from the first
-review and the last six from the second. Rows whose unit is not built yet name
-the test in the test plan.
+review and the last six from the second, so row 7 + n is case n of the second
+review. Rows whose unit is not built yet name the test in the test plan, and a
+fix that the design meets only in part is listed in the known issues.
 
 .. list-table::
    :header-rows: 1
@@ -15,7 +16,7 @@ the test in the test plan.
      - Failing case
      - Severity
      - Fix
-     - Covered by
+     - Status and test
    * - 1
      - A mode change from 4,096 to 768 channels took the hop that ended at the
        boundary as the last old frame. That frame was read for 1,024 clocks
@@ -47,8 +48,8 @@ the test in the test plan.
      - The ring holds 16,384 samples per channel, every credit is held within
        plus and minus the largest job, and the fallback grant goes to the ready
        instance with the highest credit.
-     - ``dedisp`` (bounded-wait and credit assertions on instance mixes);
-       ``sched_mix`` and ``formal_wait`` not built yet; in the test plan
+     - ``dedisp`` (bounded-wait and credit assertions on instance mixes).
+       ``sched_mix`` and ``formal_wait`` are not built yet.
    * - 4
      - Window fetch outran the read bandwidth for small or coarse DM grids. 14
        trials reaching a 4,095-sample delay needed 1.2 beats per clock, and a
@@ -59,7 +60,11 @@ the test in the test plan.
        of nearly equal size, channel blocks are 32 channels fetched in 8-beat
        bursts, and the next job is chosen one channel block early so that its
        first window loads during the current job.
-     - not built yet; in the test plan (``top_fetch_rate``)
+     - Partly fixed. ``dedisp`` measures the fetch-heavy case (N_DM = 1, a
+       delay of 4,095, C = 16) at 1,381 engine clocks per block against 1,228
+       charged by admission, because a new job waits one memory latency for
+       the previous job's reads (known issue). ``top_fetch_rate`` is not built
+       yet.
    * - 5
      - The pin walk read segment P's sequence number, the writer chose P as its
        next segment in the following clock from a bitmap where P was still
@@ -92,13 +97,16 @@ the test in the test plan.
        its ring slack.
      - high
      - The scheduler uses deficit round-robin. An instance with no ready job
-       holds its credit at or below zero, grants go in round-robin order to
-       ready instances whose credit is not negative, so a granted instance
-       takes its next job at once only when no other qualifies, and credits
-       stay within plus and minus the largest job. The ring slack is recomputed with the
-       scheduler's final timing.
-     - ``dedisp`` (bounded-wait and credit assertions on instance mixes);
-       ``sched_mix`` and ``formal_wait`` not built yet; in the test plan
+       holds its credit at or below zero, and credits stay within plus and
+       minus the largest job. At each decision the last granted instance is
+       placed last in the round-robin order, and the grant goes to the first
+       ready instance whose credit is not negative, or else to the ready
+       instance with the highest credit. The last granted instance takes
+       another job at once only when no other ready instance has a credit that
+       is not negative.
+     - Fixed in the engine's scheduler. ``dedisp`` checks the bounded-wait
+       assertion (seed 10). ``sched_mix`` and ``formal_wait`` are not built
+       yet, and the ring slack is still open.
    * - 9
      - Admission counted only compute, so an instance whose window fetch took
        longer than its compute was admitted and overloaded the engine.
@@ -106,8 +114,9 @@ the test in the test plan.
      - The load charges each 32-channel block the larger of its compute clocks
        and a bound on its fetch clocks, so a fetch-bound configuration that
        does not fit is refused with ``COMMIT_LOAD``.
-     - ``regs`` (loads and refusals against the test's own formula);
-       ``top_fetch_rate`` not built yet
+     - ``regs`` (loads and refusals against the test's own formula). The
+       engine exceeds the charge in the fetch-heavy case of row 4.
+       ``top_fetch_rate`` is not built yet.
    * - 10
      - Windows were checked only against their own bounds, so two instance
        windows, or an instance window and the ring window, could overlap, and
@@ -126,8 +135,8 @@ the test in the test plan.
      - Row parity follows a free-running clock phase, so accumulation always
        resumes after an even number of stall clocks. An assertion checks that
        no half is read and written in one clock.
-     - ``dedisp`` (assertion that no accumulator half is read and written in
-       one clock)
+     - Fixed in the engine. ``dedisp`` runs the engine's assertion that no
+       accumulator half is read and written in one clock.
    * - 12
      - The dump header gave no frame offset or byte count, so a receiver could
        not find the first frame of a segment that starts with the tail of a
@@ -145,4 +154,8 @@ the test in the test plan.
      - At every restart the results of the job in progress are discarded, and
        the restarted stream writes its ring only after that job's reads have
        completed.
-     - not built yet; in the test plan (``top_restart``)
+     - Partly fixed. Issued reads complete and the job issues no more, queued
+       jobs that have not started to drain are discarded, and the ring writer
+       waits for the reads. A job whose drain had started runs to its end, and
+       the peaks from its rows are not suppressed yet (known issue).
+       ``top_restart`` is not built yet.

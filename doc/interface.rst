@@ -177,8 +177,19 @@ the current mode has been accepted yet.
 * The selected tables swap: a set ``SWAP_COEF``, ``SWAP_GAIN`` or
   ``SWAP_DELAY`` bit makes that table's shadow bank active and the old active
   bank the new shadow bank.
-* The epoch in ``CHAN_STATUS`` increments, and every running search instance
-  restarts (see Restart).
+* Every running search instance restarts (see Restart).
+
+The registers show the change in two steps. One clock after the hop boundary
+at which the change takes effect, once the filter has finished the last old
+frame, ``CHAN_STATUS[0]`` falls and the mode change done interrupt is set.
+From then on coefficient data writes go to the new shadow bank. ``CHAN_ACTIVE``
+and the epoch in ``CHAN_STATUS[15:8]`` change later, when the first new-mode
+frame starts, so between the two steps ``CHAN_ACTIVE`` still shows the old
+mode and banks. The epoch increments by one at every mode change.
+
+The bank that a gain or delay data write reaches between the two steps is not
+specified. To avoid writing a bank that frames or jobs still use, you must
+write those tables only after ``CHAN_ACTIVE`` shows the new banks.
 
 After reset the first frame is mode frame 0, computed once hop rows 0 to 15
 have filled, and no frame is invalid.
@@ -198,9 +209,10 @@ delays         channel c, 0 to M - 1         u(c) x 2^16, 16-bit unsigned
 =============  ============================  ===================================
 
 M is the channel count in ``CHAN_MODE`` when the data is written, so the mode
-must be written before its tables. A data write issued while a commit is
-pending is held without a response until the commit has taken effect, and then
-goes to the new shadow bank.
+must be written before its tables. A coefficient data write at an address of
+6M or more is ignored. A data write issued while a mode commit is pending is
+held without a response until ``CHAN_STATUS[0]`` falls, and a held coefficient
+write then goes to the new shadow bank.
 
 Voltage ring
 ------------
@@ -478,16 +490,21 @@ the last sample of the block in progress has been written to the ring. A mode
 change restarts the stream at the mode change, and the old stream ends with
 the last old-mode frame.
 
-1. Blocks of the old stream that the engine has not started are dropped. The
-   job in progress, if any, completes its reads and its results are discarded:
-   it makes no peak, candidate or trigger and writes back no boxcar record.
-2. The new stream starts at frame F0, the first frame that reaches the detector
-   after the restart (after a mode change, the first new-mode frame).
-   ``START_FRAME`` reads F0. Instance samples are numbered t = 0, 1, 2 and so on
-   from F0.
-3. The new stream writes its ring only after the discarded job's reads have
-   completed. Its normalizer statistics, SK windows and boxcar history start
-   from zero, and peaks are suppressed for the warm-up count of blocks.
+1. Blocks of the old stream that the engine has not started are dropped, and
+   so are its jobs whose drain to the boxcar stage has not started. A job that
+   is still fetching issues no further reads, and the reads it has already
+   issued complete. A job whose drain has started runs to its end and its rows
+   reach the boxcar stage, but they must make no peak, candidate or trigger.
+2. The new stream starts at frame F0, the first frame start that reaches the
+   detector after the restart. ``START_FRAME`` reads F0. Instance samples are
+   numbered t = 0, 1, 2 and so on from F0. At a mode change the detector
+   restarts the stream by itself at the first frame of the new epoch, which
+   is then F0.
+3. The new stream writes its ring only after every read of the old stream's
+   jobs has completed, which took at most about 110 clocks in the runs
+   measured. Its normalizer starts again at t = 0 as described under
+   Normalizer, its SK windows and boxcar history start from zero, and peaks
+   are suppressed for the warm-up count of blocks.
 4. Queued candidates, counters, the pinned span and the token bucket are kept.
 
 Faults
@@ -522,38 +539,89 @@ Search arithmetic
 Detector and integrator
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The detector forms the total power of channel k of frame f from the 18-bit FFT
-outputs X and Y, before the requantizer gain, as::
+The detector forms the power of channel k of frame f from the 18-bit FFT
+outputs X and Y, before the requantizer gain. The exact power is::
 
-   P_k(f) = |X_k(f)|^2 + |Y_k(f)|^2
+   E_k(f) = |X_k(f)|^2 + |Y_k(f)|^2
 
-with truncated squarers, so P is not bit-exact. Instance sample t of instance
-channel c is
+Each of its four squares (of X.I, X.Q, Y.I and Y.Q) comes from a truncated
+partial-product array that keeps columns 8 to 35 and counts column 7 twice. A
+truncated square differs from the exact square by -233 to +199, so the sum
+Q_k(f) of the four differs from E_k(f) by less than 932. The power is
 
-   I_c(t) = sum over j = 0..N_t - 1 and i = 0..N_f - 1 of P_(c N_f + i)(F0 + t N_t + j).
+   P_k(f) = floor(Q_k(f) / 2^12),
+
+which is at most 2^24 and lies within one LSB of floor(E_k(f) / 2^12).
+Instance sample t of instance channel c is
+
+   I_c(t) = min(2^32 - 1, sum over j = 0..N_t - 1 and i = 0..N_f - 1 of P_(c N_f + i)(F0 + t N_t + j)).
+
+The sum is accumulated frame by frame in 32 bits and saturates. Because every
+P is non-negative, this gives the value above whatever the order.
 
 Frames are counted here in the filter's frame numbering, which has no hole
 inside one stream because every stream restarts at a mode change. An instance
-sample whose N_t frames include a frame flagged invalid or gap is excised. All
-of its C channels are written to the ring as 0, its statistics are not
-updated, and ``EXCISED_COUNT`` increments once.
+sample whose N_t frames include a frame flagged invalid or gap is excised. The
+flags are known at each frame's last beat. All of its C channels are written
+to the ring as 0, its statistics are not updated, and ``EXCISED_COUNT``
+increments once.
+
+The detector passes sample t on during the first frame of sample t + 1, once
+the flags of the last frame of sample t are known. In this release the last
+sample of a stream is therefore never written (at a stop, a restart or a mode
+change), and a sample waits while no frames arrive.
 
 Normalizer
 ~~~~~~~~~~
 
-For every instance channel the normalizer keeps a running mean and variance,
-exponential with time constant 2^k_n instance samples, and writes
+For every instance channel c the normalizer keeps a mean m with 8 fraction
+bits, a variance v and a valid bit. For instance sample t, with x = I_c(t),
+k = k_n and arithmetic right shifts,
 
-   s_c(t) = sat8(round(a x (I_c(t) - mean_c) / sqrt(var_c)))
+   d = x - (m >> 8).
 
-to the ring as a signed 8-bit sample, with a fixed scale a. Spectral kurtosis
-is computed per channel over windows of N_sk instance samples, aligned to t = 0
-of the stream, from the sums S1 and S2 of I_c(t) over the window, and compared
-with ``SK_LOW`` and ``SK_HIGH`` by multiplies, without a divide. When SK is
-enabled, every sample of a flagged window is read as 0 by the engine. When
-zero-DM is enabled, the rounded mean over the C channels of each instance
-sample is subtracted from its channels before they are written, with sat8.
-The flag memory keeps the last 64 windows.
+The channel is live at sample t when t is not 0 and its valid bit is set. The
+sample s_c(t) written to the ring is 0 when the sample is excised, when
+t < 2^k, when the channel is not live, or when v = 0. Otherwise it is
+
+   e = floor(msb(v) / 2)
+
+   i = floor(2^6 v / 4^e)
+
+   R = round(2^16 / sqrt((i + 0.5) / 64))
+
+   s_c(t) = sat8(sign(d) x floor((abs(d) R + 2^(11+e)) / 2^(12+e))),
+
+where msb(v) is the position of the highest set bit of v, so i lies in 64 to
+255. The output approximates 16 d / sqrt(v) (``NORM_SCALE`` = 16), rounded
+away from zero at a half and saturated to [-128, 127]. R is read from a table of
+192 entries, one per i. Against the exact 2^(16+e) / sqrt(v) its relative
+error is at most 2^-8, because i keeps only 8 bits of v.
+
+After the output is formed, the state is updated, but only when the sample is
+not excised. A live channel updates with the d above,
+
+   m = m + (((x << 8) - m) >> k)
+
+   v = v + ((d^2 - v) >> k),
+
+and the output uses the old v. A channel that is not live takes m = x << 8,
+v = 0 and sets its valid bit. An excised sample at t = 0 clears the valid bit
+instead. The k used for sample t is the k_n in force at the last sample t' <= t
+with t' mod 256 = 0, so a new k_n takes effect at a block boundary.
+
+Spectral kurtosis is computed per channel over windows of N_sk instance
+samples, aligned to t = 0 of the stream, from the sums S1 and S2 of I_c(t) over
+the window, and compared with ``SK_LOW`` and ``SK_HIGH`` by multiplies, without
+a divide. When SK is enabled, every sample of a flagged window is read as 0 by
+the engine. When zero-DM is enabled, the rounded mean over the C channels of
+each instance sample is subtracted from its channels before they are written,
+with sat8. The flag memory keeps the last 64 windows. Spectral kurtosis and
+zero-DM subtraction are not built in this release, so the SK enable and
+zero-DM enable bits of ``NORM`` have no effect and no window is flagged.
+
+The normalizer ignores the response to its ring writes. An error response on
+one of them faults the instance through the memory port (see Faults).
 
 Filterbank ring and records
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -593,7 +661,8 @@ The delay of trial d in instance channel c is, exactly,
 where U is the 16-bit entry of the active delay table for that channelizer
 channel, so u = U / 2^16. Delta lies in 0 to 4,096 and never exceeds D_max. It
 reaches 4,096 when B(d) x U is at least 2^36 - 2^23, for example for
-B(d) >= 1,048,464 with U = 65,535. The dedispersed series of trial d is the 20-bit sum
+B(d) >= 1,048,464 with U = 65,535, and a delay of 4,096 must be handled like
+any other. The dedispersed series of trial d is the 20-bit sum
 
    x_d(t) = sum over c = 0..C - 1 of s_c(t + Delta(d, c)),
 
@@ -617,22 +686,24 @@ before the current job ends. It serves the running instances by deficit
 round-robin on credits.
 
 * Every running instance has a signed credit in engine clocks, which is 0 when
-  its stream starts or restarts. It gains load x 2^-24 per clock and pays
-  (C / 32) x max(128 g, 9 T) for every granted job of g trials.
+  its stream starts or restarts. It gains ``LOAD`` x 2^-24 engine clocks per
+  clock and pays (C / 32) x max(128 g, 9 T) for every granted job of g
+  trials. C / 32 counts the job's channel blocks, and a last block of 16
+  channels counts one half.
 * An instance with no ready job holds its credit at or below zero, so it saves
   no credit while it waits for its data.
 * Every credit is held between minus and plus the largest job, 2^20 engine
   clocks.
-* The grant goes, in round-robin order after the last granted instance, to the
-  first instance with a ready job and a credit that is not negative, and
-  failing that to the ready instance with the highest credit (the first in
-  that order on a tie). A granted instance therefore takes its next job at
-  once when no other instance qualifies.
+* At each job decision the last granted instance is placed last in the
+  round-robin order. The grant goes to the first instance in that order with
+  a ready job and a credit that is not negative, and failing that to the
+  ready instance with the highest credit (the first in that order on a tie).
+  The last granted instance therefore takes another job at once only when no
+  other ready instance has a credit that is not negative.
 
 An instance that has a ready job and a credit that is not negative is granted
 before any other instance is granted twice. The ring slack that the 16,384
-samples leave under this scheduler is recomputed with its final timing and
-given here then.
+samples leave under this scheduler is an open point.
 
 Boxcar and threshold
 ~~~~~~~~~~~~~~~~~~~~
@@ -661,8 +732,8 @@ trial are updated once per block from the block's sums of x_d and x_d^2. No
 peak is made in the first ``BOXCAR[11:8]`` blocks after a restart or a DM-grid
 change.
 
-S/N is unsigned with 8 fraction bits and saturates at all ones. The detector,
-the normalizer and the S/N scaling are not bit-exact. The S/N reported for a
+S/N is unsigned with 8 fraction bits and saturates at all ones. The detector
+and the S/N scaling are not bit-exact. The S/N reported for a
 pulse must not fall more than 5% below the value that these formulas give in
 floating point on the same input.
 
@@ -1046,13 +1117,15 @@ pending                                            the pending one is still deci
 mode commit while a mode commit is pending         refused with ``COMMIT_BUSY``
 commits of different instances or of the mode,     decided one at a time in the order the bus
 close together                                     accepted them
-table data write while a mode commit is pending    held without a response until the change takes
-                                                   effect, then written to the new shadow bank
+table data write while a mode commit is pending    held without a response until ``CHAN_STATUS[0]``
+                                                   falls, then a coefficient write goes to the new
+                                                   shadow bank
 commit while a job of the instance runs            every block the engine has started finishes with
                                                    the old configuration
-restart, stop or fault while a job of the          the job completes its reads and its results are
-instance runs                                      discarded, and a restarted stream writes its ring
-                                                   only after those reads
+restart, stop or fault while a job of the          the job issues no further reads, the reads it has
+instance runs                                      issued complete, and its results are discarded as
+                                                   described under Restart, and a restarted stream
+                                                   writes its ring only after those reads
 fault or stop while a commit of the instance is    applied at once, and the pending commit is then
 pending                                            refused with ``COMMIT_BUSY``
 pop of an empty queue                              ignored, answered OKAY, nothing counted
@@ -1080,14 +1153,13 @@ still has to read                                  instance with ``FAULT_OVERRUN
 Open points
 -----------
 
-These values are fixed when the unit that uses them is built, and are given
-here then. Until then, tests of these units compare against the model within
-the stated S/N tolerance only.
+These values are not fixed yet and are given here once they are. Until then,
+tests of the units that use them compare against the model within the stated
+S/N tolerance only.
 
-* The normalizer's output scale a and the start of its statistics after a
-  restart.
 * The spectral kurtosis estimator and the format of ``SK_LOW`` and
   ``SK_HIGH``.
 * The time constant of the boxcar statistics and the format of the fifth
   record beat.
-* The ring slack under the deficit round-robin scheduler.
+* The ring slack under the deficit round-robin scheduler, which the random
+  admitted-mix test is to check.

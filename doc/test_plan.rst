@@ -76,16 +76,20 @@ Unit tests
      - Power and integration for four contexts against the model, excision of
        invalid and gap frames.
      - detector and integrator
-     - not built yet
+     - exists
    * - ``normalize``
-     - Running statistics, SK flags, zero-DM, ring tile layout in memory.
+     - Running statistics, ring tile layout in memory, and SK flags and
+       zero-DM once they are built.
      - normalizer
-     - not built yet
+     - exists
    * - ``dedisp``
      - Delays and dedispersed sums bit-exact from the ring contents, jobs of
        nearly equal size, random fetch stalls of odd and even length with no
-       accumulator half read and written in one clock.
-     - engine, second-review case 4
+       accumulator half read and written in one clock, the bounded-wait
+       assertion on instance mixes (seed 10), lane-op throughput and the
+       fetch-heavy case N_DM = 1 at a delay of 4,095 and C = 16 against its
+       admission charge.
+     - engine, second-review cases 1 and 4
      - exists
    * - ``sched_mix``
      - The three overrun mixes of the first review and random admitted mixes
