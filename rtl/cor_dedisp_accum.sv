@@ -277,7 +277,8 @@ module cor_dedisp_accum
     prod_hi_r <= bdm0_r * ufrac0_r[15:8];
   end
 
-  // Rounded delay, kept modulo the window
+  // Keep the rounded delay modulo the window. A delay of MAX_DELAY then lands
+  // on the unit where the fetch placed its tile, the same unit as a delay of 0.
   assign product = DELAY_PROD_W'(prod_lo_r) + (DELAY_PROD_W'(prod_hi_r) << 8);
 
   always_ff @(posedge clk) begin

@@ -54,13 +54,24 @@ module cor_dedisp_drain
   logic [DRAIN_LANES-1:0][ACC_W-1:0] part_sums;
   logic last_row;
   logic beat_take;
+  logic head_drop;
+  logic head_killed;
+  logic draining_stale_r;
+  logic beat_stale;
   logic pop;
 
   assign head = queue_r[head_r];
   assign last_row = (trial_r == TRIAL_IDX_W'(head.job.trials - 1'b1)) && (row_r == 2'd3);
   assign beat_take = (state_r == ST_EMIT) && i_drain_ready;
-  assign pop = ((state_r == ST_IDLE) && (count_r != '0) && stale_r[head_r]) ||
-      (beat_take && (part_r == 2'd3) && last_row);
+  assign head_killed = i_kill[head.job.inst];
+  assign head_drop = (state_r == ST_IDLE) && (count_r != '0) && (stale_r[head_r] || head_killed);
+  assign pop = head_drop || (beat_take && (part_r == 2'd3) && last_row);
+
+  // A job that started draining before its instance was killed drains to the
+  // end, and every beat taken from the kill's clock on is marked stale. The
+  // mark comes straight from the kill in that clock, so it can rise while a
+  // beat waits for ready, and it never falls until the job ends.
+  assign beat_stale = draining_stale_r || head_killed;
 
   // Queue of full banks, at most one per bank
   always_ff @(posedge clk) begin
@@ -106,7 +117,7 @@ module cor_dedisp_drain
           row_r   <= '0;
           part_r  <= '0;
           if (count_r != '0) begin
-            if (stale_r[head_r]) begin
+            if (head_drop) begin
               o_bank_release[head.bank] <= 1'b1;
             end else begin
               state_r <= ST_READ;
@@ -126,7 +137,7 @@ module cor_dedisp_drain
               if (last_row) begin
                 state_r <= ST_IDLE;
                 o_bank_release[head.bank] <= 1'b1;
-                o_block_done[head.job.inst] <= head.job.last_of_block;
+                o_block_done[head.job.inst] <= head.job.last_of_block && !beat_stale;
               end else begin
                 state_r <= ST_READ;
               end
@@ -135,6 +146,17 @@ module cor_dedisp_drain
         end
         default: state_r <= ST_IDLE;
       endcase
+    end
+  end
+
+  // Remember a kill that lands while the head job drains
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      draining_stale_r <= 1'b0;
+    end else if (state_r == ST_IDLE) begin
+      draining_stale_r <= 1'b0;
+    end else if (head_killed) begin
+      draining_stale_r <= 1'b1;
     end
   end
 
@@ -168,6 +190,7 @@ module cor_dedisp_drain
     o_drain.last_of_dm = (row_r == 2'd3) && (part_r == 2'd3);
     o_drain.last_of_job = last_row && (part_r == 2'd3);
     o_drain.last_of_block = last_row && (part_r == 2'd3) && head.job.last_of_block;
+    o_drain.stale = beat_stale;
     o_drain.sum = part_sums;
   end
 
@@ -177,12 +200,34 @@ module cor_dedisp_drain
   assert property (@(posedge clk) disable iff (!rst_n)
       i_done_valid |-> (count_r < QUEUE_W'(NUM_ACC_BANKS)) || pop);
 
-  // Beat held until taken
+  // Beat fields other than the stale mark
+  cor_drain_beat_t drain_unmarked;
+
+  always_comb begin
+    drain_unmarked = o_drain;
+    drain_unmarked.stale = 1'b0;
+  end
+
+  // Beat held until taken, with only the stale mark free to rise
   a_drain_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       o_drain_valid && !i_drain_ready |=> o_drain_valid && $stable(
-      o_drain
+      drain_unmarked
   ));
+
+  a_stale_rises_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      o_drain_valid && !i_drain_ready && o_drain.stale |=> o_drain.stale);
+
+  // A job marked stale stays stale to its last beat
+  a_stale_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      o_drain_valid && o_drain.stale |=> state_r == ST_IDLE || draining_stale_r);
+
+  // A stale job reports no block end
+  a_stale_no_block_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_take && o_drain.stale |=> o_block_done == '0);
 `endif
 
 endmodule

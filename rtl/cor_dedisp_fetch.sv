@@ -117,8 +117,8 @@ module cor_dedisp_fetch
   logic [BDM_W+7:0] prep_lo_hi_r;
   logic [BDM_W+7:0] prep_hi_lo_r;
   logic [BDM_W+7:0] prep_hi_hi_r;
-  logic [DELAY_W-1:0] prep_delay_lo_r;
-  logic [DELAY_W-1:0] prep_delay_hi_r;
+  logic [ENGINE_DELAY_W-1:0] prep_delay_lo_r;
+  logic [ENGINE_DELAY_W-1:0] prep_delay_hi_r;
   logic [BDM_W+UFRAC_W-1:0] prep_product_lo;
   logic [BDM_W+UFRAC_W-1:0] prep_product_hi;
   logic [REL_TILE_W-1:0] prep_tile_lo;
@@ -215,8 +215,8 @@ module cor_dedisp_fetch
     prep_lo_hi_r <= job_r.bdm_lo * prep_ufrac_r[15:8];
     prep_hi_lo_r <= bdm_hi_r * prep_ufrac_r[7:0];
     prep_hi_hi_r <= bdm_hi_r * prep_ufrac_r[15:8];
-    prep_delay_lo_r <= DELAY_W'((prep_product_lo + (1 << 23)) >> 24);
-    prep_delay_hi_r <= DELAY_W'((prep_product_hi + (1 << 23)) >> 24);
+    prep_delay_lo_r <= ENGINE_DELAY_W'((prep_product_lo + (1 << 23)) >> 24);
+    prep_delay_hi_r <= ENGINE_DELAY_W'((prep_product_hi + (1 << 23)) >> 24);
     bdm_hi_r <= job_r.bdm_lo + BDM_W'(job_r.trials - 1'b1) * BDM_W'(job_r.dm_step);
   end
 
@@ -535,6 +535,12 @@ module cor_dedisp_fetch
   a_no_page_cross :
   assert property (@(posedge clk) disable iff (!rst_n)
       o_rd_req_valid |-> 32'(o_rd_req.addr[11:0]) + (32'(o_rd_req.len) + 1) * BEAT_BYTES <= PAGE_BYTES);
+
+  // Delays stay within the specification's limit, and each channel's tiles fit the window
+  a_delay_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prep_valid_r[PREP_STAGES-1] |-> prep_delay_hi_r <= ENGINE_DELAY_W'(MAX_DELAY) &&
+      prep_delay_lo_r <= prep_delay_hi_r && 32'(prep_tile_hi - prep_tile_lo) < WIN_UNITS);
 
   // Halves are released only when loaded
   a_release_loaded :

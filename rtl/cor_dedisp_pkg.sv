@@ -14,6 +14,9 @@ package cor_dedisp_pkg;
   localparam int JOB_IDX_W = 6;
   localparam int BLOCK_W = TIME_W - 8;
   localparam int BDM_W = DM0_W + 1;
+
+  // A rounded delay can reach MAX_DELAY itself, one past the range of DELAY_W
+  localparam int ENGINE_DELAY_W = $clog2(MAX_DELAY + 1);
   localparam int WIN_SAMPLES = 1024;
   localparam int WIN_ADDR_W = $clog2(WIN_SAMPLES);
   localparam int WIN_UNITS = WIN_SAMPLES / TILE_SAMPLES;

@@ -56,7 +56,7 @@ module cor_dedisp_sched
   logic [CHAN_CNT_W-1:0] chans_r[NUM_INST];
   logic [SPAN_W-1:0] span_r[NUM_INST];
   logic [BDM_W-1:0] bmax_r[NUM_INST];
-  logic [DELAY_W:0] dmax_r[NUM_INST];
+  logic [ENGINE_DELAY_W-1:0] dmax_r[NUM_INST];
   logic [TILES_W-1:0] tiles_r[NUM_INST];
   logic [J_W-1:0] jobs_r[NUM_INST];
   logic [TRIAL_W-1:0] quot_r[NUM_INST];
@@ -191,7 +191,7 @@ module cor_dedisp_sched
               quot_r[i][div_bit_r[i]] <= 1'b1;
             end
             div_bit_r[i] <= div_bit_r[i] - 1'b1;
-            dmax_r[i] <= (DELAY_W + 1)'((32'(bmax_r[i]) + 255) >> DELAY_FRAC_BITS);
+            dmax_r[i] <= ENGINE_DELAY_W'((32'(bmax_r[i]) + 255) >> DELAY_FRAC_BITS);
             tiles_r[i] <= TILES_W'(((32'(dmax_r[i]) + BLOCK_SAMPLES + TILE_SAMPLES - 1) >> 4) + 1);
             if (div_bit_r[i] == '0) begin
               prep_r[i] <= PREP_COST;

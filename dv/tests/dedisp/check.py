@@ -52,8 +52,8 @@ def signed_sum(text):
     return value - (1 << 20) if value >= (1 << 19) else value
 
 
-def split_epochs(lines, tag, instances, resets):
-    """Rows or grants of each instance, split at its restarts and at resets."""
+def split_epochs(lines, tag, instances, resets, faults=None):
+    """Rows or grants of each instance, split at its restarts, faults and resets."""
     epochs = {index: [[]] for index in instances}
     for line in lines:
         fields = line.split()
@@ -63,13 +63,16 @@ def split_epochs(lines, tag, instances, resets):
             for index in instances:
                 resets.setdefault(index, set()).add(len(epochs[index]) - 1)
                 epochs[index].append([])
-        elif fields[0] == "R":
-            epochs.setdefault(int(fields[1]), [[]]).append([])
+        elif fields[0] in ("R", "F"):
+            inst = int(fields[1])
+            epochs.setdefault(inst, [[]]).append([])
+            if fields[0] == "F" and faults is not None:
+                faults.setdefault(inst, set()).add(len(epochs[inst]) - 2)
         elif fields[0] == tag:
             inst = int(fields[2] if tag == "G" else fields[1])
-            values = [int(value) for value in fields[1:9 if tag == "D" else None]]
+            values = [int(value) for value in fields[1:10 if tag == "D" else None]]
             if tag == "D":
-                values += [signed_sum(value) for value in fields[9:]]
+                values += [signed_sum(value) for value in fields[10:]]
             epochs.setdefault(inst, [[]])[-1].append(values)
     return epochs
 
@@ -80,13 +83,25 @@ def main():
     instances = {int(key): value for key, value in scenario["instances"].items()}
     table = np.load(outdir / "delay.npy")
     resets = {}
-    drains = split_epochs((outdir / "drain.txt").read_text().splitlines(), "D", instances, resets)
+    faults = {}
+    drains = split_epochs((outdir / "drain.txt").read_text().splitlines(), "D", instances, resets,
+                          faults)
+    queue_drops = {}
+    for line in (outdir / "drain.txt").read_text().splitlines():
+        if line.startswith("Q "):
+            inst = int(line.split()[1])
+            queue_drops[inst] = queue_drops.get(inst, 0) + 1
     grants = split_epochs((outdir / "grants.txt").read_text().splitlines(), "G", instances, {})
     failures = 0
 
     for index, inst in instances.items():
         ring = np.load(outdir / f"ring{index}.npy").astype(np.int64)
         delay = delays(inst, table)
+        print(f"check: instance {index}: delays {delay.min()} to {delay.max()} samples")
+        if "delay_exact" in inst and delay.max() != inst["delay_exact"]:
+            print(f"check: instance {index}: largest delay {delay.max()}, the scenario gave "
+                  f"{inst['delay_exact']}")
+            failures += 1
         jobs = expected_jobs(inst)
         sums = {block: dedispersed(ring, delay, block) for block in range(inst["blocks"])}
         inst_grants = grants.get(index, [[]])
@@ -103,14 +118,41 @@ def main():
                 print(f"check: instance {index} stream {number}: jobs {taken[:6]} expected {jobs[:6]}")
                 failures += 1
 
-        # A row whose job began draining before a restart completes in the old stream
-        if len(inst_drains) > 1:
-            for number in range(len(inst_drains) - 1):
-                if number in resets.get(index, set()):
-                    continue
-                old, new = inst_drains[number], inst_drains[number + 1]
-                while old and new and not old[-1][6]:
-                    old.append(new.pop(0))
+        # A job that began draining before a restart or fault completes in the
+        # old stream, and exactly its beats taken from the restart on are stale
+        stale_tail = {}
+        for number, epoch in enumerate(inst_drains):
+            early = [k for k, fields in enumerate(epoch) if fields[8]]
+            if early and (number == 0 or early != list(range(len(early))) or
+                          number - 1 in resets.get(index, set())):
+                print(f"check: instance {index} stream {number}: stale beats where none may be, "
+                      f"first at beat {early[0]}")
+                failures += 1
+        for number in range(len(inst_drains) - 1):
+            if number in resets.get(index, set()):
+                continue
+            old, new = inst_drains[number], inst_drains[number + 1]
+            moved = 0
+            while new and new[0][8]:
+                old.append(new.pop(0))
+                moved += 1
+            stale_tail[number] = moved
+            if moved and any(fields[6] for fields in old[-moved:-1]):
+                print(f"check: instance {index} stream {number}: stale beats span more than one job")
+                failures += 1
+            print(f"check: instance {index} stream {number}: {moved} stale beats after its "
+                  f"{'fault' if number in faults.get(index, set()) else 'restart'}")
+        for number in sorted(faults.get(index, set()), reverse=True):
+            if inst_drains[number + 1]:
+                print(f"check: instance {index}: {len(inst_drains[number + 1])} fresh beats after its fault")
+                failures += 1
+            del inst_drains[number + 1]
+        if (inst["restart"] < 0 or inst.get("stale")) and not stale_tail.get(0):
+            print(f"check: instance {index}: the restart or fault came with no job draining")
+            failures += 1
+        if inst["restart"] < 0 and not queue_drops.get(index):
+            print(f"check: instance {index}: the restart found no finished job queued for the drain")
+            failures += 1
 
         # Rows: whole jobs in order, values from the rings
         for number, epoch in enumerate(inst_drains):
@@ -136,7 +178,7 @@ def main():
                 block, dm, row, part = fields[1:5]
                 start = 64 * row + 16 * part
                 want = sums[block][dm, start:start + LANES]
-                got = np.array(fields[8:8 + LANES])
+                got = np.array(fields[9:9 + LANES])
                 if not np.array_equal(got, want):
                     if bad < 5:
                         print(f"check: instance {index} block {block} dm {dm} row {row} part {part}: "
@@ -160,7 +202,7 @@ def main():
                 print(f"check: instance {index}: stopped after its faulted job, which was discarded")
 
         # A restart discards the job that was reading when it came
-        if inst["restart"] and len(inst_grants) > 1:
+        if inst["restart"] > 0 and len(inst_grants) > 1:
             killed = inst_grants[0][inst["restart"] - 1]
             block, low = killed[2], killed[3]
             drained = {(fields[1], fields[2]) for fields in inst_drains[0]}

@@ -34,11 +34,22 @@ def engine_load(inst, channels):
     return min(LOAD_MAX, int(np.ceil(2**24 * clocks / (BLOCK * period))))
 
 
+# Largest bottom delay the admission accepts, just below 4,096 samples
+DM_TOP = (1 << 20) - 1
+
+# Drain ready percentage of each seed, 70 unless listed
+DRAIN_PERCENT = {15: 15, 16: 8}
+
+
 def scenario(seed, rng):
-    """Instances of each seed: ndm, dm0, step (samples x 2^8), nf, blocks, period, restart."""
-    def inst(ndm, dm0, step, nf, blocks, period=0, restart=0, fault=0, load=0):
+    """Instances of each seed: ndm, dm0, step (samples x 2^8), nf, blocks, period, restart.
+
+    A positive restart restarts the instance 40 clocks after its job of that
+    number is taken, a negative one during the drain of its job of that number.
+    """
+    def inst(ndm, dm0, step, nf, blocks, period=0, restart=0, fault=0, load=0, stale=0):
         return {"ndm": ndm, "dm0": dm0, "step": step, "nf": nf, "blocks": blocks,
-                "period": period, "restart": restart, "fault": fault, "load": load}
+                "period": period, "restart": restart, "fault": fault, "load": load, "stale": stale}
 
     if seed == 1:
         return 256, False, {0: inst(65, int(rng.integers(0, 20000)), int(rng.integers(1, 2049)), 8, 3)}
@@ -74,6 +85,25 @@ def scenario(seed, rng):
         return 2048, True, {1: inst(14, 200000, 2048, 16, 2)}
     if seed == 13:
         return 256, False, {3: inst(1, 1048320, 0, 16, 64)}
+    if seed == 14:
+        # Last trial at the largest bottom delay, with table entries of 65,535
+        return 256, True, {
+            0: inst(65, DM_TOP - 64 * 2048, 2048, 8, 3),
+            1: inst(1, DM_TOP, 0, 16, 4, period=30),
+            2: inst(14, DM_TOP - 13 * 1024, 1024, 16, 3, period=60),
+        }
+    if seed == 15:
+        # Restart during the drain of the second job, with later jobs queued
+        return 256, False, {
+            0: inst(130, 500, 512, 16, 3, restart=-2),
+            2: inst(65, 3000, 256, 16, 2),
+        }
+    if seed == 16:
+        # Read error on the second job while the first still drains
+        return 256, False, {
+            1: inst(130, 500, 512, 16, 3, fault=2, stale=1),
+            3: inst(14, 800, 1024, 16, 4),
+        }
     if seed == 10:
         # A long job lets a high-load instance bank credit while another waits
         return 256, False, {
@@ -106,10 +136,11 @@ def scenario(seed, rng):
     return mode, bool(rng.integers(0, 2)), instances
 
 
-def delay_table(channels, random_table, rng):
+def delay_table(channels, random_table, rng, full_scale=()):
     table = np.zeros(MAX_CHANNELS, dtype=np.int64)
     if random_table:
         table[:channels] = rng.integers(0, 65536, size=channels)
+        table[list(full_scale)] = 65535
     else:
         freq = 1.2 + 0.4 * (np.arange(channels) + 0.5) / channels
         u = (freq**-2 - 1.6**-2) / (1.2**-2 - 1.6**-2)
@@ -131,24 +162,33 @@ def main():
     outdir.mkdir(parents=True, exist_ok=True)
     rng = np.random.default_rng(1000 + seed)
     mode, random_table, instances = scenario(seed, rng)
-    table = delay_table(mode, random_table, rng)
+    # Full-scale entries at the first, a middle and the last channel of each N_f
+    full_scale = set()
+    if seed == 14:
+        for inst in instances.values():
+            channels = mode // inst["nf"]
+            full_scale.update(c * inst["nf"] + inst["nf"] // 2 for c in (0, channels // 3, channels - 1))
+    table = delay_table(mode, random_table, rng, sorted(full_scale))
 
     reset_grant = 3 if seed == 8 else 0
-    lines = [f"{MODES[mode]} 100 80 70 {reset_grant}"]
+    lines = [f"{MODES[mode]} 100 80 {DRAIN_PERCENT.get(seed, 70)} {reset_grant}"]
     hex_lines = []
     rings = {}
     for index in range(NUM_INST):
         if index not in instances:
-            lines.append("0 1 0 0 1 0 0 0 0 0 0")
+            lines.append("0 1 0 0 1 0 0 0 0 0 0 0")
             continue
         inst = instances[index]
         channels = mode // inst["nf"]
         inst["channels"] = channels
         inst["dmax"] = delay_max(inst)
         inst["load"] = inst["load"] or engine_load(inst, channels)
+        bottom = inst["dm0"] + np.arange(inst["ndm"], dtype=np.int64) * inst["step"]
+        fraction = table[np.arange(channels) * inst["nf"] + inst["nf"] // 2]
+        inst["delay_exact"] = int(((bottom.max() * fraction.max()) + (1 << 23)) >> 24)
         lines.append(" ".join(str(value) for value in (
             1, inst["ndm"], inst["dm0"], inst["step"], inst["nf"], inst["blocks"], inst["dmax"],
-            inst["load"], inst["period"], inst["restart"], inst["fault"])))
+            inst["load"], inst["period"], inst["restart"], inst["fault"], inst["delay_exact"])))
         samples = rng.integers(-128, 128, size=(channels, RING_SAMPLES), dtype=np.int64)
         rings[index] = samples
         np.save(outdir / f"ring{index}.npy", samples.astype(np.int8))
@@ -156,7 +196,8 @@ def main():
         for beat in ring_beats(samples.astype(np.int8).view(np.uint8)):
             hex_lines.append(bytes(beat[::-1]).hex())
         print(f"gen: instance {index}: C {channels}, N_DM {inst['ndm']}, DM0 {inst['dm0']}, "
-              f"step {inst['step']}, D_max {inst['dmax']}, load {inst['load']}")
+              f"step {inst['step']}, D_max {inst['dmax']} (largest delay {inst['delay_exact']}), "
+              f"load {inst['load']}")
 
     (outdir / "config.txt").write_text("\n".join(lines) + "\n")
     (outdir / "delay.hex").write_text("\n".join(f"{value:04x}" for value in table) + "\n")

@@ -90,6 +90,7 @@ module tb_dedisp;
   int ring_period[NUM_INST];
   int restart_grant[NUM_INST];
   int fault_grant[NUM_INST];
+  int delay_exact[NUM_INST];
   longint fault_at[NUM_INST];
   int faulted[NUM_INST];
   int busy_clocks[NUM_INST];
@@ -106,6 +107,11 @@ module tb_dedisp;
   int done_count[NUM_INST];
   int grant_count[NUM_INST];
   int restart_at[NUM_INST];
+  int jobs_drained[NUM_INST];
+  int job_beats[NUM_INST];
+  int fault_marked[NUM_INST];
+  int stale_beats;
+  int queue_drops;
   longint start_at = -1;
   int restarted[NUM_INST];
   int ring_tick[NUM_INST];
@@ -134,7 +140,7 @@ module tb_dedisp;
     for (int i = 0; i < NUM_INST; i++) begin
       fields = $fscanf(
           file,
-          "%d %d %d %d %d %d %d %d %d %d %d",
+          "%d %d %d %d %d %d %d %d %d %d %d %d",
           active[i],
           ndm[i],
           dm0[i],
@@ -145,9 +151,10 @@ module tb_dedisp;
           load[i],
           ring_period[i],
           restart_grant[i],
-          fault_grant[i]
+          fault_grant[i],
+          delay_exact[i]
       );
-      if (fields != 11) $fatal(1, "bad config line for instance %0d", i);
+      if (fields != 12) $fatal(1, "bad config line for instance %0d", i);
     end
     $fclose(file);
   endfunction
@@ -368,28 +375,67 @@ module tb_dedisp;
       first_grant <= -1;
       grants_total <= 0;
       contended_grants <= 0;
+      stale_beats <= 0;
+      queue_drops <= 0;
       for (int i = 0; i < NUM_INST; i++) begin
         done_count[i] <= 0;
         grant_count[i] <= 0;
         restart_at[i] <= -1;
         fault_at[i] <= -1;
+        jobs_drained[i] <= 0;
+        job_beats[i] <= 0;
+        fault_marked[i] <= 0;
       end
     end else begin
+      // Mark restarts and faults in the clock the engine sees them, ahead of
+      // the beats taken in that clock
       for (int i = 0; i < NUM_INST; i++) begin
-        if (cycle == restart_at[i]) begin
+        if (inst_restart[i] && restarted[i] != 0) begin
           $fdisplay(drain_file, "R %0d", i);
-          $fdisplay(grant_file, "R %0d", i);
+        end
+        if (fault_grant[i] != 0 && grant_count[i] > 0 && dut.kill[i] && fault_marked[i] == 0) begin
+          $fdisplay(drain_file, "F %0d", i);
+          fault_marked[i] <= 1;
         end
       end
       if (drain_valid && drain_ready) begin
-        $fwrite(drain_file, "D %0d %0d %0d %0d %0d %0d %0d %0d", drain.inst, drain.block, drain.dm,
-                drain.row, drain.part, drain.last_of_dm, drain.last_of_job, drain.last_of_block);
+        int inst;
+        inst = int'(drain.inst);
+        $fwrite(drain_file, "D %0d %0d %0d %0d %0d %0d %0d %0d %0d", drain.inst, drain.block,
+                drain.dm, drain.row, drain.part, drain.last_of_dm, drain.last_of_job,
+                drain.last_of_block, drain.stale);
         for (int l = 0; l < DRAIN_LANES; l++) begin
           $fwrite(drain_file, " %05h", drain_sums[l]);
         end
         $fwrite(drain_file, "\n");
+        if (drain.stale) stale_beats <= stale_beats + 1;
+
+        // Restart some instances in the middle of a job's drain
+        if (restart_grant[inst] < 0 && restarted[inst] == 0 && restart_at[inst] < 0 &&
+            jobs_drained[inst] == -restart_grant[inst] - 1 && job_beats[inst] == 5) begin
+          restart_at[inst] <= int'(cycle) + 1;
+        end
+        job_beats[inst] <= drain.last_of_job ? 0 : job_beats[inst] + 1;
+        if (drain.last_of_job) jobs_drained[inst] <= jobs_drained[inst] + 1;
+      end
+      if (dut.u_drain.head_drop) begin
+        $fdisplay(drain_file, "Q %0d", dut.u_drain.head.job.inst);
+        queue_drops <= queue_drops + 1;
       end
       if (dut.u_sched.grant) begin
+        int inst;
+        longint block;
+        inst  = int'(dut.u_sched.grant_inst);
+        block = longint'(dut.u_sched.next_block_r[inst]);
+
+        // A block starts only once the ring holds its last delayed sample
+        if (longint'(ring_samples[inst]) <= block * BLOCK_SAMPLES + BLOCK_SAMPLES - 1 +
+            delay_exact[inst]) begin
+          $error("instance %0d block %0d granted with %0d samples in the ring, %0d needed", inst,
+                 block, ring_samples[inst],
+                 block * BLOCK_SAMPLES + BLOCK_SAMPLES + delay_exact[inst]);
+          errors <= errors + 1;
+        end
         grants_total <= grants_total + 1;
         if (reset_grant > 0 && grants_total + 1 == reset_grant && reset_at < 0) begin
           reset_at <= cycle + 50;
@@ -410,6 +456,11 @@ module tb_dedisp;
         if (fault_grant[inst] != 0 && grant_count[inst] == (fault_grant[inst] < 0 ?
                                                             -fault_grant[inst] : fault_grant[inst])) begin
           fault_at[inst] <= cycle + 30;
+        end
+      end
+      for (int i = 0; i < NUM_INST; i++) begin
+        if (inst_restart[i] && restarted[i] != 0) begin
+          $fdisplay(grant_file, "R %0d", i);
         end
       end
       for (int i = 0; i < NUM_INST; i++) begin
@@ -435,7 +486,7 @@ module tb_dedisp;
       finished = (reset_grant == 0 || resets_seen > 0);
       for (int i = 0; i < NUM_INST; i++) begin
         if (active[i] != 0 && fault_grant[i] == 0 &&
-            (done_count[i] < nblocks[i] || (restart_grant[i] > 0 && restarted[i] == 0))) begin
+            (done_count[i] < nblocks[i] || (restart_grant[i] != 0 && restarted[i] == 0))) begin
           finished = 0;
         end
         if (fault_grant[i] != 0 && faulted[i] == 0) begin
@@ -458,8 +509,10 @@ module tb_dedisp;
              last_done - first_grant);
     $display("tb_dedisp: %0d grants, %0d with more than one ready instance", grants_total,
              contended_grants);
+    $display("tb_dedisp: %0d stale beats drained, %0d queued jobs dropped", stale_beats,
+             queue_drops);
     for (int i = 0; i < NUM_INST; i++) begin
-      if (restart_grant[i] > 0) begin
+      if (restart_grant[i] != 0) begin
         $display("tb_dedisp: instance %0d fetch busy for %0d clocks after its restart", i,
                  busy_clocks[i]);
       end
