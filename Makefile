@@ -5,7 +5,7 @@ JOBS ?= 4
 BUILD ?= build
 TOP := cor_top
 TOP_LIST := rtl/cor_top.f
-UNIT_LISTS := $(wildcard rtl/cor_front.f rtl/cor_fft.f rtl/cor_stream.f rtl/cor_regs.f)
+UNIT_LISTS := $(wildcard rtl/cor_front.f rtl/cor_fft.f rtl/cor_stream.f rtl/cor_regs.f rtl/cor_detect.f rtl/cor_dedisp.f rtl/cor_boxcar.f)
 COMMON_LIST := $(BUILD)/lists/cor_common.f
 LIST_DIR := $(BUILD)/lists
 
@@ -57,7 +57,7 @@ lint: lists
 # Read the whole design in synthesis and refuse latches, loops and bad drivers.
 # The checks on built logic cover one top per run, so each unit top is read as
 # well, which also covers a unit that the top does not yet instantiate.
-ELAB_UNITS := cor_ingest cor_pfb cor_fft cor_requant cor_ring cor_mem cor_regs
+ELAB_UNITS := cor_ingest cor_pfb cor_fft cor_requant cor_ring cor_mem cor_regs cor_detect cor_normalize cor_dedisp cor_boxcar cor_sifter
 
 elab: lists
 	@status=0; \
@@ -73,6 +73,11 @@ gen-check:
 # Run every test on both simulators
 test:
 	$(PYTHON) dv/run.py -j $(JOBS) --build-dir $(BUILD)/tests
+
+# Apply each fault of the mutation table to a copy and run its test
+.PHONY: mutants
+mutants:
+	$(PYTHON) dv/mutants/run.py --build-dir $(BUILD)/mutants
 
 clean:
 	rm -rf $(BUILD)
