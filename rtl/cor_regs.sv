@@ -80,6 +80,18 @@ module cor_regs
     input logic [SEG_CNT_W-1:0] i_inst_pinned[NUM_INST],
     output logic [LOAD_W-1:0] o_inst_load[NUM_INST],
 
+    // Search path
+    input logic [QUEUE_LEVEL_W-1:0] i_cand_level[NUM_INST],
+    input cor_cand_t i_cand_head[NUM_INST],
+    output logic [NUM_INST-1:0] o_cand_pop,
+    input logic [NUM_INST-1:0] i_cand_event,
+    input logic [NUM_INST-1:0] i_excise_event,
+    input logic [NUM_INST-1:0] i_quota_drop_event,
+    input logic [NUM_INST-1:0] i_queue_drop_event,
+    input logic [NUM_INST-1:0] i_trig_refused_event,
+    input logic [NUM_INST-1:0] i_block_done,
+    input logic [FRAME_W-1:0] i_start_frame[NUM_INST],
+
     // Interrupts
     output logic [NUM_INST-1:0] o_irq_inst,
     output logic o_irq_global
@@ -90,6 +102,10 @@ module cor_regs
   localparam int RING_BASE_LSB = 16;
   localparam int RING_BASE_W = AXI_ADDR_W - RING_BASE_LSB;
   localparam logic [GROUP_W-1:0] INST_GROUP = INST_BASE[AXIL_ADDR_W-1:GROUP_W];
+  localparam int SETTLE_W = 2;
+  // A pop leaves as a registered pulse, the sifter applies it a clock later
+  // and the head is registered again here, so reads wait two clocks.
+  localparam logic [SETTLE_W-1:0] POP_SETTLE = SETTLE_W'(2);
 
   // Register access
   logic wr_valid;
@@ -98,6 +114,7 @@ module cor_regs
   logic wr_hold;
   logic [AXIL_ADDR_W-1:0] rd_addr;
   logic [AXIL_DATA_W-1:0] rd_data;
+  logic rd_hold;
   logic [AXIL_ADDR_W-1:0] wr_word;
   logic [AXIL_ADDR_W-1:0] rd_word;
   logic wr_global;
@@ -175,6 +192,12 @@ module cor_regs
   cor_commit_e admit_result;
   logic [AXIL_DATA_W-1:0] admit_load;
 
+  // Mode change and candidate pops
+  logic [EPOCH_W-1:0] epoch_r;
+  logic epoch_change;
+  logic pop_write;
+  logic [SETTLE_W-1:0] pop_settle_r;
+
   // Ignore protection, strobes and byte offsets because every access is a full word
   logic unused_ok;
   assign unused_ok = ^{
@@ -212,7 +235,8 @@ module cor_regs
       .o_wr_data(wr_data),
       .i_wr_hold(wr_hold),
       .o_rd_addr(rd_addr),
-      .i_rd_data(rd_data)
+      .i_rd_data(rd_data),
+      .i_rd_hold(rd_hold)
   );
 
   // Decode word addresses
@@ -239,8 +263,39 @@ module cor_regs
         REG_RING_BASE_LO, REG_RING_BASE_HI, REG_RING_SEG, REG_RING_CTRL: wr_hold = ring_req_r;
         default: ;
       endcase
+    end else if (wr_word[GROUP_W-1:0] == INST_CAND_POP) begin
+      wr_hold = (pop_settle_r != '0);
     end
   end
+
+  // Hold reads and the next pop until a pop has reached the head registers.
+  // CAND_LEVEL and CAND_HEAD0..3 show the new head from the second clock
+  // after the pop's write response is raised, and a read that arrives
+  // earlier waits for it, so no read after the response sees the old head.
+  assign pop_write = wr_valid && (|wr_inst) && (wr_word[GROUP_W-1:0] == INST_CAND_POP);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pop_settle_r <= '0;
+    end else if (pop_write) begin
+      pop_settle_r <= POP_SETTLE;
+    end else if (pop_settle_r != '0) begin
+      pop_settle_r <= pop_settle_r - 1'b1;
+    end
+  end
+
+  assign rd_hold = (pop_settle_r != '0);
+
+  // Restart running instances in the clock after the epoch moves
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      epoch_r <= '0;
+    end else begin
+      epoch_r <= i_epoch;
+    end
+  end
+
+  assign epoch_change = (i_epoch != epoch_r);
 
   // Store scratch and channelizer shadow
   always_ff @(posedge clk) begin
@@ -533,6 +588,17 @@ module cor_regs
         .o_restart(o_inst_restart[k]),
         .i_fault(i_inst_fault[k]),
         .i_fault_cause(i_inst_fault_cause[k]),
+        .i_epoch_change(epoch_change),
+        .i_start_frame(i_start_frame[k]),
+        .i_cand_level(i_cand_level[k]),
+        .i_cand_head(i_cand_head[k]),
+        .o_cand_pop(o_cand_pop[k]),
+        .i_cand_event(i_cand_event[k]),
+        .i_excise_event(i_excise_event[k]),
+        .i_quota_drop_event(i_quota_drop_event[k]),
+        .i_queue_drop_event(i_queue_drop_event[k]),
+        .i_trig_refused_event(i_trig_refused_event[k]),
+        .i_block_done(i_block_done[k]),
         .o_irq(o_irq_inst[k])
     );
   end
@@ -715,6 +781,14 @@ module cor_regs
   // At most one commit request per write
   a_one_push :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({chan_take, ring_take, inst_push}));
+
+  // No read is taken while a pop settles, and pops never overlap
+  a_pop_read_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) pop_write |=> rd_hold [* 2]);
+  a_pop_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) pop_write |=> !pop_write [* 2]);
+  a_pop_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(o_cand_pop));
 
   // Ring enable comes only from an accepted check
   a_ring_enable :

@@ -30,7 +30,8 @@ module cor_regs_axil
     output logic [AXIL_DATA_W-1:0] o_wr_data,
     input logic i_wr_hold,
     output logic [AXIL_ADDR_W-1:0] o_rd_addr,
-    input logic [AXIL_DATA_W-1:0] i_rd_data
+    input logic [AXIL_DATA_W-1:0] i_rd_data,
+    input logic i_rd_hold
 );
 
   logic live_r;
@@ -92,7 +93,7 @@ module cor_regs_axil
   assign o_s_axil_bresp = RESP_OKAY;
 
   // Read in one clock, accepting the next address as the response leaves
-  assign o_s_axil_arready = live_r && (!r_valid_r || i_s_axil_rready);
+  assign o_s_axil_arready = live_r && !i_rd_hold && (!r_valid_r || i_s_axil_rready);
   assign ar_take = i_s_axil_arvalid && o_s_axil_arready;
   assign o_rd_addr = i_s_axil_araddr;
 
@@ -133,6 +134,8 @@ module cor_regs_axil
   // One write and one read outstanding
   a_one_write :
   assert property (@(posedge clk) disable iff (!rst_n) wr_fire |-> aw_full_r && w_full_r);
+  a_read_held :
+  assert property (@(posedge clk) disable iff (!rst_n) i_rd_hold |-> !ar_take);
   a_read_slot :
   assert property (@(posedge clk) disable iff (!rst_n) ar_take |-> !r_valid_r || i_s_axil_rready);
   a_write_slot :

@@ -29,8 +29,23 @@ module cor_regs_inst
     output logic o_restart,
     input logic i_fault,
     input cor_fault_e i_fault_cause,
+    input logic i_epoch_change,
+    input logic [FRAME_W-1:0] i_start_frame,
+
+    // Candidate queue and search events
+    input logic [QUEUE_LEVEL_W-1:0] i_cand_level,
+    input cor_cand_t i_cand_head,
+    output logic o_cand_pop,
+    input logic i_cand_event,
+    input logic i_excise_event,
+    input logic i_quota_drop_event,
+    input logic i_queue_drop_event,
+    input logic i_trig_refused_event,
+    input logic i_block_done,
     output logic o_irq
 );
+
+  localparam int COUNT_W = 32;
 
   cor_inst_cfg_t shadow_r;
   cor_inst_cfg_t pend_cfg_r;
@@ -57,6 +72,18 @@ module cor_regs_inst
   logic late_busy;
   logic accept;
   logic refuse;
+  logic mode_restart;
+  logic [FRAME_W-1:0] start_frame_r;
+  logic [QUEUE_LEVEL_W-1:0] cand_level_r;
+  cor_cand_t cand_head_r;
+  logic pop_r;
+  logic pop_cmd;
+  logic [COUNT_W-1:0] excised_count;
+  logic [COUNT_W-1:0] quota_drop_count;
+  logic [COUNT_W-1:0] queue_drop_count;
+  logic [COUNT_W-1:0] trig_refused_count;
+  logic [COUNT_W-1:0] block_count;
+  logic unused_reserved;
 
   // Decode commands, a write with more than one command bit is ignored
   assign cmd_write = i_wr_valid && (i_wr_offset == INST_CMD);
@@ -68,6 +95,9 @@ module cor_regs_inst
   assign fault_taken = i_fault && (state_r == INST_RUNNING);
   assign stop_taken = stop_cmd && (state_r == INST_RUNNING);
   assign clear_taken = clear_cmd && (state_r == INST_FAULTED);
+
+  // A mode change restarts a running instance unless it leaves running in the same clock
+  assign mode_restart = i_epoch_change && (state_r == INST_RUNNING) && !fault_taken && !stop_taken;
 
   // A fault or stop while the commit waits turns its result into COMMIT_BUSY
   assign late_busy = void_r || fault_taken || stop_taken;
@@ -173,7 +203,7 @@ module cor_regs_inst
       cause_r   <= FAULT_NONE;
       restart_r <= 1'b0;
     end else begin
-      restart_r <= accept;
+      restart_r <= accept || mode_restart;
       if (accept) begin
         state_r <= INST_RUNNING;
       end else if (fault_taken) begin
@@ -190,9 +220,84 @@ module cor_regs_inst
     end
   end
 
+  // Capture the queue head and stream start for the read path
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      start_frame_r <= '0;
+      cand_level_r  <= '0;
+      cand_head_r   <= '0;
+    end else begin
+      start_frame_r <= i_start_frame;
+      cand_level_r  <= i_cand_level;
+      cand_head_r   <= i_cand_head;
+    end
+  end
+
+  // Ignore the reserved record bits, which read as zero
+  assign unused_reserved = ^{cand_head_r.reserved_hi, cand_head_r.reserved_lo};
+
+  // Pop the head, ignoring a pop of a queue that reads empty
+  assign pop_cmd = i_wr_valid && (i_wr_offset == INST_CAND_POP) && i_wr_data[CAND_POP_HEAD_LSB];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pop_r <= 1'b0;
+    end else begin
+      pop_r <= pop_cmd && (cand_level_r != '0);
+    end
+  end
+
+  // Count search events
+  cor_regs_counter #(
+      .COUNT_W(COUNT_W)
+  ) u_excised_count (
+      .clk(clk),
+      .rst_n(rst_n),
+      .i_inc(i_excise_event),
+      .o_count(excised_count)
+  );
+
+  cor_regs_counter #(
+      .COUNT_W(COUNT_W)
+  ) u_quota_drop_count (
+      .clk(clk),
+      .rst_n(rst_n),
+      .i_inc(i_quota_drop_event),
+      .o_count(quota_drop_count)
+  );
+
+  cor_regs_counter #(
+      .COUNT_W(COUNT_W)
+  ) u_queue_drop_count (
+      .clk(clk),
+      .rst_n(rst_n),
+      .i_inc(i_queue_drop_event),
+      .o_count(queue_drop_count)
+  );
+
+  cor_regs_counter #(
+      .COUNT_W(COUNT_W)
+  ) u_trig_refused_count (
+      .clk(clk),
+      .rst_n(rst_n),
+      .i_inc(i_trig_refused_event),
+      .o_count(trig_refused_count)
+  );
+
+  cor_regs_counter #(
+      .COUNT_W(COUNT_W)
+  ) u_block_count (
+      .clk(clk),
+      .rst_n(rst_n),
+      .i_inc(i_block_done),
+      .o_count(block_count)
+  );
+
   // Set interrupt status. A new event wins over a clear in the same clock.
   always_comb begin
     irq_set = '0;
+    irq_set[IRQ_CAND] = i_cand_event;
+    irq_set[IRQ_QUEUE_DROP] = i_queue_drop_event;
     irq_set[IRQ_FAULT] = fault_taken;
     irq_set[IRQ_COMMIT_DONE] = accept;
     irq_set[IRQ_COMMIT_REFUSED] = refuse;
@@ -267,6 +372,25 @@ module cor_regs_inst
         o_rd_data[DUMP_SPAN_POST_LSB+:DUMP_SPAN_POST_W] = shadow_r.dump_post;
       end
       INST_LOAD: o_rd_data = load_r;
+      INST_START_FRAME: o_rd_data = start_frame_r;
+      INST_CAND_LEVEL: o_rd_data[CAND_LEVEL_VALUE_LSB+:CAND_LEVEL_VALUE_W] = cand_level_r;
+      INST_CAND_HEAD0: o_rd_data = cand_head_r.sample[31:0];
+      INST_CAND_HEAD1:
+      o_rd_data[CAND_HEAD1_TIME_LSB+:CAND_HEAD1_TIME_W] = cand_head_r.sample[CAND_TIME_W-1:32];
+      INST_CAND_HEAD2: begin
+        o_rd_data[CAND_HEAD2_DM_LSB+:CAND_HEAD2_DM_W] = cand_head_r.dm;
+        o_rd_data[CAND_HEAD2_WIDTH_LSB+:CAND_HEAD2_WIDTH_W] = cand_head_r.width_log2;
+        o_rd_data[CAND_HEAD2_SNR_LSB+:CAND_HEAD2_SNR_W] = cand_head_r.snr;
+      end
+      INST_CAND_HEAD3: begin
+        o_rd_data[CAND_HEAD3_PEAKS_LSB+:CAND_HEAD3_PEAKS_W]   = cand_head_r.peaks;
+        o_rd_data[CAND_HEAD3_EXTENT_LSB+:CAND_HEAD3_EXTENT_W] = cand_head_r.dm_extent;
+      end
+      INST_EXCISED_COUNT: o_rd_data = excised_count;
+      INST_QUOTA_DROP_COUNT: o_rd_data = quota_drop_count;
+      INST_QUEUE_DROP_COUNT: o_rd_data = queue_drop_count;
+      INST_TRIG_REFUSED_COUNT: o_rd_data = trig_refused_count;
+      INST_BLOCK_COUNT: o_rd_data = block_count;
       INST_IRQ_STATUS: o_rd_data[INST_IRQ_W-1:0] = irq_status_r;
       INST_IRQ_ENABLE: o_rd_data[INST_IRQ_W-1:0] = irq_enable_r;
       default: ;
@@ -279,6 +403,7 @@ module cor_regs_inst
   assign o_cfg = cfg_r;
   assign o_state = state_r;
   assign o_restart = restart_r;
+  assign o_cand_pop = pop_r;
   assign o_irq = |(irq_status_r & irq_enable_r);
 
 `ifndef SYNTHESIS
@@ -303,6 +428,18 @@ module cor_regs_inst
   a_faulted_exit :
   assert property (@(posedge clk) disable iff (!rst_n)
       (state_r == INST_FAULTED) && !clear_cmd |=> state_r == INST_FAULTED);
+
+  // Restart only into a running stream
+  a_restart_running :
+  assert property (@(posedge clk) disable iff (!rst_n) o_restart |-> state_r == INST_RUNNING);
+
+  // A mode change restarts every instance that stays running
+  a_mode_restart :
+  assert property (@(posedge clk) disable iff (!rst_n) mode_restart |=> o_restart);
+
+  // A pop leaves only for a queue that showed a candidate
+  a_pop_nonempty :
+  assert property (@(posedge clk) disable iff (!rst_n) o_cand_pop |-> $past(cand_level_r) != '0);
 
   // Known state encoding
   a_state_legal :

@@ -5,10 +5,15 @@ Writes OUTDIR/commands.txt, one command per line as four hex fields:
   W addr data -        write and wait for the response
   R addr expect mask   read and compare the masked value
   P addr expect mask   poll until the masked value matches
-  S id value -         drive a testbench input (1 fault, 2 pinned, 3 mode-change delay, 4 ring running)
+  S id value -         drive a testbench input (1 fault, 2 pinned, 3 mode-change delay, 4 ring running,
+                       5 start frame, 6 epoch step)
   X id index expect    compare a port of the unit
   H addr data -        write that must be held until the mode change takes effect
   E cycles - -         random events, then counters, logs and sticky flags checked by the testbench
+  F cycles - -         random search events, then instance counters and interrupt bits checked
+  Q inst hi lo         queue a candidate (record bits 127:64 and 63:0) and pulse its event
+  U inst head0 level   pop, read CAND_HEAD0 in the clock after the response, then CAND_LEVEL
+  V inst count -       pop writes with the valids held high
   B count - -          back-to-back reads and writes
   Z - - -              reset in mid-traffic, then an access in the first clock after it
   C cycles - -         wait
@@ -36,6 +41,9 @@ CMD, STATE, NDM, DM0, DMSTEP, INTEG, NORM = 0x00, 0x04, 0x08, 0x0C, 0x10, 0x14, 
 SK_LOW, SK_HIGH, THRESH, BOXCAR, SIFT = 0x1C, 0x20, 0x24, 0x28, 0x2C
 WIN_BASE_LO, WIN_BASE_HI, WIN_SIZE_LO, WIN_SIZE_HI = 0x30, 0x34, 0x38, 0x3C
 PIN_QUOTA, TOKEN, DUMP_SPAN, LOAD = 0x40, 0x44, 0x48, 0x4C
+START_FRAME, CAND_LEVEL, CAND_HEAD, CAND_POP = 0x50, 0x60, [0x64, 0x68, 0x6C, 0x70], 0x74
+EXCISED_COUNT, QUOTA_DROP_COUNT, QUEUE_DROP_COUNT = 0x80, 0x84, 0x88
+TRIG_REFUSED_COUNT, BLOCK_COUNT, DUMP_COUNT = 0x8C, 0x90, 0x94
 INST_IRQ_STATUS, INST_IRQ_ENABLE = 0xA0, 0xA4
 
 # Writable bits of each RW register
@@ -66,6 +74,40 @@ OBS_GAIN_COUNT, OBS_GAIN_ADDR, OBS_GAIN_DATA = 10, 11, 12
 OBS_DELAY_COUNT, OBS_DELAY_ADDR, OBS_DELAY_DATA = 13, 14, 15
 OBS_STATE, OBS_NDM, OBS_NT, OBS_NF, OBS_WIN_BASE, OBS_QUOTA = 16, 17, 18, 19, 20, 21
 OBS_RING_BASE, OBS_RING_SIZE, OBS_NSEG, OBS_SEG_LOG2, OBS_CHAN_MODE, OBS_LOAD = 22, 23, 24, 25, 26, 27
+OBS_POPS, OBS_EPOCH_RESTARTS = 28, 29
+
+
+def random_candidate(rng):
+    """Candidate fields, with the extremes of each field now and then."""
+    def pick(bits):
+        return rng.choice([0, 2**bits - 1, rng.getrandbits(bits), rng.getrandbits(bits)])
+    return dict(sample=pick(48), dm=pick(11), width=rng.randrange(8), snr=pick(16), peaks=pick(16),
+                extent=pick(16))
+
+
+def candidate_bits(cand, junk):
+    """Record as the sifter hands it over, with junk in the reserved bits."""
+    value = cand["sample"]
+    value |= (junk & 0xFFFF) << 48
+    value |= cand["dm"] << 64
+    value |= cand["width"] << 75
+    value |= ((junk >> 16) & 3) << 78
+    value |= cand["snr"] << 80
+    value |= cand["peaks"] << 96
+    value |= cand["extent"] << 112
+    return value >> 64, value & (2**64 - 1)
+
+
+def candidate_words(cand):
+    """CAND_HEAD0 to CAND_HEAD3, laid out as the candidate queue table gives them."""
+    if cand is None:
+        return [0, 0, 0, 0]
+    return [
+        cand["sample"] & ALL,
+        cand["sample"] >> 32,
+        cand["dm"] | (cand["width"] << 11) | (cand["snr"] << 16),
+        cand["peaks"] | (cand["extent"] << 16),
+    ]
 
 
 def ceil_div(a, b):
@@ -103,6 +145,9 @@ class Model:
         self.pinned = [0] * 4
         self.inst_irq = [0] * 4
         self.restarts = [0] * 4
+        self.queues = [[] for _ in range(4)]
+        self.pops = [0] * 4
+        self.epoch_restarts = 0
         self.mode = 0
         self.chan_shadow_mode = 0
         self.commits = 0
@@ -316,9 +361,64 @@ class Script:
         if result == OK:
             m.mode = mode
             m.commits += 1
+            self.restart_running()
         self.observe(OBS_COMMITS, 0, m.commits)
         self.observe(OBS_CHAN_MODE, 0, m.mode)
+        for i in range(4):
+            self.observe(OBS_RESTARTS, i, m.restarts[i])
         return result
+
+    def restart_running(self):
+        """An epoch change restarts every running instance."""
+        m = self.model
+        for i in range(4):
+            if m.state[i] == RUNNING:
+                m.restarts[i] += 1
+                m.epoch_restarts += 1
+
+    def epoch_step(self):
+        self.emit("S", 6, 0)
+        self.restart_running()
+        self.emit("C", 2)
+        for i in range(4):
+            self.observe(OBS_RESTARTS, i, self.model.restarts[i])
+        self.observe(OBS_EPOCH_RESTARTS, 0, self.model.epoch_restarts)
+
+    # Candidate queues
+    def push(self, i, cand):
+        hi, lo = candidate_bits(cand, self.rng.getrandbits(18))
+        self.emit("Q", i, hi, lo)
+        self.model.queues[i].append(cand)
+        self.model.inst_irq[i] |= 1 << 0
+
+    def head(self, i):
+        queue = self.model.queues[i]
+        return queue[0] if queue else None
+
+    def check_queue(self, i):
+        words = candidate_words(self.head(i))
+        self.read(self.inst(i, CAND_LEVEL), len(self.model.queues[i]))
+        for offset, word in zip(CAND_HEAD, words):
+            self.read(self.inst(i, offset), word)
+
+    def pop_read(self, i):
+        m = self.model
+        if m.queues[i]:
+            m.queues[i].pop(0)
+            m.pops[i] += 1
+        self.emit("U", i, candidate_words(self.head(i))[0], len(m.queues[i]))
+        for offset, word in zip(CAND_HEAD[1:], candidate_words(self.head(i))[1:]):
+            self.read(self.inst(i, offset), word)
+        self.observe(OBS_POPS, i, m.pops[i])
+
+    def pop_burst(self, i, count):
+        m = self.model
+        taken = min(count, len(m.queues[i]))
+        del m.queues[i][:taken]
+        m.pops[i] += taken
+        self.emit("V", i, count)
+        self.observe(OBS_POPS, i, m.pops[i])
+        self.check_queue(i)
 
 
 def window(slot, size):
@@ -337,7 +437,8 @@ def build(rng):
     for addr in list(GLOBAL_RW) + [CHAN_STATUS, CHAN_ACTIVE, RING_CTRL, RING_SLOT, IRQ_STATUS] + COUNTERS:
         s.read(addr, 0)
     for i in range(4):
-        for offset in list(INST_RW) + [STATE, LOAD, INST_IRQ_STATUS, 0x50, 0x60, 0x64, 0x80, 0x94]:
+        for offset in list(INST_RW) + [STATE, LOAD, INST_IRQ_STATUS, START_FRAME, CAND_LEVEL] + CAND_HEAD + \
+                [EXCISED_COUNT, QUOTA_DROP_COUNT, QUEUE_DROP_COUNT, TRIG_REFUSED_COUNT, BLOCK_COUNT, DUMP_COUNT]:
             s.read(s.inst(i, offset), 0)
     for i in range(4):
         s.observe(OBS_STATE, i, IDLE)
@@ -671,6 +772,91 @@ def build(rng):
 
     s.marker("counters, logs and sticky flags under random events")
     s.emit("E", 3000)
+
+    s.marker("stream start frame")
+    for i in range(4):
+        frame = rng.getrandbits(32)
+        s.emit("S", 5, i | (frame << 32))
+        s.emit("C", 2)
+        s.read(s.inst(i, START_FRAME), frame)
+        s.write(s.inst(i, START_FRAME), ALL)
+        s.read(s.inst(i, START_FRAME), frame)
+
+    s.marker("search counters and candidate interrupts under random events")
+    s.emit("F", 2000)
+    for i in range(4):
+        s.read(s.inst(i, INST_IRQ_STATUS), m.inst_irq[i], 0x3F)
+
+    s.marker("candidate queues, heads and pops")
+    for i in range(4):
+        s.check_queue(i)
+        s.write(s.inst(i, CAND_POP), 1)
+        s.observe(OBS_POPS, i, 0)
+        s.check_queue(i)
+    for _ in range(12):
+        s.push(rng.randrange(4), random_candidate(rng))
+    s.emit("C", 6)
+    for i in range(4):
+        s.read(s.inst(i, INST_IRQ_STATUS), m.inst_irq[i], 0x3F)
+        s.check_queue(i)
+        s.write(s.inst(i, CAND_POP), 0xFFFFFFFE)
+        s.observe(OBS_POPS, i, m.pops[i])
+        s.check_queue(i)
+        s.write(s.inst(i, CAND_HEAD[0]), ALL)
+        s.write(s.inst(i, CAND_LEVEL), ALL)
+        s.check_queue(i)
+    for _ in range(20):
+        i = rng.randrange(4)
+        if rng.random() < 0.4:
+            s.push(i, random_candidate(rng))
+            s.emit("C", 6)
+        s.pop_read(i)
+    for i in range(4):
+        while m.queues[i]:
+            s.pop_read(i)
+        s.pop_read(i)
+        s.check_queue(i)
+
+    s.marker("back-to-back pops and a full queue")
+    for _ in range(256):
+        s.push(3, random_candidate(rng))
+    for _ in range(5):
+        s.push(1, random_candidate(rng))
+    s.emit("C", 6)
+    s.check_queue(3)
+    s.check_queue(1)
+    s.pop_burst(1, 3)
+    s.pop_burst(3, 100)
+    s.pop_burst(1, 4)
+    s.pop_burst(3, 200)
+    s.check_queue(1)
+    for i in range(4):
+        s.clear_irq(i)
+
+    s.marker("restart of running instances at an epoch change")
+    s.ring_disable()
+    s.program(0, **dict(good, base=0, size=big))
+    s.commit(0, OK)
+    s.program(2, **dict(good, base=0x20_0000_0000, size=big))
+    s.commit(2, OK)
+    s.program(3, **dict(good, base=0x30_0000_0000, size=big))
+    s.commit(3, OK)
+    s.emit("S", 1, 3 | (3 << 4))
+    m.state[3], m.cause[3] = FAULTED, 3
+    m.inst_irq[3] |= 1 << 1
+    s.read(s.inst(3, STATE), s.state_word(3), 0x1FFF)
+    s.epoch_step()
+    s.epoch_step()
+    s.chan_commit(1, OK)
+    s.stop(2)
+    s.epoch_step()
+    s.chan_commit(0, OK)
+    s.stop(0)
+    s.epoch_step()
+    s.write(s.inst(3, CMD), 4)
+    m.state[3], m.cause[3] = IDLE, 0
+    for i in range(4):
+        s.clear_irq(i)
 
     s.marker("reset in mid-traffic")
     s.emit("Z")

@@ -77,6 +77,18 @@ module tb_regs;
   logic [NUM_INST-1:0] irq_inst;
   logic irq_global;
 
+  // Search path
+  logic [QUEUE_LEVEL_W-1:0] cand_level[NUM_INST];
+  cor_cand_t cand_head[NUM_INST];
+  logic [NUM_INST-1:0] cand_pop;
+  logic [NUM_INST-1:0] cand_event = '0;
+  logic [NUM_INST-1:0] excise_event = '0;
+  logic [NUM_INST-1:0] quota_drop_event = '0;
+  logic [NUM_INST-1:0] queue_drop_event = '0;
+  logic [NUM_INST-1:0] trig_refused_event = '0;
+  logic [NUM_INST-1:0] block_done = '0;
+  logic [FRAME_W-1:0] start_frame[NUM_INST];
+
   cor_regs dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -141,6 +153,16 @@ module tb_regs;
       .i_inst_fault_cause(inst_fault_cause),
       .i_inst_pinned(inst_pinned),
       .o_inst_load(inst_load),
+      .i_cand_level(cand_level),
+      .i_cand_head(cand_head),
+      .o_cand_pop(cand_pop),
+      .i_cand_event(cand_event),
+      .i_excise_event(excise_event),
+      .i_quota_drop_event(quota_drop_event),
+      .i_queue_drop_event(queue_drop_event),
+      .i_trig_refused_event(trig_refused_event),
+      .i_block_done(block_done),
+      .i_start_frame(start_frame),
       .o_irq_inst(irq_inst),
       .o_irq_global(irq_global)
   );
@@ -231,6 +253,7 @@ module tb_regs;
   int   commit_count = 0;
   logic mode_busy = 1'b0;
   logic mode_busy_d = 1'b0;
+  logic epoch_bump = 1'b0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -244,6 +267,7 @@ module tb_regs;
     end else begin
       chan_commit_done <= 1'b0;
       mode_busy_d <= mode_busy;
+      if (epoch_bump) epoch <= epoch + 1'b1;
       if (chan_commit) begin
         if (mode_busy) fail("mode commit while the previous one is pending");
         mode_busy <= 1'b1;
@@ -266,6 +290,72 @@ module tb_regs;
           mode_count <= mode_count - 1;
         end
       end
+    end
+  end
+
+  // Candidate queue stand-in. A candidate is shown once it has reached the
+  // head, after a random delay, and a pop takes effect in the next clock.
+  cor_cand_t cand_q[NUM_INST][$];
+  longint cand_ready_q[NUM_INST][$];
+  int pop_count[NUM_INST];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int k = 0; k < NUM_INST; k++) begin
+        cand_q[k].delete();
+        cand_ready_q[k].delete();
+        pop_count[k]  <= 0;
+        cand_level[k] <= '0;
+        cand_head[k]  <= '0;
+      end
+    end else begin
+      for (int k = 0; k < NUM_INST; k++) begin
+        if (cand_pop[k]) begin
+          if (cand_level[k] == '0) begin
+            fail($sformatf("pop of instance %0d while its queue shows no candidate", k));
+          end else begin
+            void'(cand_q[k].pop_front());
+            void'(cand_ready_q[k].pop_front());
+            pop_count[k] <= pop_count[k] + 1;
+          end
+        end
+        if ((cand_q[k].size() > 0) && (cand_ready_q[k][0] <= cycle)) begin
+          cand_level[k] <= QUEUE_LEVEL_W'(cand_q[k].size());
+          cand_head[k]  <= cand_q[k][0];
+        end else begin
+          cand_level[k] <= '0;
+          cand_head[k]  <= '0;
+        end
+      end
+    end
+  end
+
+  // Every instance running across an epoch change restarts in the next clock
+  logic [EPOCH_W-1:0] epoch_seen;
+  logic epoch_moved;
+  logic [NUM_INST-1:0] running_seen;
+  int epoch_restarts = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      epoch_seen   <= '0;
+      epoch_moved  <= 1'b0;
+      running_seen <= '0;
+    end else begin
+      int restarted;
+      restarted = 0;
+      for (int k = 0; k < NUM_INST; k++) begin
+        if (epoch_moved && running_seen[k] && (inst_state[k] == INST_RUNNING)) begin
+          if (!inst_restart[k]) begin
+            fail($sformatf("instance %0d not restarted in the clock after the epoch change", k));
+          end
+          restarted++;
+        end
+        running_seen[k] <= (inst_state[k] == INST_RUNNING);
+      end
+      epoch_restarts <= epoch_restarts + restarted;
+      epoch_moved <= (epoch != epoch_seen);
+      epoch_seen <= epoch;
     end
   end
 
@@ -437,6 +527,8 @@ module tb_regs;
       25: return 64'(ring_seg_log2);
       26: return 64'(chan_shadow.mode);
       27: return 64'(inst_load[index]);
+      28: return 64'(pop_count[index]);
+      29: return 64'(epoch_restarts);
       default: begin
         fail($sformatf("unknown observation %0d", what));
         return 0;
@@ -699,6 +791,14 @@ module tb_regs;
     @(posedge clk);
     @(negedge clk);
     gap_event = 1'b0;
+    #1;
+    while (!bvalid) begin
+      @(posedge clk);
+      @(negedge clk);
+      #1;
+    end
+    @(posedge clk);
+    @(negedge clk);
     bready = 1'b0;
     axi_read(REG_IRQ_STATUS, value);
     if (value != (32'h1 << IRQ_GAP)) fail($sformatf("gap bit lost to a clear: %0h", value));
@@ -785,6 +885,205 @@ module tb_regs;
     axi_write(REG_SCRATCH, 0);
   endtask
 
+  // Queue a candidate and pulse its event
+  task automatic push_candidate(int inst, cor_cand_t cand);
+    @(negedge clk);
+    cand_q[inst].push_back(cand);
+    cand_ready_q[inst].push_back(cycle + longint'(rng.range(0, 3)));
+    cand_event[inst] = 1'b1;
+    @(negedge clk);
+    cand_event = '0;
+  endtask
+
+  // Pop, then issue a read in the clock after the write response
+  task automatic pop_then_read(int inst, logic [AXIL_DATA_W-1:0] expect_head,
+                               logic [AXIL_DATA_W-1:0] expect_level);
+    logic [AXIL_ADDR_W-1:0] base;
+    logic [AXIL_DATA_W-1:0] value;
+    bit aw_done = 0;
+    bit w_done = 0;
+    bit b_fire = 0;
+    bit ar_fire = 0;
+    int held = 0;
+    int waited = 0;
+    base = INST_BASE + INST_STRIDE * AXIL_ADDR_W'(inst);
+    @(negedge clk);
+    #1;
+    if (bvalid) fail("write response pending before a pop");
+    while (!(aw_done && w_done)) begin
+      @(negedge clk);
+      awvalid = !aw_done;
+      wvalid  = !w_done;
+      awaddr  = base + AXIL_ADDR_W'(INST_CAND_POP);
+      wdata   = 32'h1;
+      bready  = 1'b1;
+      #1;
+      aw_done |= awvalid && awready;
+      w_done |= wvalid && wready;
+      b_fire = bvalid;
+      @(posedge clk);
+      if (++waited > TIMEOUT) begin
+        fail("pop write not accepted");
+        return;
+      end
+    end
+    while (!b_fire) begin
+      @(negedge clk);
+      awvalid = 1'b0;
+      wvalid  = 1'b0;
+      #1;
+      b_fire = bvalid;
+      @(posedge clk);
+      if (++waited > TIMEOUT) begin
+        fail("pop write got no response");
+        return;
+      end
+    end
+    do begin
+      @(negedge clk);
+      awvalid = 1'b0;
+      wvalid  = 1'b0;
+      bready  = 1'b0;
+      arvalid = 1'b1;
+      araddr  = base + AXIL_ADDR_W'(INST_CAND_HEAD0);
+      rready  = 1'b1;
+      #1;
+      ar_fire = arready;
+      if (!ar_fire) held++;
+      @(posedge clk);
+    end while (!ar_fire && (held < TIMEOUT));
+    @(negedge clk);
+    arvalid = 1'b0;
+    #1;
+    if (!rvalid) fail("read after a pop got no data in one clock");
+    value = rdata;
+    @(posedge clk);
+    @(negedge clk);
+    rready = 1'b0;
+    if (held > 2) fail($sformatf("read after a pop held %0d clocks", held));
+    if (value != expect_head) begin
+      fail($sformatf(
+           "instance %0d CAND_HEAD0 after a pop: %08h, expected %08h", inst, value, expect_head));
+    end
+    axi_read(base + AXIL_ADDR_W'(INST_CAND_LEVEL), value);
+    if (value != expect_level) begin
+      fail($sformatf(
+           "instance %0d CAND_LEVEL after a pop: %0d, expected %0d", inst, value, expect_level));
+    end
+  endtask
+
+  // Pop writes with every valid held high
+  task automatic pop_burst(int inst, int count);
+    int sent = 0;
+    int answered = 0;
+    int waited = 0;
+    while ((sent < count) || (answered < count)) begin
+      bit fire;
+      @(negedge clk);
+      awvalid = (sent < count);
+      wvalid  = (sent < count);
+      awaddr  = INST_BASE + INST_STRIDE * AXIL_ADDR_W'(inst) + AXIL_ADDR_W'(INST_CAND_POP);
+      wdata   = 32'h1;
+      bready  = 1'b1;
+      #1;
+      fire = awvalid && awready && wready;
+      if (bvalid) answered++;
+      @(posedge clk);
+      if (fire) sent++;
+      if (++waited > TIMEOUT) begin
+        fail("pop burst did not finish");
+        break;
+      end
+    end
+    @(negedge clk);
+    awvalid = 1'b0;
+    wvalid  = 1'b0;
+    bready  = 1'b0;
+    $display("%0d pops of instance %0d answered in %0d clocks", count, inst, waited);
+  endtask
+
+  // Random search events against reference sums
+  task automatic search_events(int cycles);
+    logic [AXIL_DATA_W-1:0] value;
+    longint unsigned base[NUM_INST][5];
+    longint unsigned sums[NUM_INST][5];
+    logic [NUM_INST-1:0] cand_seen = '0;
+    logic [NUM_INST-1:0] drop_seen = '0;
+    logic [7:0] counter_offset[5] = '{
+        INST_EXCISED_COUNT,
+        INST_QUOTA_DROP_COUNT,
+        INST_QUEUE_DROP_COUNT,
+        INST_TRIG_REFUSED_COUNT,
+        INST_BLOCK_COUNT
+    };
+    logic [AXIL_ADDR_W-1:0] group;
+
+    for (int k = 0; k < NUM_INST; k++) begin
+      group = INST_BASE + INST_STRIDE * AXIL_ADDR_W'(k);
+      for (int n = 0; n < 5; n++) begin
+        axi_read(group + AXIL_ADDR_W'(counter_offset[n]), value);
+        base[k][n] = value;
+        sums[k][n] = 0;
+      end
+    end
+
+    for (int n = 0; n < cycles; n++) begin
+      @(negedge clk);
+      for (int k = 0; k < NUM_INST; k++) begin
+        excise_event[k] = rng.chance(20);
+        quota_drop_event[k] = rng.chance(10);
+        queue_drop_event[k] = rng.chance(5);
+        trig_refused_event[k] = rng.chance(8);
+        block_done[k] = rng.chance(15);
+        cand_event[k] = rng.chance(3);
+        sums[k][0] += excise_event[k];
+        sums[k][1] += quota_drop_event[k];
+        sums[k][2] += queue_drop_event[k];
+        sums[k][3] += trig_refused_event[k];
+        sums[k][4] += block_done[k];
+      end
+      cand_seen |= cand_event;
+      drop_seen |= queue_drop_event;
+      @(posedge clk);
+    end
+    @(negedge clk);
+    excise_event = '0;
+    quota_drop_event = '0;
+    queue_drop_event = '0;
+    trig_refused_event = '0;
+    block_done = '0;
+    cand_event = '0;
+    @(posedge clk);
+
+    for (int k = 0; k < NUM_INST; k++) begin
+      group = INST_BASE + INST_STRIDE * AXIL_ADDR_W'(k);
+      for (int n = 0; n < 5; n++) begin
+        axi_read(group + AXIL_ADDR_W'(counter_offset[n]), value);
+        if (value != AXIL_DATA_W'(base[k][n] + sums[k][n])) begin
+          fail($sformatf(
+               "instance %0d counter %02h: %0d, expected %0d",
+               k,
+               counter_offset[n],
+               value,
+               base[k][n] + sums[k][n]
+               ));
+        end
+      end
+      axi_read(group + AXIL_ADDR_W'(INST_IRQ_STATUS), value);
+      if ((value[IRQ_CAND] != cand_seen[k]) || (value[IRQ_QUEUE_DROP] != drop_seen[k])) begin
+        fail($sformatf("instance %0d IRQ_STATUS %02h after search events", k, value));
+      end
+      $display("instance %0d: %0d excised, %0d blocks", k, sums[k][0], sums[k][4]);
+    end
+
+    // Clear the two event bits again
+    for (int k = 0; k < NUM_INST; k++) begin
+      group = INST_BASE + INST_STRIDE * AXIL_ADDR_W'(k);
+      axi_write(group + AXIL_ADDR_W'(INST_IRQ_STATUS),
+                (32'h1 << IRQ_CAND) | (32'h1 << IRQ_QUEUE_DROP));
+    end
+  endtask
+
   // Run the command script
   initial begin
     string outdir;
@@ -804,6 +1103,7 @@ module tb_regs;
     for (int k = 0; k < NUM_INST; k++) begin
       inst_pinned[k] = '0;
       inst_fault_cause[k] = FAULT_NONE;
+      start_frame[k] = '0;
     end
 
     // Valids raised in reset must not be taken until the second clock after it
@@ -902,6 +1202,12 @@ module tb_regs;
             2: inst_pinned[b[1:0]] = b[8+:SEG_CNT_W];
             3: mode_delay = int'(b);
             4: ring_running = b[0];
+            5: start_frame[b[1:0]] = b[63:32];
+            6: begin
+              epoch_bump = 1'b1;
+              @(negedge clk);
+              epoch_bump = 1'b0;
+            end
             default: fail($sformatf("unknown input %0d", a));
           endcase
         end
@@ -921,6 +1227,10 @@ module tb_regs;
           end
         end
         "H": held_write(a[AXIL_ADDR_W-1:0], b[AXIL_DATA_W-1:0]);
+        "Q": push_candidate(int'(a), cor_cand_t'({b, c}));
+        "U": pop_then_read(int'(a), b[AXIL_DATA_W-1:0], c[AXIL_DATA_W-1:0]);
+        "V": pop_burst(int'(a), int'(b));
+        "F": search_events(int'(a));
         "E": events(int'(a));
         "B": back_to_back(int'(a));
         "Z": reset_traffic();

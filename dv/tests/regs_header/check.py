@@ -1,14 +1,30 @@
 #!/usr/bin/env python3
-"""Register header check: sw/include/cor_regs.h against the register package."""
+"""Register header check: sw/include/cor_regs.h against the register package,
+the register map and candidate words of doc/interface.rst, and a C compiler."""
 
+import os
 import re
+import shutil
+import subprocess
 import sys
+import tempfile
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[3]
 PACKAGE = ROOT / "rtl" / "cor_regs_pkg.sv"
 TYPES = ROOT / "rtl" / "cor_pkg.sv"
 HEADER = ROOT / "sw" / "include" / "cor_regs.h"
+SPEC = ROOT / "doc" / "interface.rst"
+
+# Candidate word fields of the specification and the macro of each
+CAND_FIELDS = {
+    ("HEAD1", 15, 0): "CAND_HEAD1_TIME",
+    ("HEAD2", 10, 0): "CAND_HEAD2_DM",
+    ("HEAD2", 13, 11): "CAND_HEAD2_WIDTH",
+    ("HEAD2", 31, 16): "CAND_HEAD2_SNR",
+    ("HEAD3", 15, 0): "CAND_HEAD3_PEAKS",
+    ("HEAD3", 31, 16): "CAND_HEAD3_EXTENT",
+}
 
 ENUMS = ("cor_mode_e", "cor_inst_state_e", "cor_fault_e", "cor_commit_e")
 HELPERS = {"COR_INST_REG": "(i, offset)"}
@@ -134,6 +150,91 @@ def parse_header(path):
     return macros
 
 
+def parse_spec(path):
+    """Register offsets and candidate word fields of the specification."""
+    registers = {}
+    fields = {}
+    section = None
+    row = re.compile(r"(0x[0-9A-Fa-f]+)\s+([A-Z0-9_./]+)\s+(RO|RW|WO|W1C)\b")
+    word = re.compile(r"(HEAD[0-3])\s+\[(\d+):(\d+)\]\s+(\S.*)")
+    for line in path.read_text().splitlines():
+        if line.startswith("Global registers:"):
+            section = "COR_REG_"
+        elif line.startswith("Instance registers, at "):
+            section = "COR_INST_"
+        elif re.match(r"[A-Z][a-z]", line) and not line.startswith("Offset"):
+            section = None
+        match = row.match(line)
+        if match and section:
+            offset = int(match.group(1), 16)
+            name = match.group(2)
+            if name.endswith("_LO/HI"):
+                stem = name[: -len("_LO/HI")]
+                names = [(stem + "_LO", offset), (stem + "_HI", offset + 4)]
+            elif name.endswith("0..3"):
+                stem = name[: -len("0..3")]
+                names = [(f"{stem}{k}", offset + 4 * k) for k in range(4)]
+            else:
+                names = [(name, offset)]
+            for entry, address in names:
+                key = section + entry
+                if key in registers:
+                    raise ParseError(f"{path.name}: register {key} listed twice")
+                registers[key] = address
+        match = word.match(line)
+        if match and "zero" not in match.group(4):
+            key = (match.group(1), int(match.group(2)), int(match.group(3)))
+            if key in CAND_FIELDS:
+                fields[CAND_FIELDS[key]] = key
+    return registers, fields
+
+
+def spec_errors(spec_registers, spec_fields, header):
+    """Differences between the specification and the header."""
+    errors = []
+    if len(spec_registers) < 60:
+        errors.append(f"only {len(spec_registers)} registers found in the specification")
+    for name, address in sorted(spec_registers.items()):
+        if name not in header:
+            errors.append(f"specification register {name} missing in header")
+        elif header[name] != address:
+            errors.append(f"{name}: header {header[name]:#x}, specification {address:#x}")
+    for field in sorted(set(CAND_FIELDS.values()) - set(spec_fields)):
+        errors.append(f"candidate field {field} not found in the specification")
+    for field, (_, msb, lsb) in sorted(spec_fields.items()):
+        mask = ((1 << (msb - lsb + 1)) - 1) << lsb
+        if header.get(f"COR_{field}_SHIFT") != lsb or header.get(f"COR_{field}_MASK") != mask:
+            errors.append(f"{field}: header does not place it at [{msb}:{lsb}]")
+    return errors
+
+
+def compile_errors(header):
+    """Compile the header as C and check a few values with static assertions."""
+    compiler = shutil.which(os.environ.get("CC", "cc")) or shutil.which("gcc")
+    if not compiler:
+        return ["no C compiler found, the header cannot be compiled"]
+    probes = [
+        ("COR_INST_REG(3, COR_INST_CAND_POP)", header["COR_INST_BASE"] + 3 * header["COR_INST_STRIDE"] +
+         header["COR_INST_CAND_POP"]),
+        ("COR_INST_REG(0, COR_INST_CAND_HEAD3)", header["COR_INST_BASE"] + header["COR_INST_CAND_HEAD3"]),
+        ("COR_CAND_HEAD2_SNR_MASK >> COR_CAND_HEAD2_SNR_SHIFT", 0xFFFF),
+    ]
+    source = ['#include "cor_regs.h"']
+    for number, (expression, value) in enumerate(probes):
+        source.append(f'_Static_assert(({expression}) == {value:#x}u, "probe {number}");')
+    source.append("int main(void) { return (int)(COR_ID_VALUE == 0u); }")
+    with tempfile.TemporaryDirectory() as folder:
+        path = Path(folder) / "probe.c"
+        path.write_text("\n".join(source) + "\n")
+        command = [compiler, "-std=c11", "-Wall", "-Wextra", "-Werror", "-pedantic", "-fsyntax-only",
+                   f"-I{HEADER.parent}", str(path)]
+        result = subprocess.run(command, capture_output=True, text=True, check=False)
+    if result.returncode != 0:
+        return [f"C compile failed: {line}" for line in (result.stderr or result.stdout).splitlines()[:5]] or \
+            ["C compile failed"]
+    return []
+
+
 def main():
     print(f"reading {PACKAGE.relative_to(ROOT)} and {TYPES.relative_to(ROOT)}")
     try:
@@ -142,6 +243,8 @@ def main():
         expected = expected_macros(package, enums)
         print(f"reading {HEADER.relative_to(ROOT)}")
         header = parse_header(HEADER)
+        print(f"reading {SPEC.relative_to(ROOT)}")
+        spec_registers, spec_fields = parse_spec(SPEC)
     except (OSError, ParseError) as error:
         print(f"error: {error}")
         print("TEST FAILED")
@@ -158,6 +261,11 @@ def main():
             errors.append(f"{name}: header {header[name]:#x}, package {expected[name]:#x}")
     if len(expected) < 100:
         errors.append(f"only {len(expected)} macros expected, the package looks truncated")
+
+    print(f"{len(spec_registers)} registers and {len(spec_fields)} candidate fields in the specification")
+    errors += spec_errors(spec_registers, spec_fields, header)
+    print("compiling the header as C")
+    errors += compile_errors(header)
 
     for error in errors:
         print(f"error: {error}")
