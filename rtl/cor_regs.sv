@@ -130,6 +130,7 @@ module cor_regs
   logic chan_commit_r;
   logic chan_req_r;
   logic chan_pend_r;
+  logic active_wait_r;
   logic chan_refused_r;
   cor_commit_e chan_reason_r;
   logic chan_busy;
@@ -259,7 +260,8 @@ module cor_regs
     wr_hold = 1'b0;
     if (wr_global) begin
       unique case (wr_word)
-        REG_COEF_DATA, REG_GAIN_DATA, REG_DELAY_DATA: wr_hold = table_hold;
+        REG_COEF_DATA: wr_hold = table_hold;
+        REG_GAIN_DATA, REG_DELAY_DATA: wr_hold = table_hold || active_wait_r;
         REG_RING_BASE_LO, REG_RING_BASE_HI, REG_RING_SEG, REG_RING_CTRL: wr_hold = ring_req_r;
         default: ;
       endcase
@@ -296,6 +298,18 @@ module cor_regs
   end
 
   assign epoch_change = (i_epoch != epoch_r);
+
+  // Gain and delay banks swap only when the first new-mode frame starts, so
+  // writes to them wait from the mode change until the epoch moves.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      active_wait_r <= 1'b0;
+    end else if (epoch_change) begin
+      active_wait_r <= 1'b0;
+    end else if (i_chan_commit_done) begin
+      active_wait_r <= 1'b1;
+    end
+  end
 
   // Store scratch and channelizer shadow
   always_ff @(posedge clk) begin
@@ -759,6 +773,11 @@ module cor_regs
   a_table_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
       gw_valid && (wr_word inside {REG_COEF_DATA, REG_GAIN_DATA, REG_DELAY_DATA}) |-> !table_hold);
+
+  // Gain and delay writes never reach a bank the first new-mode frame will use
+  a_table_active :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gw_valid && (wr_word inside {REG_GAIN_DATA, REG_DELAY_DATA}) |-> !active_wait_r);
 
   // Channel commit pulses once per accepted check, never while pending
   a_chan_commit :
