@@ -8,4 +8,7 @@ rtl/cor_fifo.sv
 -f rtl/cor_fft.f
 -f rtl/cor_stream.f
 -f rtl/cor_regs.f
+-f rtl/cor_detect.f
+-f rtl/cor_dedisp.f
+-f rtl/cor_boxcar.f
 rtl/cor_top.sv
