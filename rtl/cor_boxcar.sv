@@ -60,7 +60,8 @@ module cor_boxcar
   logic [INST_W-1:0] take_inst;
   logic [DM_W-1:0] take_dm;
 
-  // The drain head asks for its record until the boxcar has read it
+  // The drain head asks for its record until the boxcar has read it, unless
+  // it turns stale first
   assign demand_valid = i_drain_valid && rec_wanted && (i_drain.row == '0) && (i_drain.part == '0);
 
   cor_boxcar_core u_core (
@@ -108,7 +109,9 @@ module cor_boxcar
       .i_rd_data(i_rd_data),
       .i_rd_last(i_rd_last),
       .i_rd_err(i_rd_err),
-      .i_rd_req_fault(i_rd_req_fault)
+      .i_rd_req_fault(i_rd_req_fault),
+      .i_stale_valid(i_drain_valid && i_drain.stale),
+      .i_stale_inst(i_drain.inst)
   );
 
   cor_boxcar_writer u_writer (
@@ -123,6 +126,7 @@ module cor_boxcar
       .i_take(take),
       .i_take_inst(take_inst),
       .i_take_dm(take_dm),
+      .i_inst_restart(i_inst_restart),
       .o_busy(busy),
       .o_busy_inst(busy_inst),
       .o_busy_dm(busy_dm),
@@ -139,12 +143,17 @@ module cor_boxcar
   );
 
 `ifndef SYNTHESIS
-  // The drain head keeps its beat until taken
+  // The drain head keeps its beat until taken, only its stale mark may rise
   a_drain_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      i_drain_valid && !o_drain_ready |=> i_drain_valid && $stable(
-      i_drain
-  ));
+      i_drain_valid && !o_drain_ready |=> i_drain_valid &&
+      $stable(
+      {i_drain.inst, i_drain.block, i_drain.dm, i_drain.row, i_drain.part, i_drain.sum}
+  ) && $stable(
+      {i_drain.last_of_dm, i_drain.last_of_job, i_drain.last_of_block}
+  ) && (i_drain.stale || !$past(
+      i_drain.stale
+  )));
 `endif
 
 endmodule

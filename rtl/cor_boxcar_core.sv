@@ -14,7 +14,7 @@ module cor_boxcar_core
     input cor_drain_beat_t i_drain,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Only the DM grid, thresholds, shift and warm-up are read here
+    // Only the DM grid, threshold, shift and warm-up are read here
     /* verilator lint_off UNUSEDSIGNAL */
     input cor_inst_cfg_t i_inst_cfg[NUM_INST],
     /* verilator lint_on UNUSEDSIGNAL */
@@ -61,11 +61,16 @@ module cor_boxcar_core
   cor_box_phase_e phase_r;
   logic [2:0] pass_r;
   logic start;
+  logic skip_stale;
+  logic dm_dropped;
   logic [INST_W-1:0] head_inst;
   logic new_block;
   logic grid_change;
   logic [GRID_W-1:0] head_grid;
   logic [GRID_W-1:0] grid_r[NUM_INST];
+  cor_box_block_cfg_t block_cfg_r[NUM_INST];
+  cor_box_block_cfg_t current_cfg;
+  cor_box_block_cfg_t head_cfg;
   logic [TIME_W-1:0] block_r[NUM_INST];
   logic [NUM_INST-1:0] block_seen_r;
   logic [NUM_INST-1:0] fresh_r;
@@ -159,6 +164,7 @@ module cor_boxcar_core
   cor_box_stats_t stats_r;
   logic [INST_W-1:0] wb_inst_r;
   logic [DM_W-1:0] wb_dm_r;
+  logic wb_drop_r;
   logic [Y_W-1:0] wb_hist_r[HIST_SAMPLES];
   logic [2:0] wb_count_r;
   logic wb_push;
@@ -175,12 +181,25 @@ module cor_boxcar_core
   };
   assign new_block = !block_seen_r[head_inst] || (block_r[head_inst] != i_drain.block);
   assign grid_change = new_block && block_seen_r[head_inst] && (grid_r[head_inst] != head_grid);
-  assign start = (phase_r == PHASE_IDLE) && i_drain_valid && i_rec_valid &&
+  assign start = (phase_r == PHASE_IDLE) && i_drain_valid && !i_drain.stale && i_rec_valid &&
       (wb_level <= WB_START_LEVEL) && (event_level <= EVENT_START_LEVEL);
   assign take_hist = (phase_r == PHASE_HIST) && i_rec_valid;
   assign take_data = (phase_r == PHASE_DATA) && i_drain_valid;
-  assign o_drain_ready = (phase_r == PHASE_DATA);
-  assign o_rec_wanted = (phase_r != PHASE_DATA);
+
+  // Stale DMs pass straight through, with no record and no results
+  assign skip_stale = (phase_r == PHASE_IDLE) && i_drain_valid && i_drain.stale;
+  assign o_drain_ready = (phase_r == PHASE_DATA) || skip_stale;
+  assign o_rec_wanted = (phase_r == PHASE_HIST) || (phase_r == PHASE_STATS) ||
+      ((phase_r == PHASE_IDLE) && !i_drain.stale);
+
+  // A DM turns stale with its first stale beat or a restart of its instance
+  assign dm_dropped = dm_tag_r.drop || i_drain.stale || i_inst_restart[dm_tag_r.inst];
+
+  // Thresholds, shift and warm-up hold for a whole block
+  assign current_cfg.thresh = i_inst_cfg[head_inst].snr_thresh;
+  assign current_cfg.shift = i_inst_cfg[head_inst].box_shift;
+  assign current_cfg.warmup = i_inst_cfg[head_inst].warmup;
+  assign head_cfg = new_block ? current_cfg : block_cfg_r[head_inst];
   assign o_rec_ready = (take_hist && pass_r[0]) || ((phase_r == PHASE_STATS) && i_rec_valid);
   assign rec_stats = dm_fresh_r ? '0 : cor_box_stats_t'(i_rec_beat[STATS_W-1:0]);
 
@@ -224,7 +243,7 @@ module cor_boxcar_core
           warm_r[head_inst]  <= '0;
         end
       end
-      if (take_data && i_drain.last_of_block) begin
+      if (take_data && i_drain.last_of_block && !dm_dropped) begin
         fresh_r[i_drain.inst] <= 1'b0;
         if (warm_r[i_drain.inst] != '1) warm_r[i_drain.inst] <= warm_r[i_drain.inst] + 1'b1;
       end
@@ -240,18 +259,24 @@ module cor_boxcar_core
 
   // Latch the DM context
   always_ff @(posedge clk) begin
-    if (start) begin
+    if (start && new_block) begin
       grid_r[head_inst] <= head_grid;
       block_r[head_inst] <= i_drain.block;
+      block_cfg_r[head_inst] <= current_cfg;
+    end
+    if (start) begin
       dm_fresh_r <= fresh_r[head_inst] || grid_change;
       dm_tag_r <= '0;
+      dm_tag_r.drop <= i_inst_restart[head_inst];
       dm_tag_r.fresh <= fresh_r[head_inst] || grid_change;
       dm_tag_r.inst <= head_inst;
       dm_tag_r.block <= i_drain.block;
       dm_tag_r.dm <= i_drain.dm;
-      dm_tag_r.peak_ok <= !grid_change && (warm_r[head_inst] >= i_inst_cfg[head_inst].warmup);
-      dm_tag_r.shift <= i_inst_cfg[head_inst].box_shift;
-      dm_tag_r.thresh <= i_inst_cfg[head_inst].snr_thresh;
+      dm_tag_r.peak_ok <= !grid_change && (warm_r[head_inst] >= head_cfg.warmup);
+      dm_tag_r.shift <= head_cfg.shift;
+      dm_tag_r.thresh <= head_cfg.thresh;
+    end else if ((phase_r != PHASE_IDLE) && (i_inst_restart[dm_tag_r.inst] || (take_data && i_drain.stale))) begin
+      dm_tag_r.drop <= 1'b1;
     end
     if ((phase_r == PHASE_STATS) && i_rec_valid) begin
       dm_mean_r <= rec_stats.mean;
@@ -272,6 +297,7 @@ module cor_boxcar_core
 
   always_ff @(posedge clk) begin
     in_tag_r <= dm_tag_r;
+    in_tag_r.drop <= dm_tag_r.drop || i_inst_restart[dm_tag_r.inst] || (take_data && i_drain.stale);
     in_tag_r.hist <= take_hist;
     in_tag_r.first <= take_hist && (pass_r == '0);
     in_tag_r.last <= take_data && i_drain.last_of_dm;
@@ -291,7 +317,7 @@ module cor_boxcar_core
 
   // Stage 1: subtract the mean, scale, round and saturate
   always_ff @(posedge clk) begin
-    s1_tag_r <= in_tag_r;
+    s1_tag_r <= restart_mark(in_tag_r, i_inst_restart);
     for (int lane = 0; lane < DRAIN_LANES; lane++) begin
       logic signed [ROUND_W-1:0] centred;
       logic signed [ROUND_W-1:0] scaled;
@@ -313,7 +339,7 @@ module cor_boxcar_core
 
   // Stage 2: prefix within groups of four, pairs of x and x^2
   always_ff @(posedge clk) begin
-    s2_tag_r <= s1_tag_r;
+    s2_tag_r <= restart_mark(s1_tag_r, i_inst_restart);
     for (int group = 0; group < 4; group++) begin
       logic signed [Y_W+2-1:0] pair_low;
       logic signed [Y_W+2-1:0] pair_high;
@@ -333,7 +359,7 @@ module cor_boxcar_core
   // Stage 3: offsets of the groups, quads of x and x^2
   always_ff @(posedge clk) begin
     logic signed [Y_W+4-1:0] first_two;
-    s3_tag_r   <= s2_tag_r;
+    s3_tag_r   <= restart_mark(s2_tag_r, i_inst_restart);
     s3_local_r <= s2_local_r;
     first_two = (Y_W + 4)'(s2_local_r[3]) + (Y_W + 4)'(s2_local_r[7]);
     s3_offset_r[0] <= '0;
@@ -348,7 +374,7 @@ module cor_boxcar_core
 
   // Stage 3b: prefix within the beat, halves of x and x^2
   always_ff @(posedge clk) begin
-    s3b_tag_r <= s3_tag_r;
+    s3b_tag_r <= restart_mark(s3_tag_r, i_inst_restart);
     for (int lane = 0; lane < DRAIN_LANES; lane++) begin
       s3b_local_r[lane] <= s3_offset_r[lane/4] + (Y_W + 4)'(s3_local_r[lane]);
     end
@@ -361,7 +387,7 @@ module cor_boxcar_core
   // Stage 4: running prefix modulo 2^24 and the sliding window
   always_ff @(posedge clk) begin
     if (s3b_valid_r) begin
-      s4_tag_r <= s3b_tag_r;
+      s4_tag_r <= restart_mark(s3b_tag_r, i_inst_restart);
       s4_x_r   <= s3b_x_r[0] + s3b_x_r[1];
       s4_sq_r  <= s3b_sq_r[0] + s3b_sq_r[1];
       for (int lane = 0; lane < DRAIN_LANES; lane++) begin
@@ -396,7 +422,7 @@ module cor_boxcar_core
 
   // Stage 5: boxcar sums as prefix differences
   always_ff @(posedge clk) begin
-    s5_tag_r <= s4_tag_r;
+    s5_tag_r <= restart_mark(s4_tag_r, i_inst_restart);
     for (int width = 0; width < NUM_WIDTHS; width++) begin
       for (int lane = 0; lane < DRAIN_LANES; lane++) begin
         logic [PREFIX_W-1:0] older;
@@ -412,7 +438,7 @@ module cor_boxcar_core
 
   // Stage 6: largest of each group of four, the earliest on a tie
   always_ff @(posedge clk) begin
-    s6_tag_r <= s5_tag_r;
+    s6_tag_r <= restart_mark(s5_tag_r, i_inst_restart);
     for (int width = 0; width < NUM_WIDTHS; width++) begin
       for (int group = 0; group < 4; group++) begin
         logic signed [PREFIX_W-1:0] best;
@@ -433,7 +459,7 @@ module cor_boxcar_core
 
   // Stage 7: largest of the beat
   always_ff @(posedge clk) begin
-    s7_tag_r <= s6_tag_r;
+    s7_tag_r <= restart_mark(s6_tag_r, i_inst_restart);
     for (int width = 0; width < NUM_WIDTHS; width++) begin
       logic signed [PREFIX_W-1:0] best;
       logic [3:0] best_idx;
@@ -468,7 +494,7 @@ module cor_boxcar_core
       row_max_r <= row_max_nxt;
       row_idx_r <= row_idx_nxt;
     end
-    s8_tag_r <= s7_tag_r;
+    s8_tag_r <= restart_mark(s7_tag_r, i_inst_restart);
     s8_max_r <= row_max_nxt;
     s8_idx_r <= row_idx_nxt;
   end
@@ -477,6 +503,7 @@ module cor_boxcar_core
   cor_boxcar_snr u_snr (
       .clk(clk),
       .rst_n(rst_n),
+      .i_inst_restart(i_inst_restart),
       .i_valid(s8_valid_r),
       .i_tag(s8_tag_r),
       .i_max(s8_max_r),
@@ -578,6 +605,7 @@ module cor_boxcar_core
     if (s4_valid_r && s4_tag_r.last) begin
       wb_inst_r <= s4_tag_r.inst;
       wb_dm_r   <= s4_tag_r.dm;
+      wb_drop_r <= s4_tag_r.drop || i_inst_restart[s4_tag_r.inst];
       for (int index = 0; index < HIST_SAMPLES; index++) begin
         logic [PREFIX_W-1:0] current;
         logic [PREFIX_W-1:0] previous;
@@ -587,6 +615,9 @@ module cor_boxcar_core
             prefix_r[index-(HIST_SAMPLES-DRAIN_LANES)-1] : window_r[index+DRAIN_LANES-1];
         wb_hist_r[index] <= Y_W'(current - previous);
       end
+    end else if (i_inst_restart[wb_inst_r]) begin
+      // A restart while the record waits also drops it
+      wb_drop_r <= 1'b1;
     end
   end
 
@@ -637,6 +668,7 @@ module cor_boxcar_core
   always_comb begin
     wb_in.inst = wb_inst_r;
     wb_in.dm   = wb_dm_r;
+    wb_in.drop = wb_drop_r;
     wb_in.last = (wb_count_r == 3'(HIST_BEATS));
     wb_in.data = '0;
     if (wb_count_r == 3'(HIST_BEATS)) begin
@@ -684,10 +716,14 @@ module cor_boxcar_core
   a_stats_order :
   assert property (@(posedge clk) disable iff (!rst_n) u3_valid_r |-> !stats_valid_r);
 
-  // A DM starts with its first row and part
+  // Stale beats make no record demand
+  a_stale_no_start :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> !i_drain.stale);
+
+  // A DM starts with its first row and part, stale beats pass one by one
   a_drain_start :
   assert property (@(posedge clk) disable iff (!rst_n)
-      phase_r == PHASE_IDLE && i_drain_valid |-> i_drain.row == '0 && i_drain.part == '0);
+      phase_r == PHASE_IDLE && i_drain_valid && !i_drain.stale |-> i_drain.row == '0 && i_drain.part == '0);
 
   // Drain beats of a DM arrive in row and part order
   a_drain_order :

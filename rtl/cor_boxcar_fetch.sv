@@ -37,12 +37,17 @@ module cor_boxcar_fetch
     output cor_mem_req_t o_rd_req,
     input logic i_rd_data_valid,
     input logic [AXI_DATA_W-1:0] i_rd_data,
-    // Every beat is used alike, an error response faults the instance elsewhere
-    /* verilator lint_off UNUSEDSIGNAL */
     input logic i_rd_last,
+    // An error response faults the instance elsewhere, and its stale DMs
+    // then ignore the record
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic i_rd_err,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic i_rd_req_fault
+    input logic i_rd_req_fault,
+
+    // Drain head that the engine has marked stale
+    input logic i_stale_valid,
+    input logic [INST_W-1:0] i_stale_inst
 );
 
   localparam int DATA_DEPTH = LIST_DEPTH * RECORD_BEATS;
@@ -65,8 +70,9 @@ module cor_boxcar_fetch
   // Records requested, oldest at the head
   logic [INST_W-1:0] list_inst_r[LIST_DEPTH];
   logic [DM_W-1:0] list_dm_r[LIST_DEPTH];
-  logic [REC_BEAT_W-1:0] list_expect_r[LIST_DEPTH];
   logic [REC_BEAT_W-1:0] list_recv_r[LIST_DEPTH];
+  logic [LIST_DEPTH-1:0] list_taint_r;
+  logic [LIST_DEPTH-1:0] list_open;
   logic [LIST_W-1:0] list_head_r;
   logic [LIST_W-1:0] list_tail_r;
   logic [LIST_W:0] list_count_r;
@@ -74,20 +80,24 @@ module cor_boxcar_fetch
   logic list_push;
   logic list_pop;
 
-  // Bursts taken by the memory manager, oldest at the head
+  // Bursts taken by the memory manager and not yet answered, oldest at the head
   logic [LIST_W-1:0] ledger_entry_r[LEDGER_DEPTH];
-  logic [REC_BEAT_W-1:0] ledger_beats_r[LEDGER_DEPTH];
-  logic [REC_BEAT_W-1:0] ledger_recv_r[LEDGER_DEPTH];
-  logic [LEDGER_DEPTH-1:0] ledger_fault_r;
   logic [LEDGER_W-1:0] ledger_head_r;
   logic [LEDGER_W-1:0] ledger_tail_r;
   logic [LEDGER_W:0] ledger_count_r;
-  logic [LEDGER_W-1:0] ledger_next;
-  logic [LEDGER_W-1:0] data_burst;
-  logic [LEDGER_W-1:0] fault_burst;
+  logic [LEDGER_W:0] ledger_pops;
+  logic [LEDGER_W:0] ledger_count_nxt;
+  logic [LEDGER_DEPTH-1:0] ledger_live;
   logic ledger_push;
-  logic ledger_pop;
-  logic head_burst_done;
+  logic data_keep;
+  logic data_last;
+
+  // Bursts whose answers are discarded after a refusal
+  logic [LEDGER_W:0] taint_bursts_r;
+  logic [LEDGER_W:0] taint_refused_r;
+  logic [LEDGER_W:0] taint_lasts_r;
+  logic taint_active;
+  logic taint_done;
 
   // Predictor and issue
   logic pred_valid_r;
@@ -111,7 +121,7 @@ module cor_boxcar_fetch
   logic [REC_BEAT_W-1:0] drop_r;
   logic head_live;
   logic head_done;
-  logic head_void;
+  logic head_taint;
   logic head_match;
   logic data_ready;
   logic data_valid;
@@ -119,12 +129,24 @@ module cor_boxcar_fetch
   logic data_pop;
   logic [DATA_LEVEL_W-1:0] data_level;
 
-  // Live list entries
+  // Live list entries, and those with a burst still to issue or answer
   always_comb begin
     for (int index = 0; index < LIST_DEPTH; index++) begin
-      logic [LIST_W:0] age;
-      age = (LIST_W + 1)'(LIST_W'(index) - list_head_r);
+      logic [LIST_W-1:0] offset;
+      logic [  LIST_W:0] age;
+      // Subtract at the pointer width so that the distance wraps
+      offset = LIST_W'(index) - list_head_r;
+      age = {1'b0, offset};
       list_live[index] = age < list_count_r;
+      list_open[index] = (issue_r != ISSUE_IDLE) && (issue_entry_r == LIST_W'(index));
+    end
+    for (int burst = 0; burst < LEDGER_DEPTH; burst++) begin
+      logic [LEDGER_W-1:0] offset;
+      logic [  LEDGER_W:0] age;
+      offset = LEDGER_W'(burst) - ledger_head_r;
+      age = {1'b0, offset};
+      ledger_live[burst] = age < ledger_count_r;
+      if (ledger_live[burst]) list_open[ledger_entry_r[burst]] = 1'b1;
     end
   end
 
@@ -163,6 +185,9 @@ module cor_boxcar_fetch
     end else begin
       if (reset_pred) begin
         pred_valid_r <= 1'b1;
+      end else if (i_stale_valid && i_stale_inst == pred_inst_r) begin
+        // Fetch nothing more for a job the engine has given up
+        pred_valid_r <= 1'b0;
       end else if (start_issue) begin
         pred_valid_r <= (NDM_W'(pred_dm_r) + 1'b1) < i_inst_cfg[pred_inst_r].ndm;
       end
@@ -209,46 +234,47 @@ module cor_boxcar_fetch
   assign req_taken = o_rd_req_valid && i_rd_req_ready;
   assign ledger_push = req_taken;
 
-  // Route data and faults to bursts. A refused burst sends no data, and is
-  // taken to be the oldest burst that has received nothing yet.
-  assign ledger_next = ledger_head_r + 1'b1;
-  assign head_burst_done = ledger_fault_r[ledger_head_r] ||
-      (ledger_recv_r[ledger_head_r] == ledger_beats_r[ledger_head_r]);
-  assign data_burst = head_burst_done ? ledger_next : ledger_head_r;
-  assign fault_burst = (ledger_recv_r[ledger_head_r] == '0 && !ledger_fault_r[ledger_head_r]) ?
-      ledger_head_r : ledger_next;
-  assign ledger_pop = (ledger_count_r != '0) && head_burst_done;
+  // Answers come back in order, one burst per last beat. The memory manager
+  // does not say which burst a refusal belongs to, so every burst not yet
+  // answered is tainted: its data is dropped, its record is read again when
+  // it is needed, and the taint ends once every tainted burst that was issued
+  // has sent its last beat.
+  assign taint_active = (taint_bursts_r != '0);
+  assign data_keep = i_rd_data_valid && !taint_active;
+  assign data_last = i_rd_data_valid && i_rd_last;
+  assign taint_done = taint_active && !i_rd_req_fault &&
+      (taint_lasts_r + (LEDGER_W + 1)'(data_last) + taint_refused_r == taint_bursts_r);
+  assign ledger_pops = taint_done ? taint_bursts_r : (LEDGER_W + 1)'(data_keep && i_rd_last);
+  assign ledger_count_nxt = ledger_count_r + (LEDGER_W + 1)'(ledger_push) - ledger_pops;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      ledger_head_r  <= '0;
-      ledger_tail_r  <= '0;
-      ledger_count_r <= '0;
-      ledger_fault_r <= '0;
+      ledger_head_r   <= '0;
+      ledger_tail_r   <= '0;
+      ledger_count_r  <= '0;
+      taint_bursts_r  <= '0;
+      taint_refused_r <= '0;
+      taint_lasts_r   <= '0;
     end else begin
-      if (ledger_push) begin
-        ledger_tail_r <= ledger_tail_r + 1'b1;
-        ledger_fault_r[ledger_tail_r] <= 1'b0;
-      end
-      if (ledger_pop) begin
-        ledger_head_r <= ledger_next;
-      end
-      ledger_count_r <= ledger_count_r + (LEDGER_W + 1)'(ledger_push) - (LEDGER_W + 1)'(ledger_pop);
+      if (ledger_push) ledger_tail_r <= ledger_tail_r + 1'b1;
+      ledger_head_r  <= ledger_head_r + LEDGER_W'(ledger_pops);
+      ledger_count_r <= ledger_count_nxt;
       if (i_rd_req_fault) begin
-        ledger_fault_r[fault_burst] <= 1'b1;
+        taint_bursts_r  <= ledger_count_nxt;
+        taint_refused_r <= taint_refused_r + 1'b1;
+        taint_lasts_r   <= taint_lasts_r + (LEDGER_W + 1)'(taint_active && data_last);
+      end else if (taint_done) begin
+        taint_bursts_r  <= '0;
+        taint_refused_r <= '0;
+        taint_lasts_r   <= '0;
+      end else if (taint_active && data_last) begin
+        taint_lasts_r <= taint_lasts_r + 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (ledger_push) begin
-      ledger_entry_r[ledger_tail_r] <= issue_entry_r;
-      ledger_beats_r[ledger_tail_r] <= issue_beats;
-      ledger_recv_r[ledger_tail_r]  <= '0;
-    end
-    if (i_rd_data_valid) begin
-      ledger_recv_r[data_burst] <= ledger_recv_r[data_burst] + 1'b1;
-    end
+    if (ledger_push) ledger_entry_r[ledger_tail_r] <= issue_entry_r;
   end
 
   // Record list
@@ -257,26 +283,28 @@ module cor_boxcar_fetch
       list_head_r  <= '0;
       list_tail_r  <= '0;
       list_count_r <= '0;
+      list_taint_r <= '0;
     end else begin
       if (list_push) list_tail_r <= list_tail_r + 1'b1;
       if (list_pop) list_head_r <= list_head_r + 1'b1;
       list_count_r <= list_count_r + (LIST_W + 1)'(list_push) - (LIST_W + 1)'(list_pop);
+      for (int index = 0; index < LIST_DEPTH; index++) begin
+        if (i_rd_req_fault && list_live[index] && list_recv_r[index] != REC_BEAT_W'(RECORD_BEATS)) begin
+          list_taint_r[index] <= 1'b1;
+        end
+      end
+      if (list_push) list_taint_r[list_tail_r] <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
     if (list_push) begin
       list_inst_r[list_tail_r] <= pred_inst_r;
-      list_dm_r[list_tail_r] <= pred_dm_r;
-      list_expect_r[list_tail_r] <= REC_BEAT_W'(RECORD_BEATS);
+      list_dm_r[list_tail_r]   <= pred_dm_r;
       list_recv_r[list_tail_r] <= '0;
     end
-    if (i_rd_data_valid) begin
-      list_recv_r[ledger_entry_r[data_burst]] <= list_recv_r[ledger_entry_r[data_burst]] + 1'b1;
-    end
-    if (i_rd_req_fault) begin
-      list_expect_r[ledger_entry_r[fault_burst]] <=
-          list_expect_r[ledger_entry_r[fault_burst]] - ledger_beats_r[fault_burst];
+    if (data_keep) begin
+      list_recv_r[ledger_entry_r[ledger_head_r]] <= list_recv_r[ledger_entry_r[ledger_head_r]] + 1'b1;
     end
   end
 
@@ -287,7 +315,7 @@ module cor_boxcar_fetch
   ) u_data_fifo (
       .clk(clk),
       .rst_n(rst_n),
-      .i_valid(i_rd_data_valid),
+      .i_valid(data_keep),
       .o_ready(data_ready),
       .i_data(i_rd_data),
       .o_valid(data_valid),
@@ -296,11 +324,12 @@ module cor_boxcar_fetch
       .o_level(data_level)
   );
 
-  // The head record is whole once every burst is either answered or refused
+  // The head record is whole once all its beats are in, and a tainted one is
+  // settled once none of its bursts is outstanding
   assign head_live = (list_count_r != '0);
-  assign head_done = head_live && (list_recv_r[list_head_r] == list_expect_r[list_head_r]) &&
-      !(issue_r != ISSUE_IDLE && issue_entry_r == list_head_r);
-  assign head_void = list_expect_r[list_head_r] != REC_BEAT_W'(RECORD_BEATS);
+  assign head_taint = list_taint_r[list_head_r];
+  assign head_done = head_live && !list_open[list_head_r] &&
+      (head_taint || (list_recv_r[list_head_r] == REC_BEAT_W'(RECORD_BEATS)));
   assign head_match = i_demand_valid && list_inst_r[list_head_r] == i_demand_inst &&
       list_dm_r[list_head_r] == i_demand_dm;
 
@@ -316,7 +345,7 @@ module cor_boxcar_fetch
           if (head_done && i_demand_valid) begin
             beat_r <= '0;
             drop_r <= '0;
-            if (!head_match || head_void) begin
+            if (!head_match || head_taint) begin
               take_r <= TAKE_DROP;
             end else if (!i_table_full) begin
               take_r <= TAKE_USE;
@@ -324,18 +353,17 @@ module cor_boxcar_fetch
           end
         end
         TAKE_USE: begin
-          if (o_rec_valid && i_rec_ready) begin
+          if (beat_r == '0 && !head_match) begin
+            // The head beat turned stale before the boxcar began the record
+            take_r <= TAKE_DROP;
+          end else if (o_rec_valid && i_rec_ready) begin
             beat_r <= beat_r + 1'b1;
             if (beat_r == REC_BEAT_W'(RECORD_BEATS - 1)) take_r <= TAKE_IDLE;
           end
         end
         TAKE_DROP: begin
           if (drop_r == list_recv_r[list_head_r]) begin
-            if (!head_match) begin
-              take_r <= TAKE_IDLE;
-            end else if (!i_table_full) begin
-              take_r <= TAKE_USE;
-            end
+            take_r <= TAKE_IDLE;
           end else if (data_valid) begin
             drop_r <= drop_r + 1'b1;
           end
@@ -345,15 +373,14 @@ module cor_boxcar_fetch
     end
   end
 
-  // A refused record reaches the boxcar as zeros, its instance has faulted
-  assign o_rec_valid = (take_r == TAKE_USE) && (head_void || data_valid);
-  assign o_rec_beat = head_void ? '0 : data_head;
-  assign data_pop = ((take_r == TAKE_USE) && !head_void && i_rec_ready && data_valid) ||
+  assign o_rec_valid = (take_r == TAKE_USE) && data_valid && (beat_r != '0 || head_match);
+  assign o_rec_beat = data_head;
+  assign data_pop = ((take_r == TAKE_USE) && i_rec_ready && data_valid) ||
       ((take_r == TAKE_DROP) && (drop_r != list_recv_r[list_head_r]) && data_valid);
   assign o_take = (take_r == TAKE_USE) && o_rec_valid && i_rec_ready && (beat_r == REC_BEAT_W'(RECORD_BEATS - 1));
   assign o_take_inst = list_inst_r[list_head_r];
   assign o_take_dm = list_dm_r[list_head_r];
-  assign list_pop = o_take || ((take_r == TAKE_DROP) && (drop_r == list_recv_r[list_head_r]) && !head_match);
+  assign list_pop = o_take || ((take_r == TAKE_DROP) && (drop_r == list_recv_r[list_head_r]));
 
 `ifndef SYNTHESIS
   // Data never overflows its buffer, a read is requested only with room
@@ -363,6 +390,13 @@ module cor_boxcar_fetch
   assert property (@(posedge clk) disable iff (!rst_n) data_level <= DATA_LEVEL_W'(DATA_DEPTH));
   a_data_owner :
   assert property (@(posedge clk) disable iff (!rst_n) i_rd_data_valid |-> ledger_count_r != '0);
+
+  // A taint covers only bursts taken, and a record in use is never tainted
+  a_taint_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      taint_lasts_r + taint_refused_r <= taint_bursts_r && taint_bursts_r <= ledger_count_r);
+  a_use_clean :
+  assert property (@(posedge clk) disable iff (!rst_n) take_r == TAKE_USE |-> !head_taint);
 
   // Request stays up until taken
   a_req_hold :

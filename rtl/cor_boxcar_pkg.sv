@@ -47,6 +47,7 @@ package cor_boxcar_pkg;
   // Context that travels with every beat of the pipeline
   typedef struct packed {
     logic hist;
+    logic drop;
     logic fresh;
     logic first;
     logic last;
@@ -63,13 +64,29 @@ package cor_boxcar_pkg;
     logic [RSQRT_EXP_W-1:0] rsqrt_exp;
   } cor_box_tag_t;
 
+  // Mark a beat of an instance that restarts in this clock
+  function automatic cor_box_tag_t restart_mark(cor_box_tag_t tag, logic [NUM_INST-1:0] restart);
+    cor_box_tag_t marked;
+    marked = tag;
+    marked.drop = tag.drop || restart[tag.inst];
+    return marked;
+  endfunction
+
   // Write-back beat with its record
   typedef struct packed {
     logic [INST_W-1:0] inst;
     logic [DM_W-1:0] dm;
+    logic drop;
     logic last;
     logic [AXI_DATA_W-1:0] data;
   } cor_box_wb_t;
+
+  // Block settings, latched at the first DM of each block
+  typedef struct packed {
+    logic [SNR_W-1:0] thresh;
+    logic [4:0] shift;
+    logic [3:0] warmup;
+  } cor_box_block_cfg_t;
 
   // Integer square root of a constant
   function automatic longint unsigned const_isqrt(longint unsigned value);

@@ -7,6 +7,8 @@ module cor_boxcar_snr
     input logic clk,
     input logic rst_n,
 
+    input logic [NUM_INST-1:0] i_inst_restart,
+
     // Largest boxcar sum of every width over a row
     input logic i_valid,
     // The history and position flags are not needed past the row maxima
@@ -64,11 +66,16 @@ module cor_boxcar_snr
   logic [EVENT_BITS-1:0] event_fifo_data;
   logic event_pop;
   logic [2:0] pace_r;
+  cor_peak_t event_head;
+  logic head_discard;
+  logic marker_ok;
+  logic [EVENT_LEVEL_W-1:0] inst_level_r[NUM_INST];
+  logic [EVENT_LEVEL_W-1:0] discard_r[NUM_INST];
 
 
   // Stage 9: scale each width by w^-1/2, with 1/sqrt(2) as signed digits
   always_ff @(posedge clk) begin
-    s9_tag_r <= i_tag;
+    s9_tag_r <= restart_mark(i_tag, i_inst_restart);
     s9_idx_r <= i_idx;
     for (int width = 0; width < NUM_WIDTHS; width++) begin
       logic [SCORE_W-1:0] sum;
@@ -87,7 +94,7 @@ module cor_boxcar_snr
   always_ff @(posedge clk) begin
     logic [SCORE_W-1:0] best;
     logic [2:0] best_width;
-    s10_tag_r <= s9_tag_r;
+    s10_tag_r <= restart_mark(s9_tag_r, i_inst_restart);
     best = score_r[0];
     best_width = '0;
     for (int width = 1; width < NUM_WIDTHS; width++) begin
@@ -103,13 +110,13 @@ module cor_boxcar_snr
 
   // Stages 11 and 12: multiply by rsqrt of the variance in two halves
   always_ff @(posedge clk) begin
-    s11_tag_r <= s10_tag_r;
+    s11_tag_r <= restart_mark(s10_tag_r, i_inst_restart);
     product_lo_r <= (HALF_W + RSQRT_W)'(best_score_r[HALF_W-1:0]) * (HALF_W + RSQRT_W)'(s10_tag_r.rsqrt);
     product_hi_r <= (HALF_W + RSQRT_W)'(best_score_r[SCORE_W-1:HALF_W]) * (HALF_W + RSQRT_W)'(s10_tag_r.rsqrt);
     s11_positive_r <= best_score_r != '0;
     s11_width_r <= best_width_r;
     s11_idx_r <= best_idx_r;
-    s12_tag_r <= s11_tag_r;
+    s12_tag_r <= restart_mark(s11_tag_r, i_inst_restart);
     product_r <= (PRODUCT_W'(product_hi_r) << HALF_W) + PRODUCT_W'(product_lo_r);
     s12_positive_r <= s11_positive_r;
     s12_width_r <= s11_width_r;
@@ -133,7 +140,8 @@ module cor_boxcar_snr
   end
 
   assign peak_push = s12_valid_r && !s12_tag_r.hist && (s12_tag_r.part == 2'd3) && s12_tag_r.peak_ok &&
-      s12_positive_r && (snr >= s12_tag_r.thresh) && (snr != '0);
+      !s12_tag_r.drop && !i_inst_restart[s12_tag_r.inst] && s12_positive_r &&
+      (snr >= s12_tag_r.thresh) && (snr != '0);
 
   always_comb begin
     peak_event = '0;
@@ -153,9 +161,10 @@ module cor_boxcar_snr
       block_end_r <= 1'b0;
       block_marker_pending_r <= 1'b0;
     end else begin
-      dm_end_r <= s12_valid_r && s12_tag_r.last;
-      block_marker_pending_r <= s12_valid_r && s12_tag_r.last && s12_tag_r.last_of_block;
-      block_end_r <= block_marker_pending_r;
+      dm_end_r <= s12_valid_r && s12_tag_r.last && !s12_tag_r.drop && !i_inst_restart[s12_tag_r.inst];
+      block_marker_pending_r <= s12_valid_r && s12_tag_r.last && s12_tag_r.last_of_block &&
+          !s12_tag_r.drop && !i_inst_restart[s12_tag_r.inst];
+      block_end_r <= block_marker_pending_r && marker_ok;
     end
   end
 
@@ -171,7 +180,8 @@ module cor_boxcar_snr
     end
   end
 
-  assign event_push = peak_push || dm_end_r || block_end_r;
+  assign marker_ok  = !i_inst_restart[marker_r.inst];
+  assign event_push = peak_push || ((dm_end_r || block_end_r) && marker_ok);
   assign event_in   = peak_push ? peak_event : marker_r;
 
   cor_fifo #(
@@ -189,16 +199,43 @@ module cor_boxcar_snr
       .o_level(o_event_level)
   );
 
+  // Events of an instance queued when it restarts are popped and dropped
+  assign event_head = cor_peak_t'(event_fifo_data);
+  assign head_discard = event_fifo_valid &&
+      ((discard_r[event_head.inst] != '0) || i_inst_restart[event_head.inst]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int inst = 0; inst < NUM_INST; inst++) begin
+        inst_level_r[inst] <= '0;
+        discard_r[inst] <= '0;
+      end
+    end else begin
+      for (int inst = 0; inst < NUM_INST; inst++) begin
+        logic push_here;
+        logic pop_here;
+        push_here = event_push && (event_in.inst == INST_W'(inst));
+        pop_here  = event_pop && (event_head.inst == INST_W'(inst));
+        inst_level_r[inst] <= inst_level_r[inst] + EVENT_LEVEL_W'(push_here) - EVENT_LEVEL_W'(pop_here);
+        if (i_inst_restart[inst]) begin
+          discard_r[inst] <= inst_level_r[inst] - EVENT_LEVEL_W'(pop_here);
+        end else if (pop_here && discard_r[inst] != '0) begin
+          discard_r[inst] <= discard_r[inst] - 1'b1;
+        end
+      end
+    end
+  end
+
   // Space events at least four clocks apart
-  assign event_pop = event_fifo_valid && (pace_r == '0);
+  assign event_pop = event_fifo_valid && ((pace_r == '0) || head_discard);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pace_r <= '0;
       o_event_valid <= 1'b0;
     end else begin
-      o_event_valid <= event_pop;
-      if (event_pop) begin
+      o_event_valid <= event_pop && !head_discard;
+      if (event_pop && !head_discard) begin
         pace_r <= 3'(PACE_CLOCKS - 1);
       end else if (pace_r != '0) begin
         pace_r <= pace_r - 1'b1;
@@ -207,7 +244,7 @@ module cor_boxcar_snr
   end
 
   always_ff @(posedge clk) begin
-    if (event_pop) o_event <= cor_peak_t'(event_fifo_data);
+    if (event_pop && !head_discard) o_event <= event_head;
   end
 
   // Valid bits of the pipeline
@@ -235,6 +272,17 @@ module cor_boxcar_snr
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       {peak_push, dm_end_r, block_end_r}
   ));
+
+  // A restarted instance pushes nothing in its restart clock
+  a_restart_no_push :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      event_push |-> !i_inst_restart[event_in.inst]);
+
+  // Queued events of an instance cover those still to be discarded
+  for (genvar inst = 0; inst < NUM_INST; inst++) begin : g_discard_check
+    a_discard_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) discard_r[inst] <= inst_level_r[inst]);
+  end
 
   // Events leave at most one per four clocks
   a_event_pace :

@@ -10,7 +10,10 @@ module cor_sifter
     input logic i_event_valid,
     input cor_peak_t i_event,
 
+    // Only the tolerances, the quota and the dump threshold are read here
+    /* verilator lint_off UNUSEDSIGNAL */
     input cor_inst_cfg_t i_inst_cfg[NUM_INST],
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic [NUM_INST-1:0] i_inst_restart,
 
     output logic [QUEUE_LEVEL_W-1:0] o_cand_level[NUM_INST],
@@ -45,17 +48,31 @@ module cor_sifter
   logic [EVENT_BITS-1:0] event_data;
   logic [EVENT_LEVEL_W-1:0] event_level;
   logic event_pop;
+  logic event_take;
   cor_peak_t event_head;
+  logic head_discard;
+  logic [EVENT_LEVEL_W-1:0] inst_level_r[NUM_INST];
+  logic [EVENT_LEVEL_W-1:0] discard_r[NUM_INST];
+
+  // Block settings
+  cor_sift_cfg_t sift_cfg_r[NUM_INST];
+  cor_sift_cfg_t current_cfg;
+  // The evaluation reads only the tolerances, the candidate stage only the
+  // quota and the dump threshold
+  /* verilator lint_off UNUSEDSIGNAL */
+  cor_sift_cfg_t head_cfg;
+  cor_sift_cfg_t cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [NUM_INST-1:0] block_seen_r;
+  logic [TIME_W-1:0] block_r[NUM_INST];
+  logic head_new_block;
 
   // Sequencer
   cor_sift_state_e state_r;
   cor_sift_state_e state_nxt;
-  // The block number is not needed, and of the configuration only the
-  // tolerances, the quota and the dump threshold are read here.
+  // The block number of the event in flight is not needed
   /* verilator lint_off UNUSEDSIGNAL */
   cor_peak_t event_r;
-  cor_inst_cfg_t cfg;
-  cor_inst_cfg_t head_cfg;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Clusters of every instance
@@ -122,10 +139,65 @@ module cor_sifter
   );
 
   assign event_head = cor_peak_t'(event_data);
-  assign event_pop = (state_r == SIFT_IDLE) && event_valid;
-  assign head_cfg = i_inst_cfg[event_head.inst];
   assign head_open = open_r[event_head.inst];
-  assign cfg = i_inst_cfg[event_r.inst];
+
+  // Events of an instance queued when it restarts are popped and dropped
+  assign head_discard = event_valid && ((discard_r[event_head.inst] != '0) || i_inst_restart[event_head.inst]);
+  assign event_take = (state_r == SIFT_IDLE) && event_valid && !head_discard;
+  assign event_pop = event_take || head_discard;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int inst = 0; inst < NUM_INST; inst++) begin
+        inst_level_r[inst] <= '0;
+        discard_r[inst] <= '0;
+      end
+    end else begin
+      for (int inst = 0; inst < NUM_INST; inst++) begin
+        logic push_here;
+        logic pop_here;
+        push_here = i_event_valid && (i_event.inst == INST_W'(inst));
+        pop_here  = event_pop && (event_head.inst == INST_W'(inst));
+        inst_level_r[inst] <= inst_level_r[inst] + EVENT_LEVEL_W'(push_here) - EVENT_LEVEL_W'(pop_here);
+        if (i_inst_restart[inst]) begin
+          discard_r[inst] <= inst_level_r[inst] + EVENT_LEVEL_W'(push_here) - EVENT_LEVEL_W'(pop_here);
+        end else if (pop_here && discard_r[inst] != '0) begin
+          discard_r[inst] <= discard_r[inst] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // Take the settings of a block at its first event
+  always_comb begin
+    current_cfg.dm_tol = i_inst_cfg[event_head.inst].dm_tol;
+    current_cfg.time_tol = i_inst_cfg[event_head.inst].time_tol;
+    current_cfg.width_tol = i_inst_cfg[event_head.inst].width_tol;
+    current_cfg.block_quota = i_inst_cfg[event_head.inst].block_quota;
+    current_cfg.dump_thresh = i_inst_cfg[event_head.inst].dump_thresh;
+  end
+
+  assign head_new_block = !block_seen_r[event_head.inst] || (block_r[event_head.inst] != event_head.block);
+  assign head_cfg = head_new_block ? current_cfg : sift_cfg_r[event_head.inst];
+  assign cfg = sift_cfg_r[event_r.inst];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      block_seen_r <= '0;
+    end else begin
+      if (event_take) block_seen_r[event_head.inst] <= 1'b1;
+      for (int inst = 0; inst < NUM_INST; inst++) begin
+        if (i_inst_restart[inst]) block_seen_r[inst] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (event_take && head_new_block) begin
+      block_r[event_head.inst] <= event_head.block;
+      sift_cfg_r[event_head.inst] <= current_cfg;
+    end
+  end
 
   // Clamp the peak's first sample at the stream start
   always_comb begin
@@ -195,7 +267,7 @@ module cor_sifter
 
   // Register the evaluation
   always_ff @(posedge clk) begin
-    if (event_pop) begin
+    if (event_take) begin
       event_r <= event_head;
       peak_start_r <= head_start;
       match_r <= match;
@@ -268,7 +340,7 @@ module cor_sifter
     close_nxt = close_r;
     unique case (state_r)
       SIFT_IDLE: begin
-        if (event_pop) begin
+        if (event_take) begin
           state_nxt = SIFT_APPLY;
           close_nxt = close;
         end
@@ -421,6 +493,10 @@ module cor_sifter
   assert property (@(posedge clk) disable iff (!rst_n) i_event_valid |-> event_ready);
   a_event_level :
   assert property (@(posedge clk) disable iff (!rst_n) event_level <= EVENT_LEVEL_W'(EVENT_FIFO_DEPTH));
+  for (genvar inst = 0; inst < NUM_INST; inst++) begin : g_discard_check
+    a_discard_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) discard_r[inst] <= inst_level_r[inst]);
+  end
   a_trig_level :
   assert property (@(posedge clk) disable iff (!rst_n) trig_level <= TRIG_LEVEL_W'(TRIG_FIFO_DEPTH));
 

@@ -24,6 +24,15 @@ package cor_sifter_pkg;
     logic [PEAK_COUNT_W-1:0] peaks;
   } cor_cluster_t;
 
+  // Tolerances, quota and dump threshold, latched at the first event of a block
+  typedef struct packed {
+    logic [7:0] dm_tol;
+    logic [7:0] time_tol;
+    logic [1:0] width_tol;
+    logic [7:0] block_quota;
+    logic [SNR_W-1:0] dump_thresh;
+  } cor_sift_cfg_t;
+
   // Candidate of a closed cluster, which leaves the hull and the last DM behind
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic cor_cand_t cluster_cand(cor_cluster_t cluster);

@@ -7,13 +7,11 @@ from pathlib import Path
 
 import numpy as np
 
+RESTART, CONFIG, READ_FAULT, WRITE_FAULT = 1, 2, 3, 4
 
-def main():
-    outdir = Path(sys.argv[1])
-    seed = int(sys.argv[2])
-    rng = np.random.default_rng(500 + seed)
-    outdir.mkdir(parents=True, exist_ok=True)
 
+def steady(rng, seed):
+    """The plain streams of the first four seeds."""
     # Fourteen DMs put the record of DM 12 across a 4 KB page
     ndm = 14 if seed % 4 == 3 else int(rng.integers(3, 6))
     blocks = 8
@@ -22,7 +20,6 @@ def main():
            "ndm": ndm, "blocks": blocks, "insts": insts}
     sigma = float(rng.uniform(20, 200)) * (1 << cfg["shift"])
     offset = float(rng.uniform(-500, 500))
-    print(f"gen: boxcar seed {seed}, {len(insts)} instances, {ndm} DMs, {blocks} blocks, shift {cfg['shift']}")
 
     series = {}
     pulses = []
@@ -42,7 +39,7 @@ def main():
                     amplitude = snr * sigma / np.sqrt(w) * fall
                     end = min(start + w, blocks * 256)
                     series[(inst, dm)][start:end] += amplitude
-                pulses.append((inst, dm0, start, width, snr))
+                pulses.append((inst, 0, dm0, start, width, snr))
 
     beats = []
     for block in range(blocks):
@@ -54,16 +51,144 @@ def main():
                         chunk = values[64 * row + 16 * part:64 * row + 16 * part + 16].astype(int)
                         last_dm = int(row == 3 and part == 3)
                         last_block = int(last_dm and dm == ndm - 1)
-                        beats.append([inst, block, dm, row, part, last_dm, last_block] + list(chunk))
+                        beats.append([inst, block, dm, row, part, last_dm, last_block, 0] + list(chunk))
+    return cfg, beats, pulses, []
+
+
+def block_series(rng, ndm, sigma, offset, pulse, earliest=0):
+    """Noise for every DM of one block, with an optional dispersed pulse."""
+    data = rng.normal(offset, sigma, size=(ndm, 256))
+    if pulse is None:
+        return data, None
+    width = int(rng.integers(0, 7 if earliest else 8))
+    w = 1 << width
+    start = int(rng.integers(earliest, 256 - w + 1))
+    snr = float(rng.uniform(14, 30))
+    dm0 = int(rng.integers(0, ndm))
+    for dm in range(ndm):
+        fall = max(0.0, 1.0 - 0.4 * abs(dm - dm0))
+        data[dm, start:start + w] += snr * sigma / np.sqrt(w) * fall
+    return data, (dm0, start, width, snr)
+
+
+def scenario(rng, seed):
+    """Two instances from seed 5 on: one is restarted with a stale job in
+    flight, its record reads or writes may be refused, and the other takes a
+    commit in mid-block."""
+    first, second = 1, 3
+    ndm = int(rng.integers(3, 6))
+    shift = int(rng.integers(0, 3))
+    cfg = {"shift": shift, "thresh": int(rng.integers(5, 8)) * 256, "warmup": 2, "ndm": ndm,
+           "insts": [first, second], "blocks": 8}
+    kill_block = int(rng.integers(4, 6))
+    stale_dm = int(rng.integers(1, ndm))
+    if seed in (5, 7):
+        # Whole DMs are stale, and the DM before them still has events queued
+        stale_row, stale_part = 0, 0
+    elif seed == 8:
+        # The stale job's block end then reaches a DM already started
+        stale_dm, stale_row, stale_part = ndm - 1, int(rng.integers(1, 3)), int(rng.integers(0, 4))
+    else:
+        stale_row = int(rng.integers(1 if seed == 6 else 0, 4))
+        stale_part = int(rng.integers(0, 4))
+    restart_at_stale = seed in (5, 8)
+    new_blocks = 4
+    change = {"inst": second, "block": 3, "dm": 1, "row": 2, "part": 1,
+              "ndm": ndm, "dm0": 1, "thresh": 256, "shift": (shift + 1) % 3, "warmup": 1}
+    cfg.update({"kill_block": kill_block, "stale": [stale_dm, stale_row, stale_part], "new_ndm": stale_dm,
+                "restart_at_stale": restart_at_stale, "change": change})
+    print(f"gen: stale point of instance {first} at block {kill_block} DM {stale_dm} row {stale_row} "
+          f"part {stale_part}, restart {'at once' if restart_at_stale else 'later'}, new DM count {stale_dm}")
+
+    # Blocks of each instance in drain order: (segment, block, DM count, stale point, clean)
+    plan = {first: [], second: []}
+    for block in range(kill_block + 1):
+        stale = (stale_dm, stale_row, stale_part) if block == kill_block else None
+        plan[first].append((0, block, ndm, stale, 2 <= block < kill_block - 1))
+    for block in range(new_blocks):
+        plan[first].append((1, block, stale_dm, None, block >= 2))
+    for block in range(8):
+        clean = 2 <= block <= 3 or block >= 5
+        plan[second].append((0, block, ndm, None, clean))
+
+    sigma = {inst: float(rng.uniform(20, 200)) * (1 << shift) for inst in plan}
+    offset = {inst: float(rng.uniform(-500, 500)) for inst in plan}
+    beats = []
+    actions = []
+    pulses = []
+    first_beat = {}
+    rounds = max(len(blocks) for blocks in plan.values())
+    for index in range(rounds):
+        for inst in (first, second):
+            if index >= len(plan[inst]):
+                continue
+            segment, block, count, stale, clean = plan[inst][index]
+            if stale is not None:
+                # A pulse in the last row, which is always stale, must make no peak
+                data, _ = block_series(rng, count, sigma[inst], offset[inst], True, earliest=192)
+                pulse = None
+            else:
+                data, pulse = block_series(rng, count, sigma[inst], offset[inst], True if clean else None)
+            if pulse is not None:
+                dm0, start, width, snr = pulse
+                pulses.append((inst, segment, dm0, block * 256 + start, width, snr))
+            first_beat[(inst, segment, block)] = len(beats)
+            if inst == first and segment == 1 and block == 0 and not restart_at_stale:
+                actions.append([len(beats), RESTART, first, 0, 0, 0, 0, 0])
+            if inst == first and segment == 0 and block == kill_block and seed == 6:
+                actions.append([len(beats), READ_FAULT, first, stale_dm, 0, 0, 0, 0])
+            if inst == second and block == 2 and seed == 7:
+                actions.append([len(beats), READ_FAULT, second, 1, 0, 0, 0, 0])
+            values = np.clip(np.round(data), -(1 << 19), (1 << 19) - 1).astype(int)
+            for dm in range(count):
+                for row in range(4):
+                    for part in range(4):
+                        is_stale = stale is not None and (dm, row, part) >= stale
+                        if is_stale and (dm, row, part) == stale and restart_at_stale:
+                            actions.append([len(beats), RESTART, first, 0, 0, 0, 0, 0])
+                        if inst == first and segment == 0 and block == kill_block and seed == 6 and \
+                                (dm, row, part) == (stale_dm - 1, 3, 3):
+                            actions.append([len(beats), WRITE_FAULT, first, stale_dm - 1, 0, 0, 0, 0])
+                        if inst == first and segment == 0 and restart_at_stale and \
+                                (block, dm, row, part) == (kill_block - 1, 0, 2, 0):
+                            # Every row of the stale block then peaks, so events queue at the restart
+                            actions.append([len(beats), CONFIG, first, ndm, 0, 256, shift, cfg["warmup"]])
+                        if inst == change["inst"] and (block, dm, row, part) == (change["block"], change["dm"],
+                                                                                 change["row"], change["part"]):
+                            actions.append([len(beats), CONFIG, inst, change["ndm"], change["dm0"],
+                                            change["thresh"], change["shift"], change["warmup"]])
+                        chunk = values[dm, 64 * row + 16 * part:64 * row + 16 * part + 16]
+                        last_dm = int(row == 3 and part == 3)
+                        last_block = int(last_dm and dm == count - 1)
+                        beats.append([inst, block, dm, row, part, last_dm, last_block, int(is_stale)] + list(chunk))
+    actions.sort(key=lambda action: action[0])
+    cfg["first_beat"] = {f"{inst} {segment} {block}": value for (inst, segment, block), value in first_beat.items()}
+    return cfg, beats, pulses, actions
+
+
+def main():
+    outdir = Path(sys.argv[1])
+    seed = int(sys.argv[2])
+    outdir.mkdir(parents=True, exist_ok=True)
+    if seed <= 4:
+        cfg, beats, pulses, actions = steady(np.random.default_rng(500 + seed), seed)
+    else:
+        cfg, beats, pulses, actions = scenario(np.random.default_rng(700 + seed), seed)
+    cfg["seed"] = seed
+    print(f"gen: boxcar seed {seed}, instances {cfg['insts']}, {cfg['ndm']} DMs, shift {cfg['shift']}")
 
     with open(outdir / "boxcar_drain.txt", "w") as handle:
         for beat in beats:
             handle.write(" ".join(str(int(value)) for value in beat) + "\n")
+    with open(outdir / "boxcar_actions.txt", "w") as handle:
+        for action in actions:
+            handle.write(" ".join(str(int(value)) for value in action) + "\n")
     with open(outdir / "boxcar_cfg.txt", "w") as handle:
-        handle.write(f"{cfg['shift']} {cfg['thresh']} {cfg['warmup']} {len(beats)} {ndm}\n")
+        handle.write(f"{cfg['shift']} {cfg['thresh']} {cfg['warmup']} {len(beats)} {cfg['ndm']} {len(actions)}\n")
     (outdir / "boxcar_cfg.json").write_text(json.dumps(cfg))
+    (outdir / "boxcar_actions.json").write_text(json.dumps(actions))
     (outdir / "boxcar_pulses.json").write_text(json.dumps(pulses))
-    print(f"gen: {len(beats)} drain beats, {len(pulses)} pulses")
+    print(f"gen: {len(beats)} drain beats, {len(pulses)} pulses, {len(actions)} actions")
 
 
 if __name__ == "__main__":

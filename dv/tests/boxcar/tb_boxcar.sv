@@ -8,7 +8,12 @@ module tb_boxcar;
   localparam int MAX_BEATS = 8192;
   localparam int RECORD_BASE_LOG2 = 22;
   localparam int INST_BASE_LOG2 = 30;
-  localparam int MAX_BURSTS = 64;
+  localparam int MAX_ACTIONS = 64;
+  localparam int ACTION_FIELDS = 8;
+  localparam int ACTION_RESTART = 1;
+  localparam int ACTION_CONFIG = 2;
+  localparam int ACTION_READ_FAULT = 3;
+  localparam int ACTION_WRITE_FAULT = 4;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -25,6 +30,8 @@ module tb_boxcar;
   logic rd_data_valid;
   logic [AXI_DATA_W-1:0] rd_data;
   logic rd_last;
+  logic rd_req_fault;
+  logic wr_req_fault;
   logic wr_req_valid;
   logic wr_req_ready;
   cor_mem_req_t wr_req;
@@ -51,7 +58,7 @@ module tb_boxcar;
       .i_rd_data(rd_data),
       .i_rd_last(rd_last),
       .i_rd_err(1'b0),
-      .i_rd_req_fault(1'b0),
+      .i_rd_req_fault(rd_req_fault),
       .o_wr_req_valid(wr_req_valid),
       .i_wr_req_ready(wr_req_ready),
       .o_wr_req(wr_req),
@@ -60,7 +67,7 @@ module tb_boxcar;
       .o_wr_data(wr_data),
       .i_wr_resp_valid(wr_resp_valid),
       .i_wr_resp_err(1'b0),
-      .i_wr_req_fault(1'b0),
+      .i_wr_req_fault(wr_req_fault),
       .o_event_valid(event_valid),
       .o_event(event_beat)
   );
@@ -77,10 +84,15 @@ module tb_boxcar;
   int errors;
   int num_beats;
   int ndm;
+  int num_actions;
+  int actions[MAX_ACTIONS][ACTION_FIELDS];
+  int next_action;
+  int stale_count;
   cor_drain_beat_t beats[MAX_BEATS];
   logic [AXI_DATA_W-1:0] memory[longint unsigned];
   longint unsigned cycle;
   int event_file;
+  int restart_file;
   int event_count;
   int write_count;
   int read_count;
@@ -88,6 +100,15 @@ module tb_boxcar;
   cor_tb_rng rng;
 
   // Memory model state
+  bit rd_fault_armed;
+  bit wr_fault_armed;
+  longint unsigned rd_fault_addr;
+  longint unsigned wr_fault_addr;
+  int rd_fault_count;
+  int wr_fault_count;
+  longint unsigned rd_fault_q[$];
+  longint unsigned wr_fault_q[$];
+  bit wr_ok_q[$];
   longint unsigned rd_addr_q[$];
   int rd_len_q[$];
   longint unsigned rd_time_q[$];
@@ -117,7 +138,7 @@ module tb_boxcar;
   // A byte range that a write in flight still covers
   function automatic bit write_pending(longint unsigned first, int beats);
     for (int index = 0; index < wr_addr_q.size(); index++) begin
-      if (first < wr_addr_q[index] + longint'(wr_len_q[index]) * 64 && wr_addr_q[index] < first + longint'(beats) * 64)
+      if (wr_ok_q[index] && first < wr_addr_q[index] + longint'(wr_len_q[index]) * 64 && wr_addr_q[index] < first + longint'(beats) * 64)
         return 1'b1;
     end
     for (int index = 0; index < resp_first_q.size(); index++) begin
@@ -134,15 +155,27 @@ module tb_boxcar;
     int shift;
     int thresh;
     int warmup;
-    int fields[7];
+    int fields[8];
     int sum;
     logic [DRAIN_LANES-1:0][ACC_W-1:0] lanes;
     handle = $fopen({outdir, "/boxcar_cfg.txt"}, "r");
     if (handle == 0) $fatal(1, "no boxcar_cfg.txt in %s", outdir);
-    if ($fscanf(handle, "%d %d %d %d %d", shift, thresh, warmup, num_beats, ndm) != 5)
+    if ($fscanf(
+            handle, "%d %d %d %d %d %d", shift, thresh, warmup, num_beats, ndm, num_actions
+        ) != 6)
       $fatal(1, "bad boxcar_cfg.txt");
     $fclose(handle);
     if (num_beats > MAX_BEATS) $fatal(1, "too many beats");
+    if (num_actions > MAX_ACTIONS) $fatal(1, "too many actions");
+    handle = $fopen({outdir, "/boxcar_actions.txt"}, "r");
+    if (handle == 0) $fatal(1, "no boxcar_actions.txt in %s", outdir);
+    for (int index = 0; index < num_actions; index++) begin
+      for (int field = 0; field < ACTION_FIELDS; field++) begin
+        if ($fscanf(handle, "%d", actions[index][field]) != 1)
+          $fatal(1, "bad action line %0d", index);
+      end
+    end
+    $fclose(handle);
     for (int inst = 0; inst < NUM_INST; inst++) begin
       inst_cfg[inst] = '0;
       inst_cfg[inst].box_shift = 5'(shift);
@@ -152,7 +185,7 @@ module tb_boxcar;
     handle = $fopen({outdir, "/boxcar_drain.txt"}, "r");
     if (handle == 0) $fatal(1, "no boxcar_drain.txt in %s", outdir);
     for (int index = 0; index < num_beats; index++) begin
-      for (int field = 0; field < 7; field++) begin
+      for (int field = 0; field < 8; field++) begin
         if ($fscanf(handle, "%d", fields[field]) != 1) $fatal(1, "bad drain line %0d", index);
       end
       beats[index] = '0;
@@ -164,6 +197,7 @@ module tb_boxcar;
       beats[index].last_of_dm = fields[5][0];
       beats[index].last_of_block = fields[6][0];
       beats[index].last_of_job = fields[6][0];
+      beats[index].stale = fields[7][0];
       for (int lane = 0; lane < DRAIN_LANES; lane++) begin
         if ($fscanf(handle, "%d", sum) != 1) $fatal(1, "bad drain line %0d", index);
         lanes[lane] = ACC_W'(sum);
@@ -173,16 +207,64 @@ module tb_boxcar;
     $fclose(handle);
   endtask
 
-  // Drive the drain beats with random gaps, changing inputs only at the falling edge
+  // Apply the actions due before a beat, returning the restarts to pulse with it
+  task automatic apply_actions(int index, output logic [NUM_INST-1:0] restart);
+    restart = '0;
+    while (next_action < num_actions && actions[next_action][0] <= index) begin
+      int inst;
+      inst = actions[next_action][2];
+      case (actions[next_action][1])
+        ACTION_RESTART: begin
+          restart[inst] = 1'b1;
+          $display("tb_boxcar: restart of instance %0d at beat %0d", inst, index);
+        end
+        ACTION_CONFIG: begin
+          inst_cfg[inst].ndm = NDM_W'(actions[next_action][3]);
+          inst_cfg[inst].dm0 = DM0_W'(actions[next_action][4]);
+          inst_cfg[inst].snr_thresh = SNR_W'(actions[next_action][5]);
+          inst_cfg[inst].box_shift = 5'(actions[next_action][6]);
+          inst_cfg[inst].warmup = 4'(actions[next_action][7]);
+          $display("tb_boxcar: commit of instance %0d at beat %0d", inst, index);
+        end
+        ACTION_READ_FAULT: begin
+          rd_fault_armed = 1'b1;
+          rd_fault_addr  = record_base(inst, actions[next_action][3]);
+          $display("tb_boxcar: next read of record %0d.%0d will be refused", inst,
+                   actions[next_action][3]);
+        end
+        ACTION_WRITE_FAULT: begin
+          wr_fault_armed = 1'b1;
+          wr_fault_addr  = record_base(inst, actions[next_action][3]);
+          $display("tb_boxcar: next write of record %0d.%0d will be refused", inst,
+                   actions[next_action][3]);
+        end
+        default: $fatal(1, "unknown action %0d", actions[next_action][1]);
+      endcase
+      next_action++;
+    end
+  endtask
+
+  // Drive the drain beats with random gaps, changing inputs only at the
+  // falling edge and sampling ready at the rising edge
   task automatic play_drain();
+    logic [NUM_INST-1:0] restart;
     @(negedge clk);
     for (int index = 0; index < num_beats; index++) begin
       while (!rng.chance(valid_percent)) @(negedge clk);
+      apply_actions(index, restart);
       drain = beats[index];
       drain_valid = 1'b1;
-      while (!drain_ready) @(negedge clk);
+      inst_restart = restart;
+      @(posedge clk);
+      while (!drain_ready) begin
+        @(negedge clk);
+        inst_restart = '0;
+        @(posedge clk);
+      end
+      if (drain.stale) stale_count++;
       @(negedge clk);
-      drain_valid = 1'b0;
+      inst_restart = '0;
+      drain_valid  = 1'b0;
       if ((index + 1) % 256 == 0)
         $display("tb_boxcar: %0d of %0d drain beats", index + 1, num_beats);
     end
@@ -197,6 +279,8 @@ module tb_boxcar;
     rd_data_valid <= 1'b0;
     rd_last <= 1'b0;
     wr_resp_valid <= 1'b0;
+    rd_req_fault <= 1'b0;
+    wr_req_fault <= 1'b0;
     if (rst_n) begin
 
       // Take read requests, checking for a write still in flight
@@ -209,10 +293,21 @@ module tb_boxcar;
           $error("read at %h has owner %0d", rd_req.addr, rd_req.owner);
           errors++;
         end
-        rd_addr_q.push_back(longint'(rd_req.addr));
-        rd_len_q.push_back(int'(rd_req.len) + 1);
-        rd_time_q.push_back(cycle + longint'(rng.range(20, 120)));
-        read_count++;
+        if (rd_fault_armed && longint'(rd_req.addr) == rd_fault_addr) begin
+          // Refuse the burst, as a window check would
+          rd_fault_armed = 1'b0;
+          rd_fault_count++;
+          rd_fault_q.push_back(cycle + longint'(rng.range(2, 5)));
+        end else begin
+          rd_addr_q.push_back(longint'(rd_req.addr));
+          rd_len_q.push_back(int'(rd_req.len) + 1);
+          rd_time_q.push_back(cycle + longint'(rng.range(20, 120)));
+          read_count++;
+        end
+      end
+      if (rd_fault_q.size() != 0 && rd_fault_q[0] <= cycle) begin
+        rd_req_fault <= 1'b1;
+        void'(rd_fault_q.pop_front());
       end
 
       // Return read data in order, one beat per clock
@@ -242,19 +337,35 @@ module tb_boxcar;
         end
         wr_addr_q.push_back(longint'(wr_req.addr));
         wr_len_q.push_back(int'(wr_req.len) + 1);
+        if (wr_fault_armed && longint'(wr_req.addr) == wr_fault_addr) begin
+          // Refuse the burst, pull its data and drop it, and send no response
+          wr_fault_armed = 1'b0;
+          wr_fault_count++;
+          wr_ok_q.push_back(1'b0);
+          wr_fault_q.push_back(cycle + longint'(rng.range(2, 5)));
+        end else begin
+          wr_ok_q.push_back(1'b1);
+        end
+      end
+      if (wr_fault_q.size() != 0 && wr_fault_q[0] <= cycle) begin
+        wr_req_fault <= 1'b1;
+        void'(wr_fault_q.pop_front());
       end
       if (wr_data_valid && wr_data_ready) begin
-        memory[(wr_addr_q[0]>>6)+longint'(wr_beat)] = wr_data;
+        if (wr_ok_q[0]) memory[(wr_addr_q[0]>>6)+longint'(wr_beat)] = wr_data;
         if (wr_beat == wr_len_q[0] - 1) begin
           wr_beat <= 0;
-          resp_at = cycle + longint'(rng.range(0, resp_delay));
-          last_resp_time = (resp_at > last_resp_time) ? resp_at : last_resp_time + 1;
-          resp_time_q.push_back(last_resp_time);
-          resp_first_q.push_back(wr_addr_q[0]);
-          resp_len_q.push_back(wr_len_q[0]);
+          if (wr_ok_q[0]) begin
+            resp_at = cycle + longint'(rng.range(0, resp_delay));
+            last_resp_time = (resp_at > last_resp_time) ? resp_at : last_resp_time + 1;
+            resp_time_q.push_back(last_resp_time);
+            resp_first_q.push_back(wr_addr_q[0]);
+            resp_len_q.push_back(wr_len_q[0]);
+            write_count++;
+          end
           void'(wr_addr_q.pop_front());
           void'(wr_len_q.pop_front());
-          write_count++;
+          void'(wr_ok_q.pop_front());
         end else begin
           wr_beat <= wr_beat + 1;
         end
@@ -279,12 +390,15 @@ module tb_boxcar;
     if (rst_n && drain_valid && !drain_ready) wait_count++;
   end
 
-  // Log events
+  // Log restarts and events with their clock
   always @(posedge clk) begin
+    for (int inst = 0; inst < NUM_INST; inst++) begin
+      if (rst_n && inst_restart[inst]) $fdisplay(restart_file, "%0d %0d", inst, cycle);
+    end
     if (rst_n && event_valid) begin
-      $fdisplay(event_file, "%0d %0d %0d %0d %0d %0d %0d", event_beat.kind, event_beat.inst,
+      $fdisplay(event_file, "%0d %0d %0d %0d %0d %0d %0d %0d", event_beat.kind, event_beat.inst,
                 event_beat.block, event_beat.dm, event_beat.sample, event_beat.width_log2,
-                event_beat.snr);
+                event_beat.snr, cycle);
       event_count++;
     end
   end
@@ -305,6 +419,12 @@ module tb_boxcar;
     write_count = 0;
     read_count = 0;
     wait_count = 0;
+    stale_count = 0;
+    next_action = 0;
+    rd_fault_armed = 1'b0;
+    wr_fault_armed = 1'b0;
+    rd_fault_count = 0;
+    wr_fault_count = 0;
     cycle = 0;
     last_resp_time = 0;
     rd_beat = 0;
@@ -323,6 +443,7 @@ module tb_boxcar;
       inst_cfg[inst].window.size = AXI_ADDR_W'(1) << (RECORD_BASE_LOG2 + 1);
     end
     event_file = $fopen({outdir, "/boxcar_events.txt"}, "w");
+    restart_file = $fopen({outdir, "/boxcar_restarts.txt"}, "w");
 
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
@@ -332,10 +453,22 @@ module tb_boxcar;
     play_drain();
     repeat (1000) @(posedge clk);
     $fclose(event_file);
+    $fclose(restart_file);
     $display("tb_boxcar: %0d events, %0d record reads, %0d record writes, drain held %0d clocks",
              event_count, read_count, write_count, wait_count);
-    if (rd_addr_q.size() != 0 || wr_addr_q.size() != 0 || resp_time_q.size() != 0) begin
+    $display("tb_boxcar: %0d stale beats, %0d refused reads, %0d refused writes", stale_count,
+             rd_fault_count, wr_fault_count);
+    if (rd_addr_q.size() != 0 || wr_addr_q.size() != 0 || resp_time_q.size() != 0 ||
+        rd_fault_q.size() != 0 || wr_fault_q.size() != 0) begin
       $error("memory traffic still pending at the end");
+      errors++;
+    end
+    if (rd_fault_armed || wr_fault_armed) begin
+      $error("a refusal was set up but no matching burst came");
+      errors++;
+    end
+    if (dut.u_writer.count_r != '0 || dut.u_fetch.ledger_count_r != '0) begin
+      $error("records still checked out or bursts still owed at the end");
       errors++;
     end
 

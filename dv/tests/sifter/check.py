@@ -7,7 +7,7 @@ from pathlib import Path
 NUM_INST = 4
 SLOTS = 16
 QUEUE_DEPTH = 256
-PEAK, DM_END, BLOCK_END, RESTART = 0, 1, 2, 3
+PEAK, DM_END, BLOCK_END, RESTART, CONFIG = 0, 1, 2, 3, 4
 
 
 class Cluster:
@@ -27,6 +27,9 @@ class Cluster:
 
 def run_model(cfg, events):
     """Cluster the event stream, returning accepted candidates and drops."""
+    current = [tuple(row) for row in cfg]
+    cfg = list(current)
+    block_seen = [None] * NUM_INST
     slots = [[None] * SLOTS for _ in range(NUM_INST)]
     quota_used = [0] * NUM_INST
     accepted = [[] for _ in range(NUM_INST)]
@@ -45,13 +48,22 @@ def run_model(cfg, events):
         if cand[3] >= dump:
             dumps.append((inst,) + cand)
 
-    for kind, inst, _block, dm, sample, width, snr in events:
-        dm_tol, time_tol, width_tol, _quota, _dump = cfg[inst]
-        table = slots[inst]
+    for kind, inst, block, dm, sample, width, snr in events:
+        if kind == CONFIG:
+            current[inst] = (block, dm, sample, width, snr)
+            continue
         if kind == RESTART:
             slots[inst] = [None] * SLOTS
             quota_used[inst] = 0
-        elif kind == PEAK:
+            block_seen[inst] = None
+            continue
+        # Settings are taken at the first event of each block
+        if block_seen[inst] != block:
+            block_seen[inst] = block
+            cfg[inst] = current[inst]
+        dm_tol, time_tol, width_tol, _quota, _dump = cfg[inst]
+        table = slots[inst]
+        if kind == PEAK:
             start = max(0, sample - (1 << width) + 1)
             target = None
             for index, cluster in enumerate(table):

@@ -7,7 +7,7 @@ from pathlib import Path
 import numpy as np
 
 NUM_INST = 4
-PEAK, DM_END, BLOCK_END, RESTART = 0, 1, 2, 3
+PEAK, DM_END, BLOCK_END, RESTART, CONFIG = 0, 1, 2, 3, 4
 
 
 def settings(rng, seed):
@@ -81,23 +81,44 @@ def main():
     # Interleave instances at job granularity, keeping each instance's order
     queues = {inst: [job for job in jobs if job[0] == inst] for inst in range(NUM_INST)}
     stream = []
+    gaps = {}
     restarted = False
+    changed = set()
+    burst_done = False
     while any(queues.values()):
         inst = int(rng.choice([i for i in range(NUM_INST) if queues[i]]))
         job = queues[inst].pop(0)
         if seed % 3 == 0 and not restarted and job[1] == 2 and job[2] == 1:
             stream.append((RESTART, inst, 0, 0, 0, 0, 0))
             restarted = True
+        if seed >= 5 and inst in (0, 1) and inst not in changed and job[1] >= 1 and job[2] >= 1:
+            # A commit in mid-block, which must wait for the next block
+            dm_tol, time_tol, width_tol, quota, dump = cfg[inst]
+            new = (5 - dm_tol, (time_tol + 17) % 40, 3 - width_tol, max(1, quota // 3), dump // 2)
+            stream.append((CONFIG, inst) + new)
+            changed.add(inst)
         stream.extend(job[3])
+        if seed >= 5 and inst == 2 and not burst_done and job[3][-1][0] == BLOCK_END:
+            # Peaks that are still queued when their instance restarts must
+            # vanish. They come after the block's closings, which a restart
+            # would cut short.
+            block = job[1] + 1
+            for index in range(6):
+                gaps[len(stream)] = 40 if index == 0 else 1
+                stream.append((PEAK, 2, block, index, block * 256 + 10 * index, 1, 5000))
+            gaps[len(stream)] = 1
+            stream.append((RESTART, 2, 0, 0, 0, 0, 0))
+            burst_done = True
 
     with open(outdir / "sifter_cfg.txt", "w") as handle:
         for row in cfg:
             handle.write(" ".join(str(value) for value in row) + "\n")
     with open(outdir / "sifter_events.txt", "w") as handle:
-        for event in stream:
+        for position, event in enumerate(stream):
             gap = 4 + (int(rng.integers(0, 6)) if rng.random() < 0.3 else 0)
             if event[0] == RESTART:
                 gap = 60
+            gap = gaps.get(position, gap)
             handle.write(f"{gap} " + " ".join(str(value) for value in event) + "\n")
         handle.write("-1 0 0 0 0 0 0 0\n")
     peaks = sum(1 for event in stream if event[0] == PEAK)

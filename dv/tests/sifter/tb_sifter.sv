@@ -108,12 +108,26 @@ module tb_sifter;
         $fatal(1, "bad event line %0d", count);
       end
       if (gap < 0) break;
-      repeat (gap - 1) @(posedge clk);
+
+      // Keep valid high between back-to-back events
+      if (gap > 1 || kind >= 3) begin
+        event_valid <= 1'b0;
+        repeat (gap - 1) @(posedge clk);
+      end
       if (kind == 3) begin
         inst_restart[inst] <= 1'b1;
         @(posedge clk);
         inst_restart <= '0;
         $display("tb_sifter: restart of instance %0d after %0d events", inst, count);
+      end else if (kind == 4) begin
+        // A commit: tolerances, quota and dump threshold in the event fields
+        inst_cfg[inst].dm_tol <= 8'(block);
+        inst_cfg[inst].time_tol <= 8'(dm);
+        inst_cfg[inst].width_tol <= 2'(sample);
+        inst_cfg[inst].block_quota <= 8'(width);
+        inst_cfg[inst].dump_thresh <= SNR_W'(snr);
+        @(posedge clk);
+        $display("tb_sifter: commit of instance %0d after %0d events", inst, count);
       end else begin
         event_beat.kind <= cor_event_e'(kind);
         event_beat.inst <= INST_W'(inst);
@@ -124,11 +138,11 @@ module tb_sifter;
         event_beat.snr <= SNR_W'(snr);
         event_valid <= 1'b1;
         @(posedge clk);
-        event_valid <= 1'b0;
       end
       count++;
       if (count % 200 == 0) $display("tb_sifter: %0d events sent", count);
     end
+    event_valid <= 1'b0;
     $fclose(handle);
     $display("tb_sifter: %0d events sent in all", count);
   endtask
