@@ -1,0 +1,499 @@
+// AXI4 memory model
+
+module cor_axi_mem_model
+  import cor_tb_pkg::*;
+#(
+    parameter int ADDR_W = 40,
+    parameter int DATA_W = 512,
+    parameter int ID_W = 4,
+    parameter int LEN_W = 8,
+    parameter int READ_LATENCY = 100,
+    parameter int WRITE_LATENCY = 100,
+    parameter int MAX_READS = 16,
+    parameter int MAX_WRITES = 8,
+    parameter int MAX_ERROR_RANGES = 8,
+    parameter int SEED_SALT = 77
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Write address
+    input logic i_awvalid,
+    output logic o_awready,
+    input logic [ID_W-1:0] i_awid,
+    input logic [ADDR_W-1:0] i_awaddr,
+    input logic [LEN_W-1:0] i_awlen,
+    input logic [2:0] i_awsize,
+    input logic [1:0] i_awburst,
+
+    // Write data
+    input logic i_wvalid,
+    output logic o_wready,
+    input logic [DATA_W-1:0] i_wdata,
+    input logic [DATA_W/8-1:0] i_wstrb,
+    input logic i_wlast,
+
+    // Write response
+    output logic o_bvalid,
+    input logic i_bready,
+    output logic [ID_W-1:0] o_bid,
+    output logic [1:0] o_bresp,
+
+    // Read address
+    input logic i_arvalid,
+    output logic o_arready,
+    input logic [ID_W-1:0] i_arid,
+    input logic [ADDR_W-1:0] i_araddr,
+    input logic [LEN_W-1:0] i_arlen,
+    input logic [2:0] i_arsize,
+    input logic [1:0] i_arburst,
+
+    // Read data
+    output logic o_rvalid,
+    input logic i_rready,
+    output logic [ID_W-1:0] o_rid,
+    output logic [DATA_W-1:0] o_rdata,
+    output logic [1:0] o_rresp,
+    output logic o_rlast
+);
+
+  localparam int BEAT_BYTES = DATA_W / 8;
+  localparam int BEAT_LOG2 = $clog2(BEAT_BYTES);
+  localparam int PAGE_BYTES = 4096;
+  localparam logic [1:0] BURST_INCR = 2'b01;
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+
+  typedef logic [ADDR_W-BEAT_LOG2-1:0] beat_index_t;
+
+  typedef struct {
+    logic [ID_W-1:0]   id;
+    logic [ADDR_W-1:0] addr;
+    logic [LEN_W-1:0]  len;
+    longint unsigned   due;
+  } request_t;
+
+  typedef struct {
+    logic [DATA_W-1:0] data;
+    logic [DATA_W/8-1:0] strb;
+    logic last;
+  } write_beat_t;
+
+  typedef struct {
+    logic [ID_W-1:0] id;
+    logic [1:0] resp;
+    longint unsigned due;
+  } response_t;
+
+  // Storage, one entry per written beat
+  logic [DATA_W-1:0] memory[beat_index_t];
+
+  // Settings
+  int unsigned read_latency = READ_LATENCY;
+  int unsigned write_latency = WRITE_LATENCY;
+  int unsigned latency_jitter = 0;
+  int unsigned ready_percent = 100;
+  int unsigned valid_percent = 100;
+  bit reorder = 1'b1;
+  int unsigned error_ranges = 0;
+  logic [ADDR_W-1:0] error_low[MAX_ERROR_RANGES];
+  logic [ADDR_W-1:0] error_high[MAX_ERROR_RANGES];
+  logic [1:0] error_resp[MAX_ERROR_RANGES];
+
+  // Statistics
+  longint unsigned bytes_written;
+  longint unsigned write_bursts;
+  longint unsigned read_bursts;
+  int unsigned reads_outstanding;
+  int unsigned writes_outstanding;
+  int unsigned reads_peak;
+  int unsigned writes_peak;
+  int unsigned error_count;
+
+  // Transaction queues
+  request_t read_queue[$];
+  request_t write_queue[$];
+  write_beat_t wdata_queue[$];
+  response_t bresp_queue[$];
+  request_t read_active;
+  bit read_busy;
+  int unsigned read_beat;
+  int unsigned write_beat;
+  logic [1:0] write_resp;
+  longint unsigned now;
+
+  // Previous cycle of each master channel, for the stability checks
+  logic aw_stall_r;
+  logic w_stall_r;
+  logic ar_stall_r;
+  logic [ID_W+ADDR_W+LEN_W+5-1:0] aw_payload_r;
+  logic [DATA_W+DATA_W/8:0] w_payload_r;
+  logic [ID_W+ADDR_W+LEN_W+5-1:0] ar_payload_r;
+
+  cor_tb_rng rng;
+
+  // Settings start from their declarations, so that a test may change them at time 0
+  initial begin
+    bytes_written = 0;
+    write_bursts = 0;
+    read_bursts = 0;
+    reads_peak = 0;
+    writes_peak = 0;
+    error_count = 0;
+    void'($value$plusargs("mem_read_latency=%d", read_latency));
+    void'($value$plusargs("mem_write_latency=%d", write_latency));
+    void'($value$plusargs("mem_jitter=%d", latency_jitter));
+    void'($value$plusargs("mem_ready_percent=%d", ready_percent));
+    void'($value$plusargs("mem_valid_percent=%d", valid_percent));
+    rng = new(plusarg_seed(SEED_SALT));
+  end
+
+  // Settings from the test
+  task automatic set_latency(input int unsigned read_clocks, input int unsigned write_clocks,
+                             input int unsigned jitter_clocks);
+    read_latency   = read_clocks;
+    write_latency  = write_clocks;
+    latency_jitter = jitter_clocks;
+  endtask
+
+  task automatic set_backpressure(input int unsigned ready_pct, input int unsigned valid_pct);
+    ready_percent = ready_pct;
+    valid_percent = valid_pct;
+  endtask
+
+  task automatic set_reorder(input bit enable);
+    reorder = enable;
+  endtask
+
+  task automatic add_error_range(input logic [ADDR_W-1:0] low, input logic [ADDR_W-1:0] high,
+                                 input logic [1:0] resp);
+    if (error_ranges >= MAX_ERROR_RANGES) begin
+      $error("mem: too many error ranges");
+      return;
+    end
+    error_low[error_ranges]  = low;
+    error_high[error_ranges] = high;
+    error_resp[error_ranges] = resp;
+    error_ranges++;
+  endtask
+
+  task automatic clear_error_ranges();
+    error_ranges = 0;
+  endtask
+
+  // Backdoor access
+  task automatic poke(input logic [ADDR_W-1:0] addr, input logic [DATA_W-1:0] data);
+    memory[beat_index_t'(addr>>BEAT_LOG2)] = data;
+  endtask
+
+  function automatic logic [DATA_W-1:0] peek(input logic [ADDR_W-1:0] addr);
+    beat_index_t index;
+    index = beat_index_t'(addr >> BEAT_LOG2);
+    if (memory.exists(index)) return memory[index];
+    return '0;
+  endfunction
+
+  // Write every stored beat in [base, base + bytes) as "address data" hex lines
+  task automatic dump_range(input logic [ADDR_W-1:0] base, input longint unsigned bytes,
+                            input string path);
+    int fd;
+    beat_index_t index;
+    beat_index_t first;
+    beat_index_t last;
+    int unsigned lines;
+    fd = $fopen(path, "w");
+    if (fd == 0) begin
+      $error("mem: cannot open %s", path);
+      return;
+    end
+    first = beat_index_t'(base >> BEAT_LOG2);
+    last  = beat_index_t'((base + ADDR_W'(bytes) - 1) >> BEAT_LOG2);
+    lines = 0;
+    if (memory.first(index) != 0) begin
+      do begin
+        if (index >= first && index <= last) begin
+          $fwrite(fd, "%h %h\n", {index, BEAT_LOG2'(0)}, memory[index]);
+          lines++;
+        end
+      end while (memory.next(
+          index
+      ) != 0);
+    end
+    $fclose(fd);
+    $display("mem: dumped %0d beats to %s", lines, path);
+  endtask
+
+  // Response of a burst, the first error range that any of its beats hits
+  function automatic logic [1:0] range_resp(input logic [ADDR_W-1:0] addr,
+                                            input logic [LEN_W-1:0] len);
+    logic [ADDR_W-1:0] last_byte;
+    last_byte = addr + ADDR_W'((longint'(len) + 1) * BEAT_BYTES - 1);
+    for (int r = 0; r < int'(error_ranges); r++) begin
+      if (addr <= error_high[r] && last_byte >= error_low[r]) return error_resp[r];
+    end
+    return RESP_OKAY;
+  endfunction
+
+  // Burst rules common to both address channels
+  task automatic check_burst(input string channel, input logic [ADDR_W-1:0] addr,
+                             input logic [LEN_W-1:0] len, input logic [2:0] size,
+                             input logic [1:0] burst);
+    longint unsigned offset;
+    offset = longint'(addr[11:0]) + (longint'(len) + 1) * BEAT_BYTES;
+    if (offset > longint'(PAGE_BYTES)) begin
+      error_count++;
+      $error("mem: %s burst at %h len %0d crosses a 4 KB boundary", channel, addr, len);
+    end
+    if (int'(size) != BEAT_LOG2) begin
+      error_count++;
+      $error("mem: %s burst at %h has size %0d", channel, addr, size);
+    end
+    if (burst != BURST_INCR) begin
+      error_count++;
+      $error("mem: %s burst at %h is not INCR", channel, addr);
+    end
+    if (addr[BEAT_LOG2-1:0] != 0) begin
+      error_count++;
+      $error("mem: %s burst at %h is not beat aligned", channel, addr);
+    end
+  endtask
+
+  // Index of the next queued request to serve, or -1
+  function automatic int pick_request(ref request_t queue[$]);
+    int candidates[$];
+    bit seen[logic [ID_W-1:0]];
+    for (int q = 0; q < queue.size(); q++) begin
+      if (!seen.exists(queue[q].id)) begin
+        seen[queue[q].id] = 1'b1;
+        if (queue[q].due <= now) candidates.push_back(q);
+      end
+      if (!reorder) break;
+    end
+    if (candidates.size() == 0) return -1;
+    return candidates[rng.range(0, candidates.size()-1)];
+  endfunction
+
+  function automatic int pick_response();
+    int candidates[$];
+    bit seen[logic [ID_W-1:0]];
+    for (int q = 0; q < bresp_queue.size(); q++) begin
+      if (!seen.exists(bresp_queue[q].id)) begin
+        seen[bresp_queue[q].id] = 1'b1;
+        if (bresp_queue[q].due <= now) candidates.push_back(q);
+      end
+      if (!reorder) break;
+    end
+    if (candidates.size() == 0) return -1;
+    return candidates[rng.range(0, candidates.size()-1)];
+  endfunction
+
+  function automatic longint unsigned due_time(input int unsigned latency);
+    longint unsigned jitter;
+    jitter = (latency_jitter == 0) ? 0 : longint'(rng.range(0, latency_jitter));
+    return now + longint'(latency) + jitter;
+  endfunction
+
+  // Handshake rules on the master's channels
+  task automatic check_handshakes();
+    if (aw_stall_r && !i_awvalid) begin
+      error_count++;
+      $error("mem: AWVALID dropped before AWREADY");
+    end
+    if (aw_stall_r && i_awvalid &&
+        aw_payload_r != {i_awid, i_awaddr, i_awlen, i_awsize, i_awburst}) begin
+      error_count++;
+      $error("mem: AW payload changed while stalled");
+    end
+    if (w_stall_r && !i_wvalid) begin
+      error_count++;
+      $error("mem: WVALID dropped before WREADY");
+    end
+    if (w_stall_r && i_wvalid && w_payload_r != {i_wdata, i_wstrb, i_wlast}) begin
+      error_count++;
+      $error("mem: W payload changed while stalled");
+    end
+    if (ar_stall_r && !i_arvalid) begin
+      error_count++;
+      $error("mem: ARVALID dropped before ARREADY");
+    end
+    if (ar_stall_r && i_arvalid &&
+        ar_payload_r != {i_arid, i_araddr, i_arlen, i_arsize, i_arburst}) begin
+      error_count++;
+      $error("mem: AR payload changed while stalled");
+    end
+    aw_stall_r = i_awvalid && !o_awready;
+    w_stall_r = i_wvalid && !o_wready;
+    ar_stall_r = i_arvalid && !o_arready;
+    aw_payload_r = {i_awid, i_awaddr, i_awlen, i_awsize, i_awburst};
+    w_payload_r = {i_wdata, i_wstrb, i_wlast};
+    ar_payload_r = {i_arid, i_araddr, i_arlen, i_arsize, i_arburst};
+  endtask
+
+  // Channel processes
+  always @(posedge clk) begin
+    int pick;
+    request_t request;
+    write_beat_t beat;
+    beat_index_t index;
+    logic [DATA_W-1:0] merged;
+
+    if (!rst_n) begin
+      aw_stall_r = 1'b0;
+      w_stall_r  = 1'b0;
+      ar_stall_r = 1'b0;
+      read_queue.delete();
+      write_queue.delete();
+      wdata_queue.delete();
+      bresp_queue.delete();
+      read_busy = 1'b0;
+      read_beat = 0;
+      write_beat = 0;
+      write_resp = RESP_OKAY;
+      reads_outstanding = 0;
+      writes_outstanding = 0;
+      now = 0;
+      o_awready <= 1'b0;
+      o_wready <= 1'b0;
+      o_arready <= 1'b0;
+      o_bvalid <= 1'b0;
+      o_bid <= '0;
+      o_bresp <= '0;
+      o_rvalid <= 1'b0;
+      o_rid <= '0;
+      o_rdata <= '0;
+      o_rresp <= '0;
+      o_rlast <= 1'b0;
+    end else begin
+      now++;
+      check_handshakes();
+
+      // Accept write addresses
+      if (i_awvalid && o_awready) begin
+        check_burst("write", i_awaddr, i_awlen, i_awsize, i_awburst);
+        request.id   = i_awid;
+        request.addr = i_awaddr;
+        request.len  = i_awlen;
+        request.due  = 0;
+        write_queue.push_back(request);
+        writes_outstanding++;
+        if (writes_outstanding > writes_peak) writes_peak = writes_outstanding;
+        if (writes_outstanding > MAX_WRITES) begin
+          error_count++;
+          $error("mem: %0d writes outstanding, limit %0d", writes_outstanding, MAX_WRITES);
+        end
+      end
+
+      // Accept write data
+      if (i_wvalid && o_wready) begin
+        beat.data = i_wdata;
+        beat.strb = i_wstrb;
+        beat.last = i_wlast;
+        wdata_queue.push_back(beat);
+      end
+
+      // Store write beats in address order
+      while (write_queue.size() > 0 && wdata_queue.size() > 0) begin
+        beat = wdata_queue.pop_front();
+        request = write_queue[0];
+        if (write_beat == 0) write_resp = range_resp(request.addr, request.len);
+        index  = beat_index_t'((request.addr >> BEAT_LOG2) + ADDR_W'(write_beat));
+        merged = memory.exists(index) ? memory[index] : '0;
+        for (int b = 0; b < BEAT_BYTES; b++) begin
+          if (beat.strb[b]) merged[8*b+:8] = beat.data[8*b+:8];
+        end
+        if (write_resp == RESP_OKAY) begin
+          memory[index] = merged;
+          bytes_written += longint'($countones(beat.strb));
+        end
+        if (beat.last != (write_beat == int'(request.len))) begin
+          error_count++;
+          $error("mem: WLAST %0d on beat %0d of a %0d-beat burst at %h", beat.last, write_beat,
+                 int'(request.len) + 1, request.addr);
+        end
+        if (write_beat == int'(request.len)) begin
+          void'(write_queue.pop_front());
+          write_beat = 0;
+          write_bursts++;
+          bresp_queue.push_back('{id: request.id, resp: write_resp, due: due_time(write_latency)
+                                });
+        end else begin
+          write_beat++;
+        end
+      end
+
+      // Retire write responses
+      if (o_bvalid && i_bready) begin
+        o_bvalid <= 1'b0;
+        if (writes_outstanding == 0) begin
+          error_count++;
+          $error("mem: write response with no write outstanding");
+        end else begin
+          writes_outstanding--;
+        end
+      end
+      if (!o_bvalid || i_bready) begin
+        pick = pick_response();
+        if (pick >= 0 && rng.chance(valid_percent)) begin
+          o_bvalid <= 1'b1;
+          o_bid <= bresp_queue[pick].id;
+          o_bresp <= bresp_queue[pick].resp;
+          bresp_queue.delete(pick);
+        end
+      end
+
+      // Accept read addresses
+      if (i_arvalid && o_arready) begin
+        check_burst("read", i_araddr, i_arlen, i_arsize, i_arburst);
+        request.id   = i_arid;
+        request.addr = i_araddr;
+        request.len  = i_arlen;
+        request.due  = due_time(read_latency);
+        read_queue.push_back(request);
+        read_bursts++;
+        reads_outstanding++;
+        if (reads_outstanding > reads_peak) reads_peak = reads_outstanding;
+        if (reads_outstanding > MAX_READS) begin
+          error_count++;
+          $error("mem: %0d reads outstanding, limit %0d", reads_outstanding, MAX_READS);
+        end
+      end
+
+      // Retire read beats
+      if (o_rvalid && i_rready) begin
+        o_rvalid <= 1'b0;
+        if (o_rlast) begin
+          read_busy = 1'b0;
+          reads_outstanding--;
+        end else begin
+          read_beat++;
+        end
+      end
+
+      // Start the next read burst, one whole burst at a time
+      if (!read_busy) begin
+        pick = pick_request(read_queue);
+        if (pick >= 0) begin
+          read_active = read_queue[pick];
+          read_queue.delete(pick);
+          read_busy = 1'b1;
+          read_beat = 0;
+        end
+      end
+
+      // Present a read beat
+      if (read_busy && (!o_rvalid || i_rready) && rng.chance(valid_percent)) begin
+        index = beat_index_t'((read_active.addr >> BEAT_LOG2) + ADDR_W'(read_beat));
+        o_rvalid <= 1'b1;
+        o_rid <= read_active.id;
+        o_rdata <= memory.exists(index) ? memory[index] : '0;
+        o_rresp <= range_resp(read_active.addr + ADDR_W'(read_beat * BEAT_BYTES), '0);
+        o_rlast <= (read_beat == int'(read_active.len));
+      end
+
+      // Random ready on the master's channels
+      o_awready <= rng.chance(ready_percent);
+      o_wready  <= rng.chance(ready_percent);
+      o_arready <= rng.chance(ready_percent);
+    end
+  end
+
+endmodule

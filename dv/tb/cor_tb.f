@@ -1,0 +1,8 @@
+-f rtl/cor_top.f
+dv/tb/cor_tb_pkg.sv
+dv/tb/cor_axi_mem_model.sv
+dv/tb/cor_tb_adc_source.sv
+dv/tb/cor_tb_axil_master.sv
+dv/tb/cor_tb_stream_sink.sv
+dv/tb/cor_tb_watchdog.sv
+dv/tb/tb_top.sv

@@ -1,0 +1,564 @@
+// Top-level test harness
+
+module tb_top
+  import cor_pkg::*;
+  import cor_tb_pkg::*;
+();
+
+  localparam int RESET_CLOCKS = 8;
+  localparam int DUMP_USER_W = DUMP_TKEEP_W + DUMP_TUSER_W + DUMP_TID_W;
+
+  logic clk;
+  logic rst_n;
+
+  // ADC
+  logic adc_x_valid;
+  logic [ADC_DATA_W-1:0] adc_x_data;
+  logic [ADC_COUNT_W-1:0] adc_x_count;
+  logic adc_y_valid;
+  logic [ADC_DATA_W-1:0] adc_y_data;
+  logic [ADC_COUNT_W-1:0] adc_y_count;
+
+  // Channel stream
+  logic chan_tvalid;
+  logic chan_tready;
+  logic [CHAN_TDATA_W-1:0] chan_tdata;
+  logic chan_tlast;
+  logic [CHAN_TUSER_W-1:0] chan_tuser;
+
+  // Dump stream
+  logic dump_tvalid;
+  logic dump_tready;
+  logic [DUMP_TDATA_W-1:0] dump_tdata;
+  logic [DUMP_TKEEP_W-1:0] dump_tkeep;
+  logic dump_tlast;
+  logic [DUMP_TUSER_W-1:0] dump_tuser;
+  logic [DUMP_TID_W-1:0] dump_tid;
+
+  // Memory
+  logic awvalid;
+  logic awready;
+  logic [AXI_ID_W-1:0] awid;
+  logic [AXI_ADDR_W-1:0] awaddr;
+  logic [AXI_LEN_W-1:0] awlen;
+  logic [2:0] awsize;
+  logic [1:0] awburst;
+  logic wvalid;
+  logic wready;
+  logic [AXI_DATA_W-1:0] wdata;
+  logic [AXI_STRB_W-1:0] wstrb;
+  logic wlast;
+  logic bvalid;
+  logic bready;
+  logic [AXI_ID_W-1:0] bid;
+  logic [1:0] bresp;
+  logic arvalid;
+  logic arready;
+  logic [AXI_ID_W-1:0] arid;
+  logic [AXI_ADDR_W-1:0] araddr;
+  logic [AXI_LEN_W-1:0] arlen;
+  logic [2:0] arsize;
+  logic [1:0] arburst;
+  logic rvalid;
+  logic rready;
+  logic [AXI_ID_W-1:0] rid;
+  logic [AXI_DATA_W-1:0] rdata;
+  logic [1:0] rresp;
+  logic rlast;
+
+  // Control
+  logic axil_awvalid;
+  logic axil_awready;
+  logic [AXIL_ADDR_W-1:0] axil_awaddr;
+  logic [2:0] axil_awprot;
+  logic axil_wvalid;
+  logic axil_wready;
+  logic [AXIL_DATA_W-1:0] axil_wdata;
+  logic [AXIL_STRB_W-1:0] axil_wstrb;
+  logic axil_bvalid;
+  logic axil_bready;
+  logic [1:0] axil_bresp;
+  logic axil_arvalid;
+  logic axil_arready;
+  logic [AXIL_ADDR_W-1:0] axil_araddr;
+  logic [2:0] axil_arprot;
+  logic axil_rvalid;
+  logic axil_rready;
+  logic [AXIL_DATA_W-1:0] axil_rdata;
+  logic [1:0] axil_rresp;
+
+  logic [NUM_INST-1:0] irq_inst;
+  logic irq_global;
+
+  // Clock and reset
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  initial rst_n = 1'b0;
+
+  cor_top dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .i_adc_x_valid(adc_x_valid),
+      .i_adc_x_data(adc_x_data),
+      .i_adc_x_count(adc_x_count),
+      .i_adc_y_valid(adc_y_valid),
+      .i_adc_y_data(adc_y_data),
+      .i_adc_y_count(adc_y_count),
+      .o_chan_tvalid(chan_tvalid),
+      .i_chan_tready(chan_tready),
+      .o_chan_tdata(chan_tdata),
+      .o_chan_tlast(chan_tlast),
+      .o_chan_tuser(chan_tuser),
+      .o_dump_tvalid(dump_tvalid),
+      .i_dump_tready(dump_tready),
+      .o_dump_tdata(dump_tdata),
+      .o_dump_tkeep(dump_tkeep),
+      .o_dump_tlast(dump_tlast),
+      .o_dump_tuser(dump_tuser),
+      .o_dump_tid(dump_tid),
+      .o_m_axi_awvalid(awvalid),
+      .i_m_axi_awready(awready),
+      .o_m_axi_awid(awid),
+      .o_m_axi_awaddr(awaddr),
+      .o_m_axi_awlen(awlen),
+      .o_m_axi_awsize(awsize),
+      .o_m_axi_awburst(awburst),
+      .o_m_axi_wvalid(wvalid),
+      .i_m_axi_wready(wready),
+      .o_m_axi_wdata(wdata),
+      .o_m_axi_wstrb(wstrb),
+      .o_m_axi_wlast(wlast),
+      .i_m_axi_bvalid(bvalid),
+      .o_m_axi_bready(bready),
+      .i_m_axi_bid(bid),
+      .i_m_axi_bresp(bresp),
+      .o_m_axi_arvalid(arvalid),
+      .i_m_axi_arready(arready),
+      .o_m_axi_arid(arid),
+      .o_m_axi_araddr(araddr),
+      .o_m_axi_arlen(arlen),
+      .o_m_axi_arsize(arsize),
+      .o_m_axi_arburst(arburst),
+      .i_m_axi_rvalid(rvalid),
+      .o_m_axi_rready(rready),
+      .i_m_axi_rid(rid),
+      .i_m_axi_rdata(rdata),
+      .i_m_axi_rresp(rresp),
+      .i_m_axi_rlast(rlast),
+      .i_s_axil_awvalid(axil_awvalid),
+      .o_s_axil_awready(axil_awready),
+      .i_s_axil_awaddr(axil_awaddr),
+      .i_s_axil_awprot(axil_awprot),
+      .i_s_axil_wvalid(axil_wvalid),
+      .o_s_axil_wready(axil_wready),
+      .i_s_axil_wdata(axil_wdata),
+      .i_s_axil_wstrb(axil_wstrb),
+      .o_s_axil_bvalid(axil_bvalid),
+      .i_s_axil_bready(axil_bready),
+      .o_s_axil_bresp(axil_bresp),
+      .i_s_axil_arvalid(axil_arvalid),
+      .o_s_axil_arready(axil_arready),
+      .i_s_axil_araddr(axil_araddr),
+      .i_s_axil_arprot(axil_arprot),
+      .o_s_axil_rvalid(axil_rvalid),
+      .i_s_axil_rready(axil_rready),
+      .o_s_axil_rdata(axil_rdata),
+      .o_s_axil_rresp(axil_rresp),
+      .o_irq_inst(irq_inst),
+      .o_irq_global(irq_global)
+  );
+
+  cor_tb_adc_source u_adc (
+      .clk(clk),
+      .o_x_valid(adc_x_valid),
+      .o_x_data(adc_x_data),
+      .o_x_count(adc_x_count),
+      .o_y_valid(adc_y_valid),
+      .o_y_data(adc_y_data),
+      .o_y_count(adc_y_count)
+  );
+
+  cor_tb_axil_master u_axil (
+      .clk(clk),
+      .rst_n(rst_n),
+      .o_awvalid(axil_awvalid),
+      .i_awready(axil_awready),
+      .o_awaddr(axil_awaddr),
+      .o_awprot(axil_awprot),
+      .o_wvalid(axil_wvalid),
+      .i_wready(axil_wready),
+      .o_wdata(axil_wdata),
+      .o_wstrb(axil_wstrb),
+      .i_bvalid(axil_bvalid),
+      .o_bready(axil_bready),
+      .i_bresp(axil_bresp),
+      .o_arvalid(axil_arvalid),
+      .i_arready(axil_arready),
+      .o_araddr(axil_araddr),
+      .o_arprot(axil_arprot),
+      .i_rvalid(axil_rvalid),
+      .o_rready(axil_rready),
+      .i_rdata(axil_rdata),
+      .i_rresp(axil_rresp)
+  );
+
+  cor_axi_mem_model u_mem (
+      .clk(clk),
+      .rst_n(rst_n),
+      .i_awvalid(awvalid),
+      .o_awready(awready),
+      .i_awid(awid),
+      .i_awaddr(awaddr),
+      .i_awlen(awlen),
+      .i_awsize(awsize),
+      .i_awburst(awburst),
+      .i_wvalid(wvalid),
+      .o_wready(wready),
+      .i_wdata(wdata),
+      .i_wstrb(wstrb),
+      .i_wlast(wlast),
+      .o_bvalid(bvalid),
+      .i_bready(bready),
+      .o_bid(bid),
+      .o_bresp(bresp),
+      .i_arvalid(arvalid),
+      .o_arready(arready),
+      .i_arid(arid),
+      .i_araddr(araddr),
+      .i_arlen(arlen),
+      .i_arsize(arsize),
+      .i_arburst(arburst),
+      .o_rvalid(rvalid),
+      .i_rready(rready),
+      .o_rid(rid),
+      .o_rdata(rdata),
+      .o_rresp(rresp),
+      .o_rlast(rlast)
+  );
+
+  cor_tb_stream_sink #(
+      .DATA_W(CHAN_TDATA_W),
+      .USER_W(CHAN_TUSER_W),
+      .SEED_SALT(31)
+  ) u_chan_sink (
+      .clk(clk),
+      .rst_n(rst_n),
+      .i_tvalid(chan_tvalid),
+      .o_tready(chan_tready),
+      .i_tdata(chan_tdata),
+      .i_tlast(chan_tlast),
+      .i_tuser(chan_tuser)
+  );
+
+  cor_tb_stream_sink #(
+      .DATA_W(DUMP_TDATA_W),
+      .USER_W(DUMP_USER_W),
+      .SEED_SALT(37)
+  ) u_dump_sink (
+      .clk(clk),
+      .rst_n(rst_n),
+      .i_tvalid(dump_tvalid),
+      .o_tready(dump_tready),
+      .i_tdata(dump_tdata),
+      .i_tlast(dump_tlast),
+      .i_tuser({dump_tid, dump_tuser, dump_tkeep})
+  );
+
+  cor_tb_watchdog u_watchdog (.clk(clk));
+
+  // Script state
+  string outdir;
+  int regs_fd;
+  int unsigned script_errors;
+
+  // Reset for a number of clocks, starting at a clock edge
+  task automatic apply_reset(input int unsigned clocks);
+    rst_n <= 1'b0;
+    repeat (clocks) @(posedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  task automatic fail(input string message);
+    script_errors++;
+    $error("%s", message);
+  endtask
+
+  // Read a register and compare it under a mask
+  task automatic expect_reg(input logic [AXIL_ADDR_W-1:0] addr, input logic [31:0] value,
+                            input logic [31:0] mask);
+    logic [31:0] data;
+    u_axil.read(addr, data);
+    if ((data & mask) != (value & mask)) begin
+      fail($sformatf("register %h reads %h, expected %h under mask %h", addr, data, value, mask));
+    end else begin
+      $display("tb: register %h = %h as expected", addr, data);
+    end
+  endtask
+
+  // Reset in mid-traffic with a write issued in the first clock after reset, which the
+  // quiet-port assertion below must see refused
+  task automatic reset_with_access(input int unsigned clocks, input logic [AXIL_ADDR_W-1:0] addr,
+                                   input logic [31:0] value);
+    logic [31:0] data;
+    apply_reset(clocks);
+    u_axil.write(addr, value);
+    u_axil.read(addr, data);
+    if (data != value) fail($sformatf("first-clock write of %h read back as %h", value, data));
+    $display("tb: reset of %0d clocks, first-clock access completed", clocks);
+  endtask
+
+  // Run one script line. Addresses and data are hex, counts decimal, names are files in the
+  // output folder. Commands: log TEXT, write ADDR DATA, read ADDR NAME, expect ADDR DATA MASK,
+  // poll ADDR DATA MASK CLOCKS, adc FILE, wait_adc, wait_beats N, wait_clocks N,
+  // wait_frames N CLOCKS, chan_ready PERCENT PERIOD, chan_record FILE, chan_hold CLOCKS,
+  // dump_ready PERCENT PERIOD, mem_latency READ WRITE JITTER, mem_backpressure READY VALID,
+  // mem_error LOW HIGH RESP, dump BASE BYTES FILE, axil_timing DELAY READY, reset CLOCKS,
+  // reset_access CLOCKS ADDR DATA, expect_irq LEVEL, stats.
+  task automatic run_line(input string line);
+    string command;
+    string name;
+    logic [63:0] arg0;
+    logic [63:0] arg1;
+    logic [63:0] arg2;
+    logic [63:0] arg3;
+    logic [31:0] data;
+    longint unsigned target;
+    longint unsigned start;
+    int fields;
+
+    fields = $sscanf(line, "%s", command);
+    if (fields != 1 || command.len() == 0 || command.substr(0, 0) == "#") return;
+
+    if (command == "log") begin
+      $display("tb: %s", line.substr(4, line.len() - 1));
+    end else if (command == "write") begin
+      void'($sscanf(line, "%s %h %h", command, arg0, arg1));
+      u_axil.write(AXIL_ADDR_W'(arg0), 32'(arg1));
+    end else if (command == "read") begin
+      void'($sscanf(line, "%s %h %s", command, arg0, name));
+      u_axil.read(AXIL_ADDR_W'(arg0), data);
+      $fwrite(regs_fd, "%s %h\n", name, data);
+      $display("tb: %s (%h) = %h", name, arg0[15:0], data);
+    end else if (command == "expect") begin
+      void'($sscanf(line, "%s %h %h %h", command, arg0, arg1, arg2));
+      expect_reg(AXIL_ADDR_W'(arg0), 32'(arg1), 32'(arg2));
+    end else if (command == "poll") begin
+      void'($sscanf(line, "%s %h %h %h %d", command, arg0, arg1, arg2, arg3));
+      start = u_axil.edge_count;
+      forever begin
+        u_axil.read(AXIL_ADDR_W'(arg0), data);
+        if ((data & 32'(arg2)) == (32'(arg1) & 32'(arg2))) break;
+        if (u_axil.edge_count - start > arg3) begin
+          fail($sformatf("register %h still %h after %0d clocks", arg0[15:0], data, arg3));
+          break;
+        end
+      end
+    end else if (command == "adc") begin
+      void'($sscanf(line, "%s %s", command, name));
+      fork
+        u_adc.play({outdir, "/", name});
+      join_none
+      wait (u_adc.busy);
+    end else if (command == "wait_adc") begin
+      wait (!u_adc.busy);
+      @(posedge clk);
+    end else if (command == "wait_beats") begin
+      void'($sscanf(line, "%s %d", command, arg0));
+      target = arg0;
+
+      // The script must reach the target beat before the source does, or later commands
+      // land at another point of the stream than the check expects
+      if (u_adc.beats_sent > target) begin
+        fail($sformatf(
+             "script late, beat %0d already sent, waiting for %0d", u_adc.beats_sent, target));
+      end
+      while (u_adc.beats_sent < target && u_adc.busy) @(posedge clk);
+      $display("tb: beat %0d reached", target);
+    end else if (command == "wait_clocks") begin
+      void'($sscanf(line, "%s %d", command, arg0));
+      repeat (32'(arg0)) @(posedge clk);
+    end else if (command == "wait_frames") begin
+      void'($sscanf(line, "%s %d %d", command, arg0, arg1));
+      target = arg0;
+      start  = u_axil.edge_count;
+      while (u_chan_sink.frames < target) begin
+        @(posedge clk);
+        if (u_axil.edge_count - start > arg1) begin
+          fail($sformatf("%0d of %0d frames after %0d clocks", u_chan_sink.frames, target, arg1));
+          break;
+        end
+      end
+      $display("tb: %0d frames received", u_chan_sink.frames);
+    end else if (command == "chan_ready") begin
+      void'($sscanf(line, "%s %d %d", command, arg0, arg1));
+      u_chan_sink.set_ready(32'(arg0), 32'(arg1));
+    end else if (command == "chan_record") begin
+      void'($sscanf(line, "%s %s", command, name));
+      u_chan_sink.close_record();
+      u_chan_sink.open_record({outdir, "/", name});
+    end else if (command == "chan_hold") begin
+      void'($sscanf(line, "%s %d", command, arg0));
+      u_chan_sink.hold_low(32'(arg0));
+    end else if (command == "dump_ready") begin
+      void'($sscanf(line, "%s %d %d", command, arg0, arg1));
+      u_dump_sink.set_ready(32'(arg0), 32'(arg1));
+    end else if (command == "mem_latency") begin
+      void'($sscanf(line, "%s %d %d %d", command, arg0, arg1, arg2));
+      u_mem.set_latency(32'(arg0), 32'(arg1), 32'(arg2));
+    end else if (command == "mem_backpressure") begin
+      void'($sscanf(line, "%s %d %d", command, arg0, arg1));
+      u_mem.set_backpressure(32'(arg0), 32'(arg1));
+    end else if (command == "mem_error") begin
+      void'($sscanf(line, "%s %h %h %h", command, arg0, arg1, arg2));
+      u_mem.add_error_range(AXI_ADDR_W'(arg0), AXI_ADDR_W'(arg1), 2'(arg2));
+    end else if (command == "dump") begin
+      void'($sscanf(line, "%s %h %h %s", command, arg0, arg1, name));
+      u_mem.dump_range(AXI_ADDR_W'(arg0), arg1, {outdir, "/", name});
+    end else if (command == "axil_timing") begin
+      void'($sscanf(line, "%s %d %d", command, arg0, arg1));
+      u_axil.set_timing(32'(arg0), 32'(arg1));
+    end else if (command == "reset") begin
+      void'($sscanf(line, "%s %d", command, arg0));
+      apply_reset(32'(arg0));
+      @(posedge clk);
+    end else if (command == "reset_access") begin
+      void'($sscanf(line, "%s %d %h %h", command, arg0, arg1, arg2));
+      reset_with_access(32'(arg0), AXIL_ADDR_W'(arg1), 32'(arg2));
+    end else if (command == "expect_irq") begin
+      void'($sscanf(line, "%s %d", command, arg0));
+      repeat (2) @(posedge clk);
+      if (irq_global !== arg0[0]) begin
+        fail($sformatf("o_irq_global is %b, expected %0d", irq_global, arg0[0]));
+      end else begin
+        $display("tb: o_irq_global = %0d as expected", arg0[0]);
+      end
+    end else if (command == "stats") begin
+      $fwrite(regs_fd, "mem_bytes_written %0d\n", u_mem.bytes_written);
+      $fwrite(regs_fd, "mem_write_bursts %0d\n", u_mem.write_bursts);
+      $fwrite(regs_fd, "mem_reads_peak %0d\n", u_mem.reads_peak);
+      $fwrite(regs_fd, "mem_writes_peak %0d\n", u_mem.writes_peak);
+      $fwrite(regs_fd, "chan_beats %0d\n", u_chan_sink.beats);
+      $fwrite(regs_fd, "chan_frames %0d\n", u_chan_sink.frames);
+      $fwrite(regs_fd, "dump_beats %0d\n", u_dump_sink.beats);
+      $display("tb: memory %0d bytes written, %0d channel frames, %0d dump beats",
+               u_mem.bytes_written, u_chan_sink.frames, u_dump_sink.beats);
+    end else begin
+      fail($sformatf("unknown script command '%s'", command));
+    end
+  endtask
+
+  // Run the test script from the output folder
+  task automatic run_script(input string name);
+    int fd;
+    string line;
+    int unsigned lines;
+    fd = $fopen({outdir, "/", name}, "r");
+    if (fd == 0) begin
+      fail($sformatf("cannot open %s/%s", outdir, name));
+      return;
+    end
+    lines = 0;
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      if (line.len() > 0 && line[line.len()-1] == "\n") line = line.substr(0, line.len() - 2);
+      run_line(line);
+      lines++;
+      if (lines % 2000 == 0) $display("tb: script line %0d", lines);
+    end
+    $fclose(fd);
+  endtask
+
+  // Main sequence
+  initial begin
+    script_errors = 0;
+    outdir = plusarg_outdir();
+    regs_fd = $fopen({outdir, "/regs_out.txt"}, "w");
+    u_chan_sink.open_record({outdir, "/chan.txt"});
+    u_dump_sink.open_record({outdir, "/dump_stream.txt"});
+
+    repeat (2) @(posedge clk);
+    apply_reset(RESET_CLOCKS);
+    @(posedge clk);
+    $display("tb: reset released, running %s/script.txt", outdir);
+
+    run_script("script.txt");
+    repeat (4) @(posedge clk);
+
+    u_chan_sink.close_record();
+    u_dump_sink.close_record();
+    $fclose(regs_fd);
+
+    // Verdict from every checker
+    if (script_errors == 0 && u_mem.error_count == 0 && u_axil.error_count == 0 &&
+        u_chan_sink.error_count == 0 && u_dump_sink.error_count == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $error("script %0d, memory %0d, control %0d, channel %0d, dump %0d errors", script_errors,
+             u_mem.error_count, u_axil.error_count, u_chan_sink.error_count,
+             u_dump_sink.error_count);
+      $display("TEST FAILED");
+    end
+    $finish;
+  end
+
+  // Reset history for the quiet-port rule
+  logic rst_n_d1;
+  logic rst_n_d2;
+  initial begin
+    rst_n_d1 = 1'b1;
+    rst_n_d2 = 1'b1;
+  end
+  always @(posedge clk) begin
+    rst_n_d1 <= rst_n;
+    rst_n_d2 <= rst_n_d1;
+  end
+
+  logic ports_quiet;
+  assign ports_quiet = !chan_tvalid && !dump_tvalid && !awvalid && !wvalid && !bready &&
+      !arvalid && !rready && !axil_awready && !axil_wready && !axil_bvalid && !axil_arready &&
+      !axil_rvalid;
+
+  // Every valid and ready output low in reset and in the first clock after it
+  assert property (@(posedge clk) !rst_n_d1 |-> ports_quiet)
+  else
+    $error(
+        "tb: handshake output high in reset or the first clock after it (chan %b dump %b aw %b w %b b %b ar %b r %b, control aw %b w %b b %b ar %b r %b)",
+        chan_tvalid,
+        dump_tvalid,
+        awvalid,
+        wvalid,
+        bready,
+        arvalid,
+        rready,
+        axil_awready,
+        axil_wready,
+        axil_bvalid,
+        axil_arready,
+        axil_rvalid
+    );
+
+  // No unknown handshake outputs out of reset
+  assert property (@(posedge clk) rst_n_d1 && rst_n_d2 |-> !$isunknown(
+      {
+        chan_tvalid,
+        dump_tvalid,
+        awvalid,
+        wvalid,
+        bready,
+        arvalid,
+        rready,
+        axil_awready,
+        axil_wready,
+        axil_bvalid,
+        axil_arready,
+        axil_rvalid,
+        irq_global
+      }
+  ))
+  else $error("tb: unknown value on a handshake or interrupt output");
+
+endmodule

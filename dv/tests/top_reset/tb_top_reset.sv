@@ -1,0 +1,7 @@
+// Top-level reset test
+
+module tb_top_reset;
+
+  tb_top tb ();
+
+endmodule

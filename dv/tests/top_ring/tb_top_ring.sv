@@ -1,0 +1,7 @@
+// Top-level ring test
+
+module tb_top_ring;
+
+  tb_top tb ();
+
+endmodule

@@ -1,0 +1,7 @@
+// Top-level smoke test
+
+module tb_top_smoke;
+
+  tb_top tb ();
+
+endmodule
