@@ -3,6 +3,7 @@
 
 import argparse
 import configparser
+import hashlib
 import os
 import re
 import shlex
@@ -49,6 +50,7 @@ class Test:
         self.seeds = [int(seed) for seed in self.keys.get("seeds", "1").split()]
         self.cycles = int(self.keys.get("cycles", "1000000"))
         self.timeout = int(self.keys.get("timeout", str(DEFAULT_TIMEOUT)))
+        self.plusargs = self.keys.get("plusargs", "")
         if self.top and not self.files:
             raise ValueError(f"{cfg_path}: top= needs files=")
         if not self.top and not self.check:
@@ -131,6 +133,7 @@ class Runner:
         self.build_root = (ROOT / args.build_dir).resolve()
         self.results = []
         self.results_lock = threading.Lock()
+        self.builds = {}
 
     def record(self, test, sim, seed, passed, detail, log_path):
         label = f"{test.name} [{sim} seed {seed}]"
@@ -166,7 +169,7 @@ class Runner:
         values["random_state"] = ""
         if test.dut and self.simulators[sim]["random_state"]:
             values["random_state"] = self.simulators[sim]["random_state"].format(**values)
-        values["plusargs"] = f"+outdir={outdir} +seed={seed} +max_cycles={test.cycles}"
+        values["plusargs"] = f"+outdir={outdir} +seed={seed} +max_cycles={test.cycles} {test.plusargs}".strip()
         return values
 
     def generate(self, test, seed, outdir, log_dir):
@@ -191,14 +194,26 @@ class Runner:
             ok, detail = self.check(test, seed, outdir, outdir)
         self.record(test, CHECK_ONLY, seed, ok, detail, outdir / "check.log")
 
+    def build_dir(self, test, sim):
+        """Tests with the same top and file list share one build per simulator."""
+        digest = hashlib.sha1(f"{test.top}\n{test.files}".encode()).hexdigest()[:10]
+        return self.build_root / "_builds" / f"{sim}-{test.top}-{digest}"
+
     def build(self, test, sim):
-        """Build a simulator's executable once for all seeds, return True on success."""
+        """Build a simulator's executable once for all tests and seeds that share it."""
         config = self.simulators[sim]
-        build_dir = self.build_root / test.name / sim
-        build_dir.mkdir(parents=True, exist_ok=True)
-        values = self.format_map(test, sim, 0, build_dir, build_dir)
-        report(f"build {test.name} [{sim}]")
-        code, _ = run_command(config["build"].format(**values), build_dir / "build.log", self.args.build_timeout)
+        build_dir = self.build_dir(test, sim)
+        with self.results_lock:
+            entry = self.builds.setdefault(build_dir, [threading.Lock(), None])
+        with entry[0]:
+            if entry[1] is None:
+                build_dir.mkdir(parents=True, exist_ok=True)
+                values = self.format_map(test, sim, 0, build_dir, build_dir)
+                report(f"build {test.top} [{sim}]")
+                code, _ = run_command(config["build"].format(**values), build_dir / "build.log",
+                                      self.args.build_timeout)
+                entry[1] = code
+        code = entry[1]
         if code != 0:
             for seed in test.seeds:
                 self.record(test, sim, seed, False, f"build exited {code}", build_dir / "build.log")
@@ -207,8 +222,8 @@ class Runner:
 
     def run_seed(self, test, sim, seed):
         config = self.simulators[sim]
-        build_dir = self.build_root / test.name / sim
-        outdir = build_dir / f"seed{seed}"
+        build_dir = self.build_dir(test, sim) if config["build"] else self.build_root / test.name / sim
+        outdir = self.build_root / test.name / sim / f"seed{seed}"
         outdir.mkdir(parents=True, exist_ok=True)
         ok, detail = self.generate(test, seed, outdir, outdir)
         log_path = outdir / "sim.log"

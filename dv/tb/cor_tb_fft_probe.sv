@@ -22,10 +22,14 @@ module cor_tb_fft_probe
   int y_i;
   int y_q;
 
+  // Open the record only for tests that ask for it with +fft_probe
   initial begin
     beats = 0;
-    probe_fd = $fopen({plusarg_outdir(), "/fft.txt"}, "w");
-    if (probe_fd == 0) $error("probe: cannot open fft.txt");
+    probe_fd = 0;
+    if ($test$plusargs("fft_probe")) begin
+      probe_fd = $fopen({plusarg_outdir(), "/fft.txt"}, "w");
+      if (probe_fd == 0) $error("probe: cannot open fft.txt");
+    end
   end
 
   // Record every beat as frame, sof, eof and the 18-bit values in decimal

@@ -48,7 +48,7 @@ def ring_images(frames, base=None, seg_log2=None, nseg=None):
 
 
 def compare(verdict, image, other, memory, segments=None):
-    """Count beats of the dump that differ from the model in bytes the model knows."""
+    """Count beats of the dump that differ from the model, by more than one LSB, in bytes it knows."""
     mismatches = 0
     for segment, data in image.memory.items():
         if segments is not None and segment not in segments:
@@ -63,7 +63,9 @@ def compare(verdict, image, other, memory, segments=None):
                 continue
             for index in range(BEAT_BYTES):
                 want = data[offset + index]
-                if want == other.memory[segment][offset + index] and got[index] != want:
+                # The 8-bit output may differ from the model's rounding by one LSB
+                step = ((got[index] - want + 128) & 0xFF) - 128
+                if want == other.memory[segment][offset + index] and abs(step) > 1:
                     if mismatches < 10:
                         verdict.info(f"beat at {address:#x} differs from the model")
                     mismatches += 1

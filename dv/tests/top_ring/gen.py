@@ -17,6 +17,9 @@ RING_BASE = 0x12_0040_0000
 SEG_LOG2 = 16
 NSEG = 2
 
+# Enabling the ring clears its 1,024-entry segment table first
+RING_CLEAR_CLOCKS = 1100
+
 
 def stimulus(seed):
     rng = np.random.default_rng(7000 + seed)
@@ -44,6 +47,8 @@ def main():
     script.write(io.RING_BASE_HI, RING_BASE >> 32)
     script.write(io.RING_SEG, SEG_LOG2 | (NSEG << 16))
     script.write(io.RING_CTRL, 1)
+    script.log("wait for the segment table clear")
+    script.add("wait_clocks", RING_CLEAR_CLOCKS)
     script.expect(io.RING_STATUS, 0, 0x6)
     script.add("adc", "beats.txt")
     script.add("wait_adc")

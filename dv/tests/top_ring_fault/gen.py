@@ -13,6 +13,9 @@ ring_gen = io.load_script("top_ring", "gen")
 FRAMES = 100
 RESP_SLVERR = 2
 
+# Enabling the ring clears its 1,024-entry segment table first
+RING_CLEAR_CLOCKS = 1100
+
 
 def stimulus(seed):
     """The ring test's stream and ring, cut to FRAMES frames."""
@@ -41,6 +44,8 @@ def main():
     script.write(io.RING_BASE_HI, ring_gen.RING_BASE >> 32)
     script.write(io.RING_SEG, ring_gen.SEG_LOG2 | (ring_gen.NSEG << 16))
     script.write(io.RING_CTRL, 1)
+    script.log("wait for the segment table clear")
+    script.add("wait_clocks", RING_CLEAR_CLOCKS)
     script.add("adc", "beats.txt")
     script.add("wait_adc")
     script.add("wait_clocks", 4000)

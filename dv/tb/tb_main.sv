@@ -1,6 +1,6 @@
-// Top-level cw overflow test
+// Top-level test harness
 
-module tb_top_cw_overflow;
+module tb_main;
 
   tb_top tb ();
 
