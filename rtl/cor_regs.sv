@@ -131,6 +131,7 @@ module cor_regs
   logic chan_req_r;
   logic chan_pend_r;
   logic active_wait_r;
+  logic chan_later_r;
   logic chan_refused_r;
   cor_commit_e chan_reason_r;
   logic chan_busy;
@@ -352,6 +353,7 @@ module cor_regs
       chan_pend_r <= 1'b0;
       chan_refused_r <= 1'b0;
       chan_reason_r <= COMMIT_OK;
+      chan_later_r <= 1'b0;
     end else begin
       chan_commit_r <= chan_done && admit_accept;
       if (chan_done) begin
@@ -371,12 +373,20 @@ module cor_regs
         chan_pend_r <= 1'b0;
       end
 
-      if (chan_done) begin
-        chan_refused_r <= !admit_accept;
-        chan_reason_r  <= admit_result;
-      end else if (chan_busy_refuse) begin
+      // A commit refused as busy is later in bus order than the one being
+      // checked, so its result stays in the status when that check ends.
+      if (chan_busy_refuse) begin
         chan_refused_r <= 1'b1;
         chan_reason_r  <= COMMIT_BUSY;
+      end else if (chan_done && !chan_later_r) begin
+        chan_refused_r <= !admit_accept;
+        chan_reason_r  <= admit_result;
+      end
+
+      if (chan_done) begin
+        chan_later_r <= 1'b0;
+      end else if (chan_busy_refuse && chan_req_r) begin
+        chan_later_r <= 1'b1;
       end
     end
   end
