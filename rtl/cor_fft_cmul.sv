@@ -32,10 +32,12 @@ module cor_fft_cmul
                                                   logic [TW_W-1:0] multiplier, int first_row);
     logic [PROD_W-1:0] total;
     logic [PROD_W-1:0] row;
+    logic [PROD_W-1:0] correction;
     logic partial;
     total = '0;
     for (int row_index = first_row; row_index < first_row + GROUP_ROWS; row_index++) begin
       row = '0;
+      correction = '0;
       for (int column = 0; column < TW_W; column++) begin
         partial = multiplicand[row_index] & multiplier[column];
         if ((row_index == FFT_W - 1) != (column == TW_W - 1)) begin
@@ -44,10 +46,12 @@ module cor_fft_cmul
         if (row_index + column >= MUL_DROP_COLS) begin
           row[row_index+column] = partial;
         end else if (row_index + column == MUL_DROP_COLS - 1) begin
-          row[MUL_DROP_COLS] = partial;
+          correction[MUL_DROP_COLS] = partial;
         end
       end
-      total = total + row;
+      // Add the correction bit on its own, because the row's kept bit of
+      // the same column already sits in that place
+      total = total + row + correction;
     end
     return total;
   endfunction

@@ -47,19 +47,37 @@ package cor_fft_pkg;
     return (value + half) >>> shift;
   endfunction
 
-  // Add or subtract two samples, then halve with rounding half up or clamp.
-  // A halved sum always fits, so only the unscaled result is clamped.
+  // Halve with round half to even, adding bit 1 so that an odd value moves
+  // toward the even neighbour
+  function automatic logic signed [FFT_W+1:0] round_even_shift1(logic signed [FFT_W+1:0] value);
+    logic signed [FFT_W+1:0] nudge;
+    nudge = {{(FFT_W + 1) {1'b0}}, value[1]};
+    return (value + nudge) >>> 1;
+  endfunction
+
+  // Clear the low bit of a value rounded half up when the dropped bits were
+  // exactly one half, which turns the result into round half to even
+  function automatic wide_t round_even_fix(wide_t shifted, logic tie);
+    return {shifted[WIDE_W-1:1], shifted[0] & !tie};
+  endfunction
+
+  // Add or subtract two samples, then halve with round half to even or clamp
   function automatic logic [FFT_W:0] add_scaled(
       logic signed [FFT_W-1:0] first, logic signed [FFT_W-1:0] second, logic subtract, logic scale);
-    logic signed [FFT_W:0] total;
-    total = subtract ? (FFT_W + 1)'(first) - (FFT_W + 1)'(second) : (FFT_W + 1)'(first) + (FFT_W + 1)'(second);
-    if (scale) begin
-      return {1'b0, FFT_W'((total + (FFT_W + 1)'(1)) >>> 1)};
+    localparam logic signed [FFT_W+1:0] HALVED_OVER = (FFT_W + 2)'((1 << FFT_W) - 1);
+    logic signed [FFT_W+1:0] total;
+    logic signed [FFT_W-1:0] halved;
+    total = subtract ? (FFT_W + 2)'(first) - (FFT_W + 2)'(second) : (FFT_W + 2)'(first) + (FFT_W + 2)'(second);
+    if (!scale) begin
+      return clamp(wide_t'(total));
     end
-    if (total[FFT_W] != total[FFT_W-1]) begin
-      return {1'b1, total[FFT_W], {(FFT_W - 1) {!total[FFT_W]}}};
+    // Clamp the one halved value past the top, 2^17 from the difference of the
+    // two extremes, with a compare on the sum to keep it off the rounding carry
+    if (total == HALVED_OVER) begin
+      return {1'b1, 1'b0, {(FFT_W - 1) {1'b1}}};
     end
-    return {1'b0, total[FFT_W-1:0]};
+    halved = FFT_W'(round_even_shift1(total));
+    return {1'b0, halved};
   endfunction
 
   // Rotate by -j, clamping the negated part

@@ -90,6 +90,8 @@ module cor_fft_r3
   long_iq_t [NUM_POL-1:0][FFT_LANES-1:0] y1_wide_r;
   long_iq_t [NUM_POL-1:0][FFT_LANES-1:0] y2_wide_r;
   logic [2:0] mark_r;
+  logic [5:0] shift;
+  wide_t dropped_mask;
   fft_word_t y0_out;
   fft_word_t y1_out;
   fft_word_t y2_out;
@@ -185,7 +187,7 @@ module cor_fft_r3
   end
 
   // Form y1 = t2 - j t3 and y2 = t2 + j t3, in units of 2^-CONST_FRAC, with
-  // the rounding half already added so that the last step only shifts
+  // the rounding half already added so that the last step needs no adder
   assign round_half = long_t'(1) <<< (CONST_FRAC - 1 + int'(i_scale));
 
   always_ff @(posedge clk) begin
@@ -206,30 +208,37 @@ module cor_fft_r3
     mark_r[2] <= mark_r[1];
   end
 
-  // Scale and clamp
+  // Scale, round half to even and clamp
+  assign shift = 6'(CONST_FRAC) + 6'(i_scale);
+  assign dropped_mask = (wide_t'(1) <<< shift) - wide_t'(1);
+
+  function automatic logic [FFT_W:0] fit_part(long_t value, logic [5:0] amount, wide_t mask);
+    wide_t extended;
+    extended = wide_t'(value);
+    return clamp(round_even_fix(extended >>> amount, (extended & mask) == '0));
+  endfunction
+
   always_comb begin
-    logic [5:0] shift;
     logic [FFT_W:0] fit;
-    shift = 6'(CONST_FRAC) + 6'(i_scale);
     y_sat = 1'b0;
     for (int pol = 0; pol < NUM_POL; pol++) begin
       for (int lane = 0; lane < FFT_LANES; lane++) begin
-        fit = clamp(wide_t'(y0_wide_r[pol][lane].i) >>> shift);
+        fit = fit_part(y0_wide_r[pol][lane].i, shift, dropped_mask);
         y0_out.smp[pol][lane].i = fit[FFT_W-1:0];
         y_sat = y_sat | fit[FFT_W];
-        fit = clamp(wide_t'(y0_wide_r[pol][lane].q) >>> shift);
+        fit = fit_part(y0_wide_r[pol][lane].q, shift, dropped_mask);
         y0_out.smp[pol][lane].q = fit[FFT_W-1:0];
         y_sat = y_sat | fit[FFT_W];
-        fit = clamp(wide_t'(y1_wide_r[pol][lane].i) >>> shift);
+        fit = fit_part(y1_wide_r[pol][lane].i, shift, dropped_mask);
         y1_out.smp[pol][lane].i = fit[FFT_W-1:0];
         y_sat = y_sat | fit[FFT_W];
-        fit = clamp(wide_t'(y1_wide_r[pol][lane].q) >>> shift);
+        fit = fit_part(y1_wide_r[pol][lane].q, shift, dropped_mask);
         y1_out.smp[pol][lane].q = fit[FFT_W-1:0];
         y_sat = y_sat | fit[FFT_W];
-        fit = clamp(wide_t'(y2_wide_r[pol][lane].i) >>> shift);
+        fit = fit_part(y2_wide_r[pol][lane].i, shift, dropped_mask);
         y2_out.smp[pol][lane].i = fit[FFT_W-1:0];
         y_sat = y_sat | fit[FFT_W];
-        fit = clamp(wide_t'(y2_wide_r[pol][lane].q) >>> shift);
+        fit = fit_part(y2_wide_r[pol][lane].q, shift, dropped_mask);
         y2_out.smp[pol][lane].q = fit[FFT_W-1:0];
         y_sat = y_sat | fit[FFT_W];
       end

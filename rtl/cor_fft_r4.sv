@@ -21,79 +21,136 @@ module cor_fft_r4
 );
 
   localparam int LATENCY = 3;
+  localparam int MID_W = FFT_W + 2;
+  localparam int SUM_W = FFT_W + 3;
 
-  typedef logic [$bits(fft_word_t):0] marked_word_t;
+  // Stage 10 results in units of half an LSB, so that the pair of stages
+  // rounds once, with room for the -j negation
+  typedef logic signed [MID_W-1:0] mid_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
 
-  // Pair lanes at a fixed distance, sum to the lower lane
-  function automatic marked_word_t butterfly(fft_word_t value, int distance, logic scale);
-    fft_word_t result;
-    logic saturated;
+  typedef struct packed {
+    mid_t q;
+    mid_t i;
+  } mid_iq_t;
+
+  typedef mid_iq_t [NUM_POL-1:0][FFT_LANES-1:0] mid_samples_t;
+
+  // Keep a stage 10 sum whole when it is halved, or clamp it when it is not
+  function automatic logic [MID_W:0] half_units(mid_t total, logic scale);
     logic [FFT_W:0] fit;
-    int upper;
-    saturated = 1'b0;
-    result = value;
-    for (int pol = 0; pol < NUM_POL; pol++) begin
-      for (int lane = 0; lane < FFT_LANES; lane++) begin
-        if ((lane & distance) == 0) begin
-          upper = lane + distance;
-          fit = add_scaled(value.smp[pol][lane].i, value.smp[pol][upper].i, 1'b0, scale);
-          result.smp[pol][lane].i = fit[FFT_W-1:0];
-          saturated = saturated | fit[FFT_W];
-          fit = add_scaled(value.smp[pol][lane].q, value.smp[pol][upper].q, 1'b0, scale);
-          result.smp[pol][lane].q = fit[FFT_W-1:0];
-          saturated = saturated | fit[FFT_W];
-          fit = add_scaled(value.smp[pol][lane].i, value.smp[pol][upper].i, 1'b1, scale);
-          result.smp[pol][upper].i = fit[FFT_W-1:0];
-          saturated = saturated | fit[FFT_W];
-          fit = add_scaled(value.smp[pol][lane].q, value.smp[pol][upper].q, 1'b1, scale);
-          result.smp[pol][upper].q = fit[FFT_W-1:0];
-          saturated = saturated | fit[FFT_W];
-        end
-      end
+    if (scale) begin
+      return {1'b0, total};
     end
-    result.sat = value.sat | saturated;
-    return {saturated, result};
+    fit = clamp(wide_t'(total));
+    return {fit[FFT_W], mid_t'(signed'(fit[FFT_W-1:0])) <<< 1};
   endfunction
 
-  marked_word_t first;
-  marked_word_t second;
-  fft_word_t first_r;
+  // Drop the half-LSB bit and the stage 11 shift, the rounding half being
+  // already added, then round half to even and clamp
+  function automatic logic [FFT_W:0] final_fit(sum_t total, logic scale);
+    wide_t extended;
+    logic  tie;
+    extended = wide_t'(total);
+    tie = scale ? (extended[1:0] == 2'b00) : !extended[0];
+    return clamp(round_even_fix(extended >>> (scale ? 2 : 1), tie));
+  endfunction
+
+  mid_samples_t first;
+  logic first_sat;
+  mid_samples_t first_r;
   logic first_sat_r;
-  fft_word_t turned_r;
-  logic turned_sat_r;
+  logic first_mark_r;
+  mid_samples_t turned_r;
+  logic turned_mark_r;
+  mid_t round_half;
+  fft_word_t second;
+  logic second_sat;
   logic [LATENCY-1:0] valid_r;
   logic [LATENCY-1:0] sof_r;
   logic [LATENCY-1:0][POS_W-1:0] pos_r;
   logic [LATENCY-1:0][SUB_W-1:0] sub_r;
 
   // Run stage 10, span 2
-  assign first = butterfly(i_data, 2, i_scale[0]);
-
-  always_ff @(posedge clk) begin
-    first_r <= first[$bits(fft_word_t)-1:0];
-    first_sat_r <= first[$bits(fft_word_t)];
+  always_comb begin
+    logic [MID_W:0] part;
+    first = '0;
+    first_sat = 1'b0;
+    for (int pol = 0; pol < NUM_POL; pol++) begin
+      for (int lane = 0; lane < 2; lane++) begin
+        part = half_units(mid_t'(i_data.smp[pol][lane].i) + mid_t'(i_data.smp[pol][lane+2].i),
+                          i_scale[0]);
+        first[pol][lane].i = part[MID_W-1:0];
+        first_sat = first_sat | part[MID_W];
+        part = half_units(mid_t'(i_data.smp[pol][lane].q) + mid_t'(i_data.smp[pol][lane+2].q),
+                          i_scale[0]);
+        first[pol][lane].q = part[MID_W-1:0];
+        first_sat = first_sat | part[MID_W];
+        part = half_units(mid_t'(i_data.smp[pol][lane].i) - mid_t'(i_data.smp[pol][lane+2].i),
+                          i_scale[0]);
+        first[pol][lane+2].i = part[MID_W-1:0];
+        first_sat = first_sat | part[MID_W];
+        part = half_units(mid_t'(i_data.smp[pol][lane].q) - mid_t'(i_data.smp[pol][lane+2].q),
+                          i_scale[0]);
+        first[pol][lane+2].q = part[MID_W-1:0];
+        first_sat = first_sat | part[MID_W];
+      end
+    end
   end
 
-  // Rotate lane 3 by -j
   always_ff @(posedge clk) begin
-    logic [IQ18_W:0] rotated;
-    logic saturated;
-    turned_r <= first_r;
-    saturated = 1'b0;
+    first_r <= first;
+    first_sat_r <= first_sat;
+    first_mark_r <= i_data.sat | first_sat;
+  end
+
+  // Rotate lane 3 by -j and add the rounding half to lanes 0 and 2, which
+  // enter both outputs of their stage 11 butterfly with a plus sign
+  assign round_half = i_scale[1] ? mid_t'(2) : mid_t'(1);
+
+  always_ff @(posedge clk) begin
     for (int pol = 0; pol < NUM_POL; pol++) begin
-      rotated = rotate_minus_j(first_r.smp[pol][3]);
-      turned_r.smp[pol][3] <= rotated[IQ18_W-1:0];
-      saturated = saturated | rotated[IQ18_W];
+      turned_r[pol][0].i <= first_r[pol][0].i + round_half;
+      turned_r[pol][0].q <= first_r[pol][0].q + round_half;
+      turned_r[pol][1]   <= first_r[pol][1];
+      turned_r[pol][2].i <= first_r[pol][2].i + round_half;
+      turned_r[pol][2].q <= first_r[pol][2].q + round_half;
+      turned_r[pol][3].i <= first_r[pol][3].q;
+      turned_r[pol][3].q <= -first_r[pol][3].i;
     end
-    turned_r.sat <= first_r.sat | saturated;
-    turned_sat_r <= saturated;
+    turned_mark_r <= first_mark_r;
   end
 
   // Run stage 11, span 1
-  assign second = butterfly(turned_r, 1, i_scale[1]);
+  always_comb begin
+    logic [FFT_W:0] fit;
+    second = '0;
+    second_sat = 1'b0;
+    for (int pol = 0; pol < NUM_POL; pol++) begin
+      for (int lane = 0; lane < FFT_LANES; lane += 2) begin
+        fit =
+            final_fit(sum_t'(turned_r[pol][lane].i) + sum_t'(turned_r[pol][lane+1].i), i_scale[1]);
+        second.smp[pol][lane].i = fit[FFT_W-1:0];
+        second_sat = second_sat | fit[FFT_W];
+        fit =
+            final_fit(sum_t'(turned_r[pol][lane].q) + sum_t'(turned_r[pol][lane+1].q), i_scale[1]);
+        second.smp[pol][lane].q = fit[FFT_W-1:0];
+        second_sat = second_sat | fit[FFT_W];
+        fit =
+            final_fit(sum_t'(turned_r[pol][lane].i) - sum_t'(turned_r[pol][lane+1].i), i_scale[1]);
+        second.smp[pol][lane+1].i = fit[FFT_W-1:0];
+        second_sat = second_sat | fit[FFT_W];
+        fit =
+            final_fit(sum_t'(turned_r[pol][lane].q) - sum_t'(turned_r[pol][lane+1].q), i_scale[1]);
+        second.smp[pol][lane+1].q = fit[FFT_W-1:0];
+        second_sat = second_sat | fit[FFT_W];
+      end
+    end
+    second.sat = turned_mark_r | second_sat;
+  end
 
   always_ff @(posedge clk) begin
-    o_data <= second[$bits(fft_word_t)-1:0];
+    o_data <= second;
   end
 
   // Report saturation
@@ -102,7 +159,7 @@ module cor_fft_r4
       o_sat <= '0;
     end else begin
       o_sat[0] <= valid_r[0] && first_sat_r;
-      o_sat[1] <= valid_r[1] && (turned_sat_r || second[$bits(fft_word_t)]);
+      o_sat[1] <= valid_r[1] && second_sat;
     end
   end
 

@@ -8,10 +8,12 @@ import numpy as np
 
 SIZES = [256, 512, 768, 1024, 1536, 2048, 3072, 4096]
 BUDGET_DBC = -70.0
+# Frames at the channelizer's own level, checked against the channel accuracy limit
+LEVEL_BUDGET_DBC = -60.0
 FULL_SCALE = 1 << 17
 LANES = 4
 LOST_BEFORE_RESET = 4
-KINDS = ["noise", "tone", "dc", "cw", "noise_alt", "edge"]
+KINDS = ["noise", "tone", "dc", "cw", "noise_alt", "edge", "level"]
 
 
 def read_stimulus(path):
@@ -146,8 +148,9 @@ def main():
         level = 10 * np.log10(max(error_power, 1e-30) / signal_power)
         key = (size, reference["kind"])
         results.setdefault(key, []).append(level)
-        if level > BUDGET_DBC:
-            problems.append(f"frame {number} ({size}) error {level:.1f} dBc above {BUDGET_DBC} dBc")
+        budget = LEVEL_BUDGET_DBC if reference["kind"] == "level" else BUDGET_DBC
+        if level > budget:
+            problems.append(f"frame {number} ({size}) error {level:.1f} dBc above {budget} dBc")
 
     for frame in stimulus:
         if frame["frame"] not in seen and frame["frame"] not in may_be_lost:
@@ -164,7 +167,7 @@ def main():
 
     print("check: worst error per size, dBc")
     for size in SIZES:
-        row = "  ".join(f"{kind} {max(results[(size, kind)]):7.1f}" for kind in ("noise", "noise_alt", "tone")
+        row = "  ".join(f"{kind} {max(results[(size, kind)]):7.1f}" for kind in ("noise", "noise_alt", "tone", "level")
                         if (size, kind) in results)
         print(f"check: {size:5d}  {row}")
     print(f"check: saturation stages seen {sat_union:#06x}")

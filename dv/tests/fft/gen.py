@@ -9,8 +9,10 @@ import numpy as np
 SIZES = [256, 512, 768, 1024, 1536, 2048, 3072, 4096]
 FULL_SCALE = 1 << 17
 NOISE_RMS = FULL_SCALE / 10
+LEVEL_TONE = 18000
+LEVEL_NOISE_RMS = 2000
 TONE_AMPLITUDE = FULL_SCALE - 64
-KINDS = ["noise", "tone", "dc", "cw", "noise_alt", "edge"]
+KINDS = ["noise", "tone", "dc", "cw", "noise_alt", "edge", "level"]
 
 
 def mode_code(size):
@@ -41,6 +43,13 @@ def schedule(size, kind):
             scale |= 2
         for stage in stages:
             scale |= 1 << (2 + stage)
+    elif kind == "level":
+        # Halve in every stage but the first radix-2 one, as the channelizer
+        # does, which leaves the output about 10 bits above the rounding
+        if radix3:
+            scale |= 2
+        for stage in stages[1:]:
+            scale |= 1 << (2 + stage)
     return scale
 
 
@@ -50,6 +59,24 @@ def clip(values):
 
 def noise(rng, size):
     return [clip(rng.normal(0, NOISE_RMS, size)) + 1j * clip(rng.normal(0, NOISE_RMS, size)) for _ in range(2)]
+
+
+def level(rng, size):
+    """Three tones off the bin centres in light noise, like a filter bank output.
+
+    The magnitude stays near 3 x LEVEL_TONE at most, so the one unscaled stage
+    stays clear of the clamp.
+    """
+    result = []
+    index = np.arange(size)
+    for _ in range(2):
+        values = rng.normal(0, LEVEL_NOISE_RMS, size) + 1j * rng.normal(0, LEVEL_NOISE_RMS, size)
+        for _ in range(3):
+            bin_place = rng.uniform(0, size)
+            phase = rng.uniform(0, 2 * np.pi)
+            values = values + LEVEL_TONE * np.exp(1j * (2 * np.pi * bin_place * index / size + phase))
+        result.append(clip(values.real) + 1j * clip(values.imag))
+    return result
 
 
 def tone(rng, size, amplitude):
@@ -96,6 +123,7 @@ def main():
         add(size, "tone", tone(rng, size, TONE_AMPLITUDE))
         add(size, "tone", tone(rng, size, TONE_AMPLITUDE))
         add(size, "noise_alt", noise(rng, size))
+        add(size, "level", level(rng, size))
 
     # Full-scale tones with no scaling must clamp
     dc_size = SIZES[(seed + 3) % len(SIZES)]
