@@ -89,7 +89,6 @@ module cor_fft_r3
   long_iq_t [NUM_POL-1:0][FFT_LANES-1:0] y0_wide_r;
   long_iq_t [NUM_POL-1:0][FFT_LANES-1:0] y1_wide_r;
   long_iq_t [NUM_POL-1:0][FFT_LANES-1:0] y2_wide_r;
-  logic [2:0] mark_r;
   logic [5:0] shift;
   wide_t dropped_mask;
   fft_word_t y0_out;
@@ -166,7 +165,6 @@ module cor_fft_r3
         d_r[pol][lane][1] <= sum_t'(bank_b_data.smp[pol][lane].q) - sum_t'(in_data_r[0].smp[pol][lane].q);
       end
     end
-    mark_r[0] <= bank_a_data.sat | bank_b_data.sat | in_data_r[0].sat;
   end
 
   // Form y0, 2a - t1 and the partial constant products
@@ -183,7 +181,6 @@ module cor_fft_r3
         t3_part_r[pol][lane][1].q <= scale_digits(d_r[pol][lane][1], SPLIT, SQRT3_HALF_DIGITS);
       end
     end
-    mark_r[1] <= mark_r[0];
   end
 
   // Form y1 = t2 - j t3 and y2 = t2 + j t3, in units of 2^-CONST_FRAC, with
@@ -205,7 +202,6 @@ module cor_fft_r3
         y2_wide_r[pol][lane].q <= (t2_r[pol][lane].q <<< (CONST_FRAC - 1)) + t3_i + round_half;
       end
     end
-    mark_r[2] <= mark_r[1];
   end
 
   // Scale, round half to even and clamp
@@ -243,9 +239,9 @@ module cor_fft_r3
         y_sat = y_sat | fit[FFT_W];
       end
     end
-    y0_out.sat = mark_r[2] | y_sat;
-    y1_out.sat = mark_r[2] | y_sat;
-    y2_out.sat = mark_r[2] | y_sat;
+    y0_out.sat = y_sat;
+    y1_out.sat = y_sat;
+    y2_out.sat = y_sat;
   end
 
   always_ff @(posedge clk) begin

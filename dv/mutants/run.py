@@ -99,7 +99,7 @@ def judge(code, output, copy, test):
         return "timeout", "wall-clock limit reached"
     if any(BUILD_FAIL.search(line) for line in failures):
         return "no-build", next(line for line in failures if BUILD_FAIL.search(line))
-    if not (copy / "build" / "tests" / test / "verilator" / "obj" / "sim").is_file():
+    if not any((copy / "build" / "tests" / "_builds").glob("verilator-*/obj/sim")):
         return "no-build", "no simulator executable was built"
     if inner_timeout(copy, test):
         return "timeout", "a simulation hit the runner's time limit"

@@ -321,6 +321,88 @@ module tb_ring_mem;
     if (fetch_outstanding > fetch_peak) fetch_peak = fetch_outstanding;
   end
 
+  // Write grants against a plain arbiter model, the ring first and then the others in turn
+  localparam int OTHERS_MAX_WRITES = MAX_WRITES - 2;
+  localparam int WRITE_CAP[NUM_WR_CLIENTS] = '{MAX_WRITES, 4, 4, 4, 4, 2};
+
+  bit order_checking = 1'b0;
+  int order_checked = 0;
+  int order_after_ring = 0;
+  int order_mismatches = 0;
+  int order_outstanding[NUM_WR_CLIENTS];
+  int order_last = -1;
+  bit order_ring_before = 1'b0;
+  bit order_eligible[NUM_WR_CLIENTS];
+  int order_granted;
+  int order_expected;
+  int order_others;
+  int order_waiting;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (order_outstanding[c]) order_outstanding[c] = 0;
+      order_last = -1;
+      order_ring_before = 1'b0;
+    end else begin
+      // Find the grant and who could have taken it
+      order_granted = -1;
+      order_others  = 0;
+      order_waiting = 0;
+      for (int c = 0; c < NUM_WR_CLIENTS; c++) begin
+        if (wr_req_valid[c] && wr_req_ready[c]) order_granted = c;
+        if (c != 0) order_others += order_outstanding[c];
+      end
+      for (int c = 0; c < NUM_WR_CLIENTS; c++) begin
+        order_eligible[c] = wr_req_valid[c] && (order_outstanding[c] < WRITE_CAP[c]) &&
+            (c == 0 || order_others < OTHERS_MAX_WRITES);
+        if (c != 0 && order_eligible[c]) order_waiting++;
+      end
+
+      // Expect the ring, else the first eligible client after the last other grant
+      if (order_granted >= 0) begin
+        order_expected = -1;
+        if (order_eligible[0]) begin
+          order_expected = 0;
+        end else if (order_last < 0) begin
+          if (order_eligible[order_granted]) order_expected = order_granted;
+        end else begin
+          for (int step = NUM_WR_CLIENTS - 1; step >= 1; step--) begin
+            int candidate;
+            candidate = 1 + (order_last - 1 + step) % (NUM_WR_CLIENTS - 1);
+            if (order_eligible[candidate]) order_expected = candidate;
+          end
+        end
+        if (order_checking) begin
+          order_checked++;
+          if (order_granted != 0 && order_ring_before && order_waiting > 1) order_after_ring++;
+          if (order_granted != order_expected) begin
+            order_mismatches++;
+            if (order_mismatches <= 5)
+              fail($sformatf(
+                   "write grant to client %0d at cycle %0d, expected client %0d",
+                   order_granted,
+                   cycle,
+                   order_expected
+                   ));
+          end
+        end
+        if (order_granted != 0) begin
+          order_last = order_granted;
+          order_ring_before = 1'b0;
+        end else begin
+          order_ring_before = 1'b1;
+        end
+        order_outstanding[order_granted]++;
+      end
+
+      // Release at the write response, or a clock after a refusal
+      if (bvalid && bready && int'(bid) < NUM_WR_CLIENTS) order_outstanding[bid]--;
+      for (int c = 0; c < NUM_WR_CLIENTS; c++) begin
+        if (wr_req_fault[c]) order_outstanding[c]--;
+      end
+    end
+  end
+
   // Outputs quiet in reset and in the first clock after it
   logic in_reset_r = 1'b1;
   always @(posedge clk) begin
@@ -863,6 +945,7 @@ module tb_ring_mem;
     begin
       int grants[NUM_WR_CLIENTS];
       int total;
+      order_checking = 1'b1;
       fork
         hammer(1, 1500, grants[1]);
         hammer(2, 1500, grants[2]);
@@ -876,6 +959,9 @@ module tb_ring_mem;
         $display("tb: client %0d got %0d of %0d grants", client, grants[client], total);
         if (grants[client] * 10 < total) fail($sformatf("client %0d starved", client));
       end
+      order_checking = 1'b0;
+      $display("tb: %0d write grants checked against the arbiter model", order_checked);
+      expect_value("write grants out of turn", order_mismatches, 0);
     end
 
     // Reads of three clients at once come back to their own client
@@ -946,6 +1032,9 @@ module tb_ring_mem;
       int drops_before;
       drops_before = drops;
       aw_before = aw_count[0];
+      order_checked = 0;
+      order_after_ring = 0;
+      order_checking = 1'b1;
       fork
         hammer(1, 3000, grants[1]);
         hammer(2, 3000, grants[2]);
@@ -959,6 +1048,14 @@ module tb_ring_mem;
       join
       expect_value("ring drops with every client busy", drops - drops_before, 0);
       expect_value("ring bursts with every client busy", aw_count[0] - aw_before, 40);
+
+      // Ring grants must leave the turn of the other clients where it was
+      order_checking = 1'b0;
+      $display("tb: %0d write grants checked beside the ring, %0d of them right after a ring grant",
+               order_checked, order_after_ring);
+      expect_value("write grants out of turn beside the ring", order_mismatches, 0);
+      if (order_after_ring < 20)
+        fail($sformatf("only %0d contested grants right after a ring grant", order_after_ring));
     end
 
     // An error response on a ring write faults the ring and stops it
