@@ -35,7 +35,8 @@ that keeps channel phase continuous. The FFT is a four-lane pipeline with a
 bypassable radix-3 stage followed by up to 12 radix-2 stages, and delivers the
 channels in natural order from a double-buffered reorder buffer. The radix-2
 stages are single-delay feedback stages, each shared by the four lanes, except
-the last two, which work across the lanes. The requantizer applies a gain per
+the last two, which work across the lanes and round once together. Every
+stage rounds half to even. The requantizer applies a gain per
 channel and feeds both the inversion stream and the voltage ring.
 
 The search path taps the FFT output before the gain. The detector forms the
@@ -137,9 +138,19 @@ A channelizer mode change lands at a hop boundary from shadow registers. The
 frames that straddle it are marked invalid, 12 in all, and every running
 search instance restarts its stream. An instance's own configuration changes
 at its block boundaries without touching the other instances. At a restart
-the engine drops the instance's jobs that have not started to drain, and the
-restarted stream writes its ring only after the old stream's reads have
-completed. A fault in one instance stops that instance only.
+the engine drops the instance's jobs that have not started to drain and marks
+the rows of a job already draining as stale, so the boxcar stage makes no peak
+and writes back no record from them. The restarted stream writes its ring only
+after the old stream's reads have completed. A fault in one instance stops
+that instance only.
 
 The ports, registers, formulas and ordering rules are given in the interface
 specification.
+
+This release
+------------
+
+Triggers, pins, token buckets and the dump reader are not built, so every
+trigger request is refused and the dump stream stays idle. Spectral kurtosis
+and zero-DM subtraction are not built either, and the normalizer passes its
+samples on without them. The known issues list the remaining shortfalls.

@@ -48,8 +48,10 @@ fix that the design meets only in part is listed in the known issues.
      - The ring holds 16,384 samples per channel, every credit is held within
        plus and minus the largest job, and the fallback grant goes to the ready
        instance with the highest credit.
-     - ``dedisp`` (bounded-wait and credit assertions on instance mixes).
-       ``sched_mix`` and ``formal_wait`` are not built yet.
+     - ``top_search_rate``, the model's scheduler simulation
+       (``dv/model/tests/test_search_sched.py``) and ``dedisp`` (bounded-wait
+       and credit assertions on instance mixes). ``formal_wait`` is not built
+       yet.
    * - 4
      - Window fetch outran the read bandwidth for small or coarse DM grids. 14
        trials reaching a 4,095-sample delay needed 1.2 beats per clock, and a
@@ -60,11 +62,12 @@ fix that the design meets only in part is listed in the known issues.
        of nearly equal size, channel blocks are 32 channels fetched in 8-beat
        bursts, and the next job is chosen one channel block early so that its
        first window loads during the current job.
-     - Partly fixed. ``dedisp`` measures the fetch-heavy case (N_DM = 1, a
-       delay of 4,095, C = 16) at 1,381 engine clocks per block against 1,228
-       charged by admission, because a new job waits one memory latency for
-       the previous job's reads (known issue). ``top_fetch_rate`` is not built
-       yet.
+     - Partly fixed. ``top_search_rate`` runs the review's N_DM = 14 case at
+       97% load and N_DM = 1 at C = 16, and ``dedisp`` seed 4 runs the
+       fetch-heavy case (N_DM = 1, a delay of 4,095, C = 16). That case takes
+       1,381 engine clocks per block against 1,228 charged by admission,
+       because a new job waits one memory latency for the previous job's reads
+       (known issue).
    * - 5
      - The pin walk read segment P's sequence number, the writer chose P as its
        next segment in the following clock from a bitmap where P was still
@@ -74,7 +77,8 @@ fix that the design meets only in part is listed in the known issues.
      - The writer reserves its next segment one slot ahead, the reservation and
        every pin pass through one read-modify-write sequencer, and a reserved
        or current segment counts as overwritten for pinning.
-     - not built yet; in the test plan (``ring_pins``, ``formal_pins``)
+     - Not built yet. Pins are planned with ``ring_pins`` and
+       ``formal_pins``.
    * - 6
      - With 16 segments and quotas 7, 0 and 7, instance C pinned 7, then C's
        quota was cut to 0 and B's raised to 7, both accepted. A pinned 7 and B
@@ -82,8 +86,9 @@ fix that the design meets only in part is listed in the known issues.
      - medium
      - In the quota sum each instance counts the larger of its quota and the
        segments it holds pinned now.
-     - ``regs`` (quota sum, with pinned counts tied to 0 until pins are built);
-       the full sequence is not built yet; in the test plan (``top_pins``)
+     - ``regs`` refuses the second commit with the pinned counts driven by
+       the test. The sequence cannot be shown at the top level until pins
+       are built (``top_pins``).
    * - 7
      - At M = 256 a count jump at the 10th beat of a hop put samples from both
        sides into 16 frames, and only 15 were flagged.
@@ -105,8 +110,8 @@ fix that the design meets only in part is listed in the known issues.
        another job at once only when no other ready instance has a credit that
        is not negative.
      - Fixed in the engine's scheduler. ``dedisp`` checks the bounded-wait
-       assertion (seed 10). ``sched_mix`` and ``formal_wait`` are not built
-       yet, and the ring slack is still open.
+       assertion (seed 10). The random admitted-mix test ``sched_mix`` and
+       ``formal_wait`` are not built yet, and the ring slack is still open.
    * - 9
      - Admission counted only compute, so an instance whose window fetch took
        longer than its compute was admitted and overloaded the engine.
@@ -114,9 +119,9 @@ fix that the design meets only in part is listed in the known issues.
      - The load charges each 32-channel block the larger of its compute clocks
        and a bound on its fetch clocks, so a fetch-bound configuration that
        does not fit is refused with ``COMMIT_LOAD``.
-     - ``regs`` (loads and refusals against the test's own formula). The
-       engine exceeds the charge in the fetch-heavy case of row 4.
-       ``top_fetch_rate`` is not built yet.
+     - ``regs`` (loads and refusals against the test's own formula) and
+       ``top_search_admission``. The engine exceeds the charge in the
+       fetch-heavy case of row 4.
    * - 10
      - Windows were checked only against their own bounds, so two instance
        windows, or an instance window and the ring window, could overlap, and
@@ -126,7 +131,7 @@ fix that the design meets only in part is listed in the known issues.
      - An instance commit, a ring enable and a mode commit are refused when a
        window would overlap another or be too small at the new M
        (``COMMIT_WINDOW_OVERLAP``, ``COMMIT_WINDOW_SIZE``).
-     - ``regs``
+     - ``regs``, ``top_search_admission``
    * - 11
      - After a fetch stall of an odd number of clocks the accumulator resumed
        with its row parity flipped, so a read and a write-back met in one
@@ -145,7 +150,8 @@ fix that the design meets only in part is listed in the known issues.
      - first_frame is the first frame that starts in the segment, and
        frame_offset and valid_bytes come from the segment table into the
        header. A segment closed early sends only its valid bytes.
-     - not built yet; in the test plan (``ring_dump``, ``top_trigger_wrap``)
+     - Not built yet. The dump reader is planned with ``ring_dump`` and
+       ``top_trigger_wrap``.
    * - 13
      - A job in progress at an instance restart kept reading the ring that the
        restarted stream was writing, and its peaks, triggers and record
@@ -154,8 +160,8 @@ fix that the design meets only in part is listed in the known issues.
      - At every restart the results of the job in progress are discarded, and
        the restarted stream writes its ring only after that job's reads have
        completed.
-     - Partly fixed. Issued reads complete and the job issues no more, queued
-       jobs that have not started to drain are discarded, and the ring writer
-       waits for the reads. A job whose drain had started runs to its end, and
-       the peaks from its rows are not suppressed yet (known issue).
-       ``top_restart`` is not built yet.
+     - Fixed. Issued reads complete and the job issues no more, queued jobs
+       that have not started to drain are discarded, and the ring writer
+       waits for the reads. Rows of a job whose drain had started are marked
+       stale and make no peak, candidate or record write-back. ``dedisp``
+       seeds 15 and 16 and ``boxcar`` seeds 5 to 8.

@@ -12,10 +12,11 @@ Clock and reset
 ---------------
 
 Every port is synchronous to ``clk`` (450 MHz). ``rst_n`` is a synchronous,
-active-low reset of the whole block, which has one clock domain. While
-``rst_n`` is low and in the first clock after it rises, every valid and ready
-output is low, so no port accepts a transfer while the logic behind it is in
-reset. An access in the second clock after reset is accepted normally.
+active-low reset of the whole block, which has one clock domain. Every valid
+and ready output is low at each clock edge that follows an edge at which
+``rst_n`` was sampled low, so no port accepts a transfer while the logic behind
+it is in reset. This is what the first clock after reset means below. An
+access in the second clock after reset is accepted normally.
 
 Reset returns every unit to idle and drops all state in flight: frames in the
 filter and FFT, the output FIFO, the ring writer, every instance stream,
@@ -80,10 +81,14 @@ and the channel output is the forward transform
 
    X_m[k] = 2^-S sum over n of v_m[n] exp(-j 2 pi n k / M),
 
-where S is the sum of the shifts of the active FFT stages. Each active stage
-rounds (half up) when its scale bit is set, and saturates to 18 bits instead of
-wrapping. A stage that saturates sets its bit in ``FFT_SAT_FLAGS`` and the
-frame's fft_sat flag. The arithmetic inside the FFT is not bit-exact to a
+where S is the sum of the shifts of the active FFT stages. Each active stage,
+radix-3 and radix-2 alike, rounds half to even (convergent rounding) when it
+shifts, and saturates to 18 bits instead of wrapping. A stage that saturates
+sets its bit in ``FFT_SAT_FLAGS`` and the frame's fft_sat flag. Samples between
+stages are 18 bits, except inside the last pair of radix-2 stages (s = 10 and
+11), which are rounded once together. The value between them is held one bit
+wider, so the rotation by -j before stage 11 cannot saturate on its own, and
+the flag of stage 11 reports a clamped output of the pair. The arithmetic inside the FFT is not bit-exact to a
 formula. It is required to stay within -60 dBc of the double-precision result
 computed with the same coefficients and shifts.
 
@@ -164,7 +169,8 @@ checked as described under Channelizer mode commit and, if refused, leaves the
 channelizer and every instance unchanged and reports the reason in
 ``CHAN_STATUS``. An accepted commit takes effect at the end of the hop row in
 progress (the next hop boundary of the old mode), or at once if no sample of
-the current mode has been accepted yet.
+the current mode has been accepted yet. The second case is a full mode change,
+described at the end of this section.
 
 * The last old frame is the one whose computation ends at the boundary. The
   hop row that has just filled is used by no frame.
@@ -177,22 +183,30 @@ the current mode has been accepted yet.
 * The selected tables swap: a set ``SWAP_COEF``, ``SWAP_GAIN`` or
   ``SWAP_DELAY`` bit makes that table's shadow bank active and the old active
   bank the new shadow bank.
-* Every running search instance restarts (see Restart).
+* Every running search instance restarts (see Restart) in the clock after
+  the epoch changes.
 
 The registers show the change in two steps. One clock after the hop boundary
 at which the change takes effect, once the filter has finished the last old
 frame, ``CHAN_STATUS[0]`` falls and the mode change done interrupt is set.
 From then on coefficient data writes go to the new shadow bank. ``CHAN_ACTIVE``
 and the epoch in ``CHAN_STATUS[15:8]`` change later, when the first new-mode
-frame starts, so between the two steps ``CHAN_ACTIVE`` still shows the old
-mode and banks. The epoch increments by one at every mode change.
+frame enters the FFT, so between the two steps ``CHAN_ACTIVE`` still shows the
+old mode and banks. The epoch increments by one at every mode change.
 
-The bank that a gain or delay data write reaches between the two steps is not
-specified. To avoid writing a bank that frames or jobs still use, you must
-write those tables only after ``CHAN_ACTIVE`` shows the new banks.
+A gain or delay data write issued between the two steps is held without a
+response until the epoch changes, and then goes to the new shadow bank. You
+can therefore write the tables of the next mode as soon as the mode change
+done interrupt is set.
 
-After reset the first frame is mode frame 0, computed once hop rows 0 to 15
-have filled, and no frame is invalid.
+Without a mode change after reset, the first frame is mode frame 0, computed
+once hop rows 0 to 15 have filled, and no frame is invalid.
+
+A commit accepted before any sample of the current mode has been accepted is a
+full mode change. It takes effect at once, the first frame starts at the end
+of new hop 3, and it and the next 11 frames are invalid. A full mode change
+right after reset therefore gives frame numbers 0 to 11 to invalid frames, and
+mode frame 0 gets frame number 12.
 
 Table load ports
 ----------------
@@ -212,7 +226,8 @@ M is the channel count in ``CHAN_MODE`` when the data is written, so the mode
 must be written before its tables. A coefficient data write at an address of
 6M or more is ignored. A data write issued while a mode commit is pending is
 held without a response until ``CHAN_STATUS[0]`` falls, and a held coefficient
-write then goes to the new shadow bank.
+write then goes to the new shadow bank. Gain and delay data writes are held
+further, until the epoch changes, as described under Mode change.
 
 Voltage ring
 ------------
@@ -228,12 +243,15 @@ bursts, so every segment boundary and every frame boundary falls on a 1 KB
 boundary.
 
 Segments are filled in time slots numbered 0, 1, 2 and so on from the ring
-enable. Slot 0 starts at the first frame start after the enable. Each slot
+enable. An enable first clears the 1,024-entry segment table, which takes
+1,024 clocks, and ``RING_STATUS[0]`` reads 1 from the enable on. Slot 0 starts
+at the first frame start after the clear has finished. Each slot
 takes the next unpinned physical segment after the previous slot's segment,
 in physical order with wrap. The writer makes that choice one slot ahead, when
 the previous slot starts, and a pin set later does not move it. A segment ends
 when full, or early at a mode change, after which the new mode's first frame
-starts a new slot. Slot 0 uses segment 0.
+starts a new slot. The move to the next segment is committed at the end of the
+frame that crosses the segment end. Slot 0 uses segment 0.
 
 Each physical segment has a table entry:
 
@@ -256,7 +274,10 @@ first_frame 0.
 
 If the memory cannot take ring writes fast enough, whole frames are dropped
 from the ring, counted in ``RING_DROP_COUNT``, and the slot is marked dropped.
-A dropped frame takes no bytes in the ring.
+A frame that cannot be written in full is dropped whole and takes no bytes in
+the ring. The write position returns to the frame's start, so bursts of the
+frame that were already sent may lie past valid_bytes until later frames
+overwrite them.
 
 The writer never writes a segment whose pin mask is not zero. The pin quota
 rule (see Admission) keeps at least two segments unpinned, so the writer always
@@ -272,9 +293,10 @@ numbers slots from 0 again. Writing 1 while the ring runs has no effect.
 
 Writing 0 stops the ring. The writer completes the frame in progress and its
 bursts, the dump reader completes the packet in progress, every pinned span is
-released without being dumped further, and ``RING_STATUS[0]`` falls when the
-ring has no AXI transaction outstanding. A window violation or an error
-response on a ring write or a dump read is a ring fault. It sets
+released without being dumped further, and ``RING_STATUS[0]`` stays 1 until
+the writer's buffer is empty and no ring write is outstanding. A window
+violation (a refused ring write) or an error response on a ring write or a
+dump read is a ring fault. It sets
 ``RING_STATUS[2]`` and the ring fault interrupt, and stops the ring like a
 write of 0 does, while ``RING_CTRL`` still reads 1. The fault bit stays set
 until you write 0 to ``RING_CTRL``, after which you can enable the ring again.
@@ -454,7 +476,10 @@ Code  Reason                     Refused when
 ====  =========================  ===============================================
 
 An accepted mode commit clears ``CHAN_STATUS[1]`` and sets
-``CHAN_STATUS[0]`` until the change takes effect. The loads of the instances do
+``CHAN_STATUS[0]`` until the change takes effect. Mode commits are decided in
+bus order, and ``CHAN_STATUS[1]`` and ``CHAN_STATUS[7:4]`` show the last one
+decided. A second commit refused with ``COMMIT_BUSY`` while the first is still
+being checked therefore leaves the busy result in ``CHAN_STATUS``. The loads of the instances do
 not depend on M, so a mode commit leaves them unchanged.
 
 Configuration changes
@@ -479,6 +504,11 @@ pin quota, token bucket, dump span              at once
 
 Every job of one block uses one configuration. A block that the engine has
 started before the commit finishes with the configuration it started with.
+The boxcar stage takes its fields and the DM grid at the block's first drained
+row, and the sifter takes its fields and the dump threshold at the block's
+first event. A commit that lands between the engine's start of a block and its
+first drained row therefore applies to that block already (see the known
+issues).
 
 Restart
 ~~~~~~~
@@ -493,8 +523,9 @@ the last old-mode frame.
 1. Blocks of the old stream that the engine has not started are dropped, and
    so are its jobs whose drain to the boxcar stage has not started. A job that
    is still fetching issues no further reads, and the reads it has already
-   issued complete. A job whose drain has started runs to its end and its rows
-   reach the boxcar stage, but they must make no peak, candidate or trigger.
+   issued complete. A job whose drain has started runs to its end, and its
+   rows reach the boxcar stage marked stale. A stale row makes no peak,
+   candidate or trigger and writes back no record.
 2. The new stream starts at frame F0, the first frame start that reaches the
    detector after the restart. ``START_FRAME`` reads F0. Instance samples are
    numbered t = 0, 1, 2 and so on from F0. At a mode change the detector
@@ -524,7 +555,7 @@ Faults
 A fault moves a running instance to faulted and sets ``STATE[6:4]`` to the
 cause (the first one if several arrive) and the fault interrupt. The stream
 and its pending jobs stop at once, and the job in progress is discarded as at
-a restart. Transactions already issued complete, and their data is discarded.
+a restart, its drained rows marked stale. Transactions already issued complete, and their data is discarded.
 Queued candidates stay readable, and a pinned span is still dumped. The other
 instances, the channelizer and the ring are not affected.
 
@@ -644,10 +675,19 @@ record of trial d  B + 16,384 C + 320 d                       5 beats
 =================  =========================================  ==================
 
 A beat therefore holds 16 consecutive samples of each of 4 adjacent channels,
-channel by channel. The first four beats of a record hold the trial's last 128 scaled samples y_d,
-oldest first, as 16-bit two's complement values. The fifth beat holds the
-trial's running statistics, whose format is free. A record that crosses a
-4 KB boundary is moved as two bursts, in either order.
+channel by channel. The first four beats of a record hold the trial's last
+128 scaled samples y_d, oldest first, as 16-bit two's complement values. The
+fifth beat holds the trial's running statistics. A record that crosses a 4 KB
+boundary is moved as two bursts, in either order.
+
+==========  ===============================================================
+Bits        Statistics beat field
+==========  ===============================================================
+[31:0]      mean m_d, 8 fraction bits
+[87:32]     variance V_d, 16 fraction bits
+[103:88]    reciprocal square root table entry for V_d
+[109:104]   exponent of the reciprocal square root
+==========  ===============================================================
 
 Dedispersion
 ~~~~~~~~~~~~
@@ -711,9 +751,10 @@ Boxcar and threshold
 Each row of 64 samples of trial d has the trial's running mean m_d subtracted
 and is scaled to 16 bits,
 
-   y_d(t) = sat16(round((x_d(t) - m_d) / 2^BOX_SHIFT)),
+   y_d(t) = sat16((256 x_d(t) - m_d + 2^(BOX_SHIFT+7)) >> (BOX_SHIFT + 8)),
 
-with ``BOX_SHIFT`` from ``BOXCAR[4:0]``, rounded as in the filter. With the
+with ``BOX_SHIFT`` from ``BOXCAR[4:0]`` and m_d the trial's running mean with
+8 fraction bits, so y_d is (x_d - m_d / 256) / 2^BOX_SHIFT rounded. With the
 trial's previous 127 values prepended (zero at a stream start or DM-grid
 change), the boxcar sums
 
@@ -724,18 +765,36 @@ A_w(t) gives
 
    S/N_w = A_w(t) x 2^BOX_SHIFT / (sigma_d sqrt(w)),
 
-where sigma_d^2 is the trial's running variance of x_d. The width with the
-largest S/N_w gives the row's peak (t, d, w, S/N) if S/N reaches the threshold
-``THRESH[15:0]``. Ties go to the smaller width and then to the earlier sample.
-A row therefore gives at most one peak. The running mean and variance of every
-trial are updated once per block from the block's sums of x_d and x_d^2. No
-peak is made in the first ``BOXCAR[11:8]`` blocks after a restart or a DM-grid
-change.
+where sigma_d^2 = V_d / 2^16 and V_d is the trial's running variance of x_d
+with 16 fraction bits. The width with the largest S/N_w gives the row's peak
+(t, d, w, S/N) if S/N reaches the threshold ``THRESH[15:0]`` and is above 0.
+Ties go to the smaller width and then to the earlier sample. A row therefore
+gives at most one peak. No peak is made in the first ``BOXCAR[11:8]`` blocks
+after a restart or a DM-grid change.
 
-S/N is unsigned with 8 fraction bits and saturates at all ones. The detector
-and the S/N scaling are not bit-exact. The S/N reported for a
-pulse must not fall more than 5% below the value that these formulas give in
-floating point on the same input.
+The statistics of every trial are updated once per block. S1 and S2 are the
+sums of x_d and x_d^2 over the block's 256 samples, and vb is the block's
+variance with 16 fraction bits. The shifts are arithmetic (floor) shifts, and
+the time constant is 8 blocks.
+
+   vb = 256 S2 - S1^2
+
+   first block after a restart or a DM-grid change:  m_d = S1,  V_d = vb
+
+   every later block:  m_d = m_d + ((S1 - m_d) >> 3),  V_d = V_d + ((vb - V_d) >> 3)
+
+The factor w^-1/2 is a shift when log2 w is even, and otherwise a shift of
+2^-1/2 taken as the borrow-save constant
+2^0 - 2^-2 - 2^-4 + 2^-6 + 2^-8 + 2^-14 + 2^-16. The factor
+1 / sigma_d comes from a 256-entry reciprocal square root table of V_d with a
+relative error below 2^-8. S/N is unsigned with 8 fraction bits and saturates
+at all ones. The detector and the S/N scaling are not bit-exact. The S/N
+reported for a pulse must not fall more than 5% below the value that these
+formulas give in floating point on the same input.
+
+The threshold, the boxcar shift, the warm-up count and the DM grid are taken
+at the first drained row of each block. A block counts in ``BLOCK_COUNT``
+when its last drained row is accepted by the boxcar stage.
 
 Sifter
 ~~~~~~
@@ -749,10 +808,14 @@ t - w + 1 to t. It joins an open cluster when all three hold:
 * w is within a factor 2^W_tol (``SIFT[17:16]``) of the width of the cluster's
   best peak.
 
-If several clusters match, the peak joins one of them, and which one is free.
-Otherwise the peak opens a cluster, and if 16 are open, the one with the lowest
-best S/N is closed first. A cluster closes when the engine's DM sweep passes
-its last DM plus ``D_tol``, and every cluster closes at the end of the block.
+The cluster's samples are the hull of its peaks' boxcar intervals. If several
+clusters match, the peak joins the first matching slot. Otherwise the peak
+opens a cluster in the first free slot, and if all 16 are open, the weakest
+(lowest best S/N, then lowest slot) is closed first. At the end of DM trial d
+every cluster whose last DM plus ``D_tol`` is at most d closes, and every
+cluster closes at the end of the block. The order of candidates closed at one
+event is free. The tolerances, the block quota and the dump threshold are
+taken at the first event of each block.
 
 A closed cluster becomes a candidate. Candidates beyond the block quota
 ``SIFT[31:24]`` of the block are dropped and counted in ``QUOTA_DROP_COUNT``.
@@ -769,6 +832,14 @@ is set. Every candidate that enters sets the candidate interrupt. Software
 reads the head in ``CAND_HEAD0`` to ``CAND_HEAD3`` and removes it by writing 1
 to ``CAND_POP[0]``. ``CAND_LEVEL`` gives the number queued. The queue loses,
 duplicates and reorders nothing.
+
+``CAND_LEVEL`` and ``CAND_HEAD0`` to ``CAND_HEAD3`` show the new head from
+the second clock after the write response of a pop. Reads and further pops of
+the instance are held until then, so a read issued after the response never
+sees the old head. A pop while ``CAND_LEVEL`` reads 0 is ignored. A candidate
+counts in ``CAND_LEVEL`` only once it is at the head, so the level can read 0
+for up to two clocks after a pop when the next candidate was queued in the
+same or the previous clock.
 
 ======  =======  ===========================================================
 Word    Bits     Field
@@ -790,6 +861,12 @@ is empty.
 
 Triggers, pins and dumps
 ------------------------
+
+Triggers, pins, token buckets and the dump reader are not built in this
+release. Every trigger request is refused and counted in
+``TRIG_REFUSED_COUNT``, the dump stream never sends, and ``DUMP_COUNT`` and
+the dump done interrupt read 0. The rest of this section gives the behaviour
+that they will have.
 
 Trigger span
 ~~~~~~~~~~~~
@@ -926,9 +1003,10 @@ ID    Client                     Direction  Window  Bursts
 
 These rules hold at the port.
 
-* At most 16 reads and 8 writes are outstanding, and at most 12 reads of the
-  window fetch.
-* No burst crosses a 4 KB boundary.
+* At most 16 reads and 8 writes are outstanding, and each client stays within
+  its own cap below.
+* No burst crosses a 4 KB boundary, and a request whose address is not
+  beat-aligned is refused like a window violation.
 * Every burst lies wholly inside its owner's window, an instance window
   ``[WIN_BASE, WIN_BASE + WIN_SIZE)`` or the ring window. A burst that would not
   is never issued, and its owner faults.
@@ -943,11 +1021,24 @@ These rules hold at the port.
 * A record prefetch waits for the write response of the previous write-back of
   the same record.
 
+=============================================  ===============
+Client                                         Outstanding cap
+=============================================  ===============
+ring writer                                    8 writes
+filterbank writer, each instance               4 writes
+boxcar record write-back                       2 writes
+all writers other than the ring writer         6 writes
+window fetch                                   12 reads
+boxcar record prefetch                         2 reads
+dump reader                                    2 reads
+=============================================  ===============
+
 Control port
 ------------
 
-The control port is an AXI4-Lite slave. ``i_s_axil_awprot`` and
-``i_s_axil_arprot`` are ignored. The write address and data may arrive in
+The control port is an AXI4-Lite slave. ``i_s_axil_awprot``,
+``i_s_axil_arprot`` and the write strobes are ignored, so every write is a
+full 32-bit word. The write address and data may arrive in
 either order or together. The slave takes one read and one write at a time,
 back to back without idle clocks, and answers every access OKAY.
 
@@ -964,7 +1055,7 @@ Register map
 ------------
 
 The AXI4-Lite slave has 32-bit data and a 16-bit byte address. Accesses must
-be 32-bit aligned with all strobes set. An unmapped address reads 0 and
+be 32-bit aligned. An unmapped address reads 0 and
 ignores writes, both with OKAY. Global registers lie below 0x1000. Instance i
 has its group at 0x1000 + 0x100 i. Field positions are given in
 ``sw/include/cor_regs.h``. Every RW register, counter, status and interrupt
@@ -1025,10 +1116,16 @@ Offset  Name                 Type  Fields
 0x0C4   IRQ_ENABLE           RW    same bits
 ======  ===================  ====  ============================================
 
-Counters are 32 bits and saturate at all ones.
+Counters are 32 bits and saturate at all ones, except ``FRAME_COUNT``, which
+is the low word of the frame number and wraps. A counter shows its event two
+clocks after the event.
 
 Ring configuration registers are writable only while ``RING_CTRL`` is 0 and
-``RING_STATUS[0]`` is 0. A write while the ring runs is ignored. Enabling a ring whose window exceeds the
+``RING_STATUS[0]`` is 0. A write while the ring runs is ignored. A write to
+``RING_BASE_LO``, ``RING_BASE_HI``, ``RING_SEG`` or ``RING_CTRL`` while a ring
+enable is being checked is held without a response until the check ends,
+which takes a few clocks, or up to about 360 clocks behind queued instance
+commits. Enabling a ring whose window exceeds the
 40-bit address space or has NSEG outside 2 to 1,024 is refused
 (``RING_STATUS[1]``) and the ring stays stopped. The other checks of an enable
 are listed under Voltage ring.
@@ -1073,7 +1170,7 @@ Offset  Name                 Type  Fields
 0x84    QUOTA_DROP_COUNT     RO    candidates dropped by the block quota
 0x88    QUEUE_DROP_COUNT     RO    candidates dropped at a full queue
 0x8C    TRIG_REFUSED_COUNT   RO    trigger requests refused
-0x90    BLOCK_COUNT          RO    blocks searched
+0x90    BLOCK_COUNT          RO    blocks searched (see Boxcar and threshold)
 0x94    DUMP_COUNT           RO    segments dumped
 0xA0    IRQ_STATUS           W1C   [0] candidate queued, [1] fault,
                                    [2] queue drop, [3] commit done,
@@ -1114,12 +1211,15 @@ instance, or a mode commit, is pending             and the pending commit keeps 
                                                    at its own write
 commit while a commit of the same instance is      the new one is refused with ``COMMIT_BUSY``, and
 pending                                            the pending one is still decided
-mode commit while a mode commit is pending         refused with ``COMMIT_BUSY``
+mode commit while a mode commit is pending         refused with ``COMMIT_BUSY``, which
+                                                   ``CHAN_STATUS`` then shows
 commits of different instances or of the mode,     decided one at a time in the order the bus
 close together                                     accepted them
 table data write while a mode commit is pending    held without a response until ``CHAN_STATUS[0]``
                                                    falls, then a coefficient write goes to the new
                                                    shadow bank
+gain or delay data write after ``CHAN_STATUS[0]``  held without a response until the epoch changes,
+falls and before the epoch changes                 then written to the new shadow bank
 commit while a job of the instance runs            every block the engine has started finishes with
                                                    the old configuration
 restart, stop or fault while a job of the          the job issues no further reads, the reads it has
@@ -1129,12 +1229,14 @@ instance runs                                      issued complete, and its resu
 fault or stop while a commit of the instance is    applied at once, and the pending commit is then
 pending                                            refused with ``COMMIT_BUSY``
 pop of an empty queue                              ignored, answered OKAY, nothing counted
+read or pop right after a pop                      held until the new head shows, two clocks after
+                                                   the pop's write response
 pop and a new candidate in one clock               both take effect, but a candidate that finds 256
                                                    queued is dropped even if a pop is in that clock
 event and a write of 1 to its status bit in one    the bit stays set
 clock
-counter event and a read of the counter in one     the read returns the value before the event
-clock
+counter event and a read of the counter in one     the read returns the value before the event,
+clock                                              because a counter lags its event by two clocks
 read and write of one register in one clock        the read returns the value before the write
 pin walk and writer reservation on one segment     ordered by the sequencer, and a reserved or current
                                                    segment counts as overwritten, so its slot is lost
@@ -1144,6 +1246,8 @@ two instances pinning one segment                  both pin bits are set, and th
 trigger while the instance has a span              refused and counted
 token refill and token charge in one clock         both apply
 ring configuration write while the ring runs       ignored
+ring configuration write while a ring enable is    held without a response until the enable is
+being checked                                      decided
 ring stop while a dump packet is being sent        the packet completes, then every span is released
 record prefetch and write-back of one record       the prefetch waits for the write response
 normalizer write into a tile that the engine       never happens, because the write faults the
@@ -1153,13 +1257,9 @@ still has to read                                  instance with ``FAULT_OVERRUN
 Open points
 -----------
 
-These values are not fixed yet and are given here once they are. Until then,
-tests of the units that use them compare against the model within the stated
-S/N tolerance only.
+These values are not fixed yet and are given here once they are.
 
 * The spectral kurtosis estimator and the format of ``SK_LOW`` and
-  ``SK_HIGH``.
-* The time constant of the boxcar statistics and the format of the fifth
-  record beat.
+  ``SK_HIGH``. Spectral kurtosis is not built in this release.
 * The ring slack under the deficit round-robin scheduler, which the random
   admitted-mix test is to check.

@@ -1,68 +1,56 @@
 Coriander-FRB known issues
 ==========================
 
-Each line gives an issue and its reason. Features not built yet come first.
+Each entry gives an issue and its reason. The tests that fail in the current
+tree are listed, with their reasons, in ``dv/known_failures.txt``, which the
+test run reads.
 
 Not built yet
 -------------
 
-* Spectral kurtosis and zero-DM subtraction in the normalizer. A bypassed
-  stage stands in their place, so the SK enable and zero-DM enable bits have
-  no effect and no SK window is ever flagged.
-* Zeroing of SK-flagged samples in the engine, and the SK-window condition of
-  block readiness. Both need the SK flags, so a block is ready as soon as its
-  samples are in the ring.
-* Boxcar and threshold stage. It follows the engine that feeds it.
-* Candidate sifter and queues. They follow the boxcar stage.
 * Triggers, pins, token buckets and the dump reader. They build on the ring
-  writer, which is built first.
-* Formal proofs. They need the scheduler, the pins and the queues they prove.
-* Coverage run. It starts once every unit runs at the top level.
-* Mutant runs. A unit's mutants join when its own tests first pass.
+  writer and the sifter, which came first, so every trigger request is counted
+  as refused, the first review's quota-cut sequence (finding 6) cannot be
+  shown at the top level, and the pin part of ``top_search_admission`` fails.
+* Spectral kurtosis and zero-DM subtraction. A bypassed stage stands in their
+  place, so the SK and zero-DM enable bits have no effect.
+* Formal proofs. They need the pins and the trigger path that several of them
+  prove.
+* Coverage run. It needs the units above to reach its cover points.
 * Layout, equivalence of the routed netlists and the gate-level test. They run
   for a release only.
-
-Specification open points
--------------------------
-
-* The spectral kurtosis estimator and the format of ``SK_LOW`` and ``SK_HIGH``
-  are not fixed. They are set with the SK stage against the S/N target.
-* The time constant of the boxcar statistics and the format of the statistics
-  beat of a record are not fixed. They are set with the boxcar stage.
-* The ring slack under the deficit round-robin scheduler is not given yet. The
-  random admitted-mix test (``sched_mix``) is to check it.
+* Timing of the whole design after synthesis. Only units have been
+  synthesized so far.
 
 Design shortfalls
 -----------------
 
-* The detector passes an instance sample on only during the first frame of
-  the next sample, so the last sample of a stream is never written at a stop,
-  a restart or a mode change, and a sample waits while no frames arrive.
-* A job whose drain to the boxcar stage had started before a restart runs to
-  its end, and the peaks from its rows are not suppressed yet. The second
-  review's case 6 is therefore fixed only in part.
-* A delay of exactly 4,096 samples is not handled. Delta(d, c) reaches 4,096
-  when B(d) x U is at least 2^36 - 2^23, and the specification allows delays
-  up to 4,096 samples, but the engine's delay path is 12 bits wide and has to
-  be widened.
+* The last sample of a stream is never emitted by the detector, because it
+  passes sample t on only during the first frame of sample t + 1.
+* The fetch-heavy case N_DM = 1 (a delay of 4,095 samples, C = 16) takes 1,381
+  engine clocks per block, 12% over the 1,228 that admission charges, because
+  a new job waits one memory latency for the previous job's reads.
+* The boxcar stage takes about 25 clocks per DM trial (16 data beats and
+  9 record clocks), 64% of the planned 16 samples per clock, so very small
+  jobs can hold the engine back.
+* The boxcar and sifter settings are taken at the first drained row of a
+  block, so a commit that lands between the engine's start of a block and its
+  first drained row applies one block early.
+* The sifter drops the clusters whose block-end closing is in progress when
+  the instance restarts, because the restart clears the cluster slots at once.
+* The FFT stores about 1.03 Mbit at M = 4,096 for both polarizations, against
+  0.75 Mbit estimated when it was planned. No requirement sets this figure, so
+  only the area estimate is exceeded.
+* The pin walk as designed would run one segment table operation per 3 clocks
+  instead of the planned one slot per clock, because each operation is a read,
+  a modify and a write through one sequencer.
 
-Weaknesses found by analysis
-----------------------------
+Mutants
+-------
 
-* Between the mode change done interrupt and the switch of ``CHAN_ACTIVE``,
-  the bank that a gain or delay data write reaches is not specified, and
-  either bank may still be in use by frames or jobs. The interface therefore
-  asks software to write those tables only after ``CHAN_ACTIVE`` has switched.
+Two mutants of ``dv/mutants/mutants.tsv`` are waived as equivalent.
 
-Measured misses
----------------
-
-* The fetch-heavy case of the ``dedisp`` test (N_DM = 1, a delay of 4,095
-  samples, C = 16) takes 1,381 engine clocks per block, 12% more than the
-  1,228 that admission charges, because a new job waits one memory latency
-  for the previous job's reads. An admitted fetch-bound instance can
-  therefore use more engine time than its load.
-* The FFT stores about 1.03 Mbit at M = 4,096 for both polarizations (delays
-  0.29, radix-3 buffer 0.15 and the double-buffered reorder buffer
-  0.59 Mbit), against about 0.75 Mbit estimated when the block was planned.
-  No requirement sets this figure, so only the area estimate is exceeded.
+* Mutant 8, because the radix-3 stage is the first stage of the FFT, so its input
+  saturation marks are always 0.
+* Mutant 13, because the requantizer's frame flag reset value is overwritten by
+  the first beat after reset, which always starts a frame.

@@ -1,241 +1,216 @@
 Coriander-FRB test plan
 =======================
 
-Every test is self-checking and runs in both simulators on fixed seeds with
-assertions on. Expected values come from the transaction-level NumPy model in
-``dv/model`` or from an independent implementation inside the test, never from
-the design. A test lives in ``dv/tests/<name>/`` and ``make test`` runs them
-all. A test that cannot run, or whose check cannot parse its input, fails.
+Every test is self-checking and runs in both simulators on the fixed seeds
+of its ``test.cfg``, with assertions on. Expected values come from the
+transaction-level NumPy model in ``dv/model`` or from an independent
+implementation inside the test, never from the design. A test lives in
+``dv/tests/<name>/`` and ``make test`` runs them all. A test that cannot run,
+or whose check cannot parse its input, fails. Tests that fail in the current
+tree are listed with their reasons in ``dv/known_failures.txt``.
 
-The status column says whether the test exists in the repository. Whether it
-passes is recorded by the test run and, while it fails, in the known issues.
+Every test folder below is built. The tests, proofs and checks that are
+planned but not built yet are listed at the end.
 
 Unit tests
 ----------
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 52 20 14
+   :widths: 14 56 18 12
 
    * - Test
      - Checks
      - Covers
-     - Status
+     - Seeds
    * - ``fifo``
      - Random push and pop against a queue, full and empty, flop and RAM
        depths, reset in mid-traffic, random initial state.
      - shared FIFO
-     - exists
+     - 1 to 3
    * - ``ram``
      - Both RAM wrappers at a flop size and a macro size against a model array.
      - RAM wrappers
-     - exists
+     - 1 to 3
    * - ``model``
-     - The model's own checks, first the borrow-save quantization of
-       1.0017332478 to 1, 2^0 + 2^-9 and 2^0 + 2^-9 - 2^-12, and of 3.25.
-     - reference model
-     - exists
+     - The model's own checks, among them the borrow-save quantization of
+       1.0017332478 to 1, 2^0 + 2^-9 and 2^0 + 2^-9 - 2^-12, and of 3.25, and
+       the scheduler simulation of ``dv/model/tests/test_search_sched.py``.
+     - reference model, review finding 3
+     - 1
    * - ``fft``
      - Every size against numpy.fft scaled by 2^-S, error below the FFT's
        budget, order and frame tags, a full-scale tone clamped with the
        right sign, reset in mid-frame, random initial state.
      - FFT, CW overflow corner case
-     - exists
+     - 1, 2
    * - ``pfb``
      - Ingest and filter bit-exact against the filter formula, circular
        shift, frame numbers, gaps mid-hop and on a hop boundary,
        one-polarization beats, mode changes 4,096 to 768 and back with no
        bank read and written in one clock.
      - review findings 1 and 7
-     - exists
+     - 1 to 4
    * - ``requant``
      - Gain formula bit-exact, bank swap, tuser, single-clock stalls at
        M = 4,096 with no drop, long stalls with whole-frame drops.
      - review finding 2
-     - exists
+     - 1, 2
    * - ``ring_mem``
      - Ring bytes and segment table against the model, early close at a mode
        change, nothing dropped at 100 clocks of latency, window refusal, 4 KB
        rule, error response, reset in mid-traffic.
      - ring writer, memory manager
-     - exists
+     - 1, 2
    * - ``regs``
      - Reset values, read and write, W1C, counters, held load-port write,
        every refusal reason with loads from the test's own formula, the
        fetch-bound refusal, window overlap at instance commit, ring enable and
-       mode commit, accesses in the first clock after reset, back-to-back
-       accesses, random initial state.
-     - review finding 6 (pins tied to 0), second-review cases 2 and 3
-     - exists
+       mode commit, the quota-cut refusal with pinned counts driven by the
+       test, accesses in the first clock after reset, back-to-back accesses,
+       random initial state.
+     - review finding 6, second-review cases 2 and 3
+     - 1 to 3
    * - ``regs_header``
      - The C register header agrees with the register package in every offset
        and field.
      - register header
-     - exists
+     - 1
    * - ``detect``
      - Power and integration for four contexts against the model, excision of
        invalid and gap frames.
      - detector and integrator
-     - exists
+     - 1, 2
    * - ``normalize``
-     - Running statistics, ring tile layout in memory, and SK flags and
-       zero-DM once they are built.
+     - Running statistics against the model and the ring tile layout in
+       memory.
      - normalizer
-     - exists
+     - 1, 2
    * - ``dedisp``
      - Delays and dedispersed sums bit-exact from the ring contents, jobs of
        nearly equal size, random fetch stalls of odd and even length with no
-       accumulator half read and written in one clock, the bounded-wait
-       assertion on instance mixes (seed 10), lane-op throughput and the
-       fetch-heavy case N_DM = 1 at a delay of 4,095 and C = 16 against its
-       admission charge.
-     - engine, second-review cases 1 and 4
-     - exists
-   * - ``sched_mix``
-     - The three overrun mixes of the first review and random admitted mixes
-       run for many block periods with no overrun, a saved-credit mix that must
-       not starve a fast instance.
-     - review finding 3, second-review case 1
-     - not built yet
+       accumulator half read and written in one clock, lane-op throughput.
+       Seed 4 runs the fetch-heavy case (N_DM = 1, a delay of 4,095, C = 16)
+       against its admission charge, seed 10 the bounded-wait assertion with
+       saved credit, seed 14 the largest bottom delay with delay entries of
+       65,535, seed 15 a restart during a drain and seed 16 a read error
+       while an earlier job drains.
+     - engine, review finding 4, second-review cases 1, 4 and 6
+     - 1 to 16
    * - ``boxcar``
-     - Boxcar sums and S/N against the model within 5%, history across
-       blocks, record crossing 4 KB, prefetch waiting for the write response,
-       warm-up.
-     - boxcar stage
-     - not built yet
+     - Peaks, stale-row markers and records against the integer model of the
+       boxcar stage, with pulses injected into the drain beats. Seeds 1 to 4
+       run plain streams, and seeds 5 to 8 run two instances, one restarted
+       with a stale job in its drain.
+     - boxcar stage, second-review case 6
+     - 1 to 8
    * - ``sifter``
-     - Clustering against the model, 16 open clusters, block quota, full
-       queue, pop of an empty queue, pop and push in one clock.
-     - sifter, candidate queue
-     - not built yet
-   * - ``ring_pins``
-     - A trigger whose oldest slot is the writer's next segment, at every clock
-       offset around the segment end, two instances on one segment, a span
-       waiting for the writer, a span cut at its quota, token bucket refusals.
-     - review finding 5
-     - not built yet
-   * - ``ring_dump``
-     - Packet format, header fields, a segment closed early, tkeep, tid,
-       round-robin between instances, stalls on ``tready``.
-     - second-review case 5
-     - not built yet
+     - Queues, quota and queue drops and trigger requests against a
+       clustering model, from a stream of peak events with per-instance
+       settings.
+     - sifter, candidate queues
+     - 1 to 6
 
 Top-level tests
 ---------------
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 48 20 14
+   :widths: 20 54 18 8
 
    * - Test
      - Checks
      - Covers
-     - Status
+     - Seeds
    * - ``top_smoke``
      - Register ID, M = 256 with a model prototype, a tone, frame numbers and
        tuser.
      - end to end
-     - exists
+     - 1, 2
    * - ``top_chan_accuracy``
      - Every size against the double-precision model, printing dBc, and the
        8-bit output within 1 LSB of the model's requantization.
      - -60 dBc target
-     - exists
+     - 1 to 8
    * - ``top_reconstruct``
      - NumPy 4/3 synthesis bank on the 8-bit output at M = 768 and 4,096,
        printing the in-band SNR.
      - 40 dB target
-     - exists
+     - 1, 2
    * - ``top_cw_overflow``
      - Full-scale CW tone without scaling, saturation flags in tuser and
        ``FFT_SAT_FLAGS``, values clamped.
      - CW overflow corner case
-     - exists
+     - 1, 2
    * - ``top_gaps``
      - Gaps mid-hop and on a hop boundary, one-polarization beats, flagged
        frames, counters and logs.
      - gap corner case, review finding 7
-     - exists
+     - 1, 2
    * - ``top_mode_change``
      - 4,096 to 768 and 768 to 4,096 mid-stream with continuous input, old
        frames exact, exactly 12 invalid frames, first new hop at 3 or later.
      - mode change corner case, review finding 1
-     - exists
+     - 1
    * - ``top_output_drops``
      - M = 4,096 with ``tready`` high and with single-clock stalls and no drop,
        long stalls with whole-frame drops counted.
      - review finding 2
-     - exists
+     - 1
    * - ``top_ring``
-     - Ring contents against the model at 100 clocks of latency,
-       ``RING_DROP_COUNT`` 0.
+     - Ring contents and slot order against the model at 100 clocks of
+       latency with backpressure, ``RING_DROP_COUNT`` 0.
      - ring writer
-     - exists
+     - 1, 2
+   * - ``top_ring_fault``
+     - An error response on the second segment, the fault bit and interrupt,
+       and the memory written before the fault.
+     - ring fault
+     - 1
    * - ``top_reset``
      - Reset in mid-traffic, an access in the first clock after reset not
        accepted, normal operation after, a random initial state.
      - reset rules
-     - exists
-   * - ``top_search``
-     - Dispersed pulses at S/N 10 recovered within one DM trial with S/N at
-       most 5% below the floating-point model.
+     - 1, 2
+   * - ``top_search_pulse``
+     - Dispersed pulses at S/N 10 through one instance, recovered DM and time,
+       and the S/N loss against the floating-point model.
      - search target
-     - not built yet
-   * - ``top_flood``
-     - One instance flooded at 100 times its candidate quota, the others'
-       candidate latency grows by at most one block and they lose nothing.
-     - isolation target
-     - not built yet
-   * - ``top_full_rate``
-     - Full input rate at admitted load with ring writes running, zero dropped
-       samples and no overrun.
-     - throughput target
-     - not built yet
-   * - ``top_fetch_rate``
-     - N_DM = 14 at an 8-sample step, N_DM = 1 and C = 16 at 100 clocks of
-       latency, engine busy time against the block period, and the
-       fetch-bound configurations that admission must refuse.
-     - review finding 4, second-review case 2
-     - not built yet
-   * - ``top_trigger_wrap``
-     - A trigger span that wraps the ring end, dump packets and header fields
-       against the model.
-     - ring wrap corner case, second-review case 5
-     - not built yet
-   * - ``top_pins``
-     - Two instances pinning overlapping segments while a third is
-       reconfigured, and the quota-cut sequence of the first review.
-     - pin corner case, review finding 6
-     - not built yet
-   * - ``top_restart``
-     - Commit restarts and a mode change with jobs in flight, no results from
-       the discarded job, no ring write before its reads end.
-     - second-review case 6
-     - not built yet
-   * - ``top_fault``
-     - Window violation and error responses on one instance, the others and the
-       channelizer unaffected, clear and restart.
-     - fault isolation
-     - not built yet
+     - 1, 2
+   * - ``top_search_four``
+     - Four instances at once, each with its own integration, DM grid and
+       threshold, every candidate list against the integer model.
+     - instance isolation
+     - 1, 2
+   * - ``top_search_rate``
+     - Full input rate at admitted load with the ring writer running, no
+       dropped sample and every block searched at the block rate, including
+       the review's N_DM = 14 case at 97% load and N_DM = 1 at C = 16.
+     - throughput target, review findings 3 and 4
+     - 1, 2
+   * - ``top_search_admission``
+     - Every refusal reason, commits in mid-traffic, window overlaps, and the
+       first review's quota-cut sequence.
+     - second-review cases 2 and 3, review finding 6
+     - 1, 2
+   * - ``top_search_history``
+     - Record prefetches behind unanswered write-backs with delayed
+       responses, record order at the memory port, and candidates across
+       blocks.
+     - boxcar history
+     - 1, 2
+   * - ``top_search_queue``
+     - A full queue, counted drops, then every candidate popped, with the
+       level, order and content checked.
+     - candidate queue
+     - 1, 2
+   * - ``top_search_reset``
+     - Reset with instances running and an access right after it, then a
+       normal run against the model.
+     - reset rules
+     - 1, 2
 
-Formal proofs
--------------
-
-Each property is proved at small sizes with SymbiYosys and also written as a
-concurrent assertion that runs in simulation. A bounded proof states its depth,
-and an undecided proof fails.
-
-=================  ============================================================  ==============
-Proof              Property                                                      Status
-=================  ============================================================  ==============
-``formal_frames``  every input sample enters exactly the frames its hop implies  not built yet
-``formal_wait``    an instance with a ready job and a credit that is not         not built yet
-                   negative is granted before any other is granted twice
-``formal_window``  no burst leaves its owner's window                            not built yet
-``formal_pins``    the writer never writes a pinned segment, and pins stay       not built yet
-                   within quota
-``formal_queue``   candidate queues lose, duplicate and reorder nothing          not built yet
-=================  ============================================================  ==============
+The pin part of ``top_search_admission`` fails until pins are built.
 
 Other checks
 ------------
@@ -243,14 +218,14 @@ Other checks
 ================  =============================================================  ==============
 Target            Check                                                          Status
 ================  =============================================================  ==============
-``make lint``     Verilator and slang on every shipped file list, no warning     exists
+``make lint``     Verilator and slang on every shipped file list, no warning     built
                   without a written waiver
-``make elab``     synthesis reads the whole design and finds no unintended       exists
+``make elab``     synthesis reads the whole design and finds no unintended       built
                   latch, loop, undriven or multiply driven net
-``make test``     every test above in both simulators                            exists
+``make test``     every test above in both simulators                            built
+``make mutants``  one-line faults from ``dv/mutants/mutants.tsv``, each caught   built
+                  by its test or proved equivalent, at most two waived
 coverage          90% of lines and branches, and every cover point below         not built yet
-mutants           30 one-line faults drawn across the units, each caught by its  not built yet
-                  test or proved equivalent, at most two waived
 ``make pnr``      routed netlists with no DRC violation or negative slack at     not built yet
                   both corners, equivalence to the RTL, gate-level smoke test
 ================  =============================================================  ==============
@@ -258,25 +233,93 @@ mutants           30 one-line faults drawn across the units, each caught by its 
 Targets
 -------
 
-===============================================================  ====================
+===============================================================  ======================
 Target                                                           Test
-===============================================================  ====================
+===============================================================  ======================
 channel output within -60 dBc of the double-precision model      ``top_chan_accuracy``
-reconstruction at 40 dB SNR or better in band, M = 768 and        ``top_reconstruct``
+reconstruction at 40 dB SNR or better in band, M = 768 and       ``top_reconstruct``
 4,096
-pulses at S/N 10 within one DM trial, S/N loss at most 5%        ``top_search``
-flooded instance: others' latency grows at most one block,       ``top_flood``
+pulses at S/N 10 within one DM trial, S/N loss at most 5%        ``top_search_pulse``
+flooded instance: others' latency grows at most one block,       ``top_flood``, not built
 nothing lost
-full input rate at admitted load, ring writes on, zero drops     ``top_full_rate``
-===============================================================  ====================
+full input rate at admitted load, ring writes on, zero drops     ``top_search_rate``
+===============================================================  ======================
+
+Not built yet
+-------------
+
+These tests and proofs are planned and have no folder yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 60 22
+
+   * - Test
+     - Checks
+     - Covers
+   * - ``sched_mix``
+     - The three overrun mixes of the first review and random admitted mixes
+       run for many block periods with no overrun, and a saved-credit mix
+       that must not starve a fast instance.
+     - review finding 3, ring slack
+   * - ``sk``
+     - Spectral kurtosis flags and zero-DM subtraction in the normalizer, and
+       flagged samples read as 0 by the engine.
+     - SK and zero-DM
+   * - ``ring_pins``
+     - A trigger whose oldest slot is the writer's next segment, at every clock
+       offset around the segment end, two instances on one segment, a span
+       waiting for the writer, a span cut at its quota, token bucket refusals.
+     - review finding 5
+   * - ``ring_dump``
+     - Packet format, header fields, a segment closed early, tkeep, tid,
+       round-robin between instances, stalls on ``tready``.
+     - second-review case 5
+   * - ``top_flood``
+     - One instance flooded at 100 times its candidate quota, the others'
+       candidate latency grows by at most one block and they lose nothing.
+     - isolation target
+   * - ``top_trigger_wrap``
+     - A trigger span that wraps the ring end, dump packets and header fields
+       against the model.
+     - ring wrap corner case, second-review case 5
+   * - ``top_pins``
+     - Two instances pinning overlapping segments while a third is
+       reconfigured, and the quota-cut sequence of the first review.
+     - pin corner case, review finding 6
+   * - ``top_restart``
+     - Commit restarts and a mode change with jobs in flight at the top
+       level, no results from the discarded job, no ring write before its
+       reads end.
+     - second-review case 6
+   * - ``top_fault``
+     - Window violation and error responses on one instance, the others and the
+       channelizer unaffected, clear and restart.
+     - fault isolation
+
+Each property below is to be proved at small sizes with SymbiYosys and also
+written as a concurrent assertion that runs in simulation. A bounded proof
+states its depth, and an undecided proof fails. None is built yet.
+
+=================  ============================================================
+Proof              Property
+=================  ============================================================
+``formal_frames``  every input sample enters exactly the frames its hop implies
+``formal_wait``    an instance with a ready job and a credit that is not
+                   negative is granted before any other is granted twice
+``formal_window``  no burst leaves its owner's window
+``formal_pins``    the writer never writes a pinned segment, and pins stay
+                   within quota
+``formal_queue``   candidate queues lose, duplicate and reorder nothing
+=================  ============================================================
 
 Cover points
 ------------
 
-The coverage run must hit each of these.
+The coverage run, once built, must hit each of these.
 
 * Every channel count, and mode changes in both directions between 768 and
-  4,096.
+  4,096, and a full mode change before the first sample.
 * A gap mid-hop, a gap on a hop boundary, a one-polarization beat.
 * Saturation in the filter, in every FFT stage and in the requantizer.
 * A frame dropped whole at the output FIFO, and a frame that just fits.
@@ -284,7 +327,8 @@ The coverage run must hit each of these.
 * Every commit refusal reason of an instance and of a mode commit, and every
   ring enable refusal.
 * Every state transition of an instance and every fault cause.
-* A table data write held by a pending commit.
+* A table data write held by a pending commit, and a gain or delay write held
+  until the epoch change.
 * A status event and its W1C write in one clock.
 * A pop of an empty queue, a pop and a push in one clock, a full queue.
 * A block quota drop.
@@ -298,6 +342,7 @@ The coverage run must hit each of these.
 * Unequal job sizes, and a fetch-bound job.
 * A delay of exactly 4,096 samples.
 * Accumulator stalls of odd and even length.
+* A stale drained row at a restart and at a fault.
 * A record split at 4 KB, and a record prefetch waiting for a write response.
 * An error response for every memory client.
 * A reset in mid-traffic and an access in the first clock after it.
