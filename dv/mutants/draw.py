@@ -64,6 +64,7 @@ TOKEN = re.compile(r"""
 OPERAND_END = {"ident", "number"}
 CLOSERS = {")": "(", "]": "[", "}": "{"}
 ZERO = re.compile(r"^('0|0|\d*'[bBdDhHoO]0+)$")
+NAMED_CONSTANT = re.compile(r"^[A-Z][A-Z0-9_]*$")
 
 
 def code_part(text):
@@ -312,8 +313,10 @@ def mutations(text):
             found.append(("invert condition", replace(first, select[0], new)))
 
         # Hold the assigned value at a constant
+        # A named constant may be an enumeration value, which a fill literal cannot replace
         value = code[tokens[first][2]:tokens[last - 1][3]]
-        found.append(("stuck value", replace(first, last, "'1" if ZERO.match(value) else "'0")))
+        if not NAMED_CONSTANT.match(value):
+            found.append(("stuck value", replace(first, last, "'1" if ZERO.match(value) else "'0")))
     return [(operator, new) for operator, new in found if new.strip() != text.strip()]
 
 

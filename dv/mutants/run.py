@@ -136,6 +136,8 @@ def run_row(row, snapshot, args, baseline):
     """Apply one fault to a copy and run its test, return (result, detail, seconds)."""
     start = time.monotonic()
     if row["status"].startswith("waived"):
+        if row["old"] not in (snapshot / row["file"]).read_text():
+            return "line-gone", "the waived line is gone", 0.0
         return "waived", row["status"], 0.0
     passed, detail = baseline[row["test"]]
     if not passed:
