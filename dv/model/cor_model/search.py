@@ -4,7 +4,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from .fixed import round_half_up, round_shift, saturate
+from .fixed import round_half_up, saturate
 
 NUM_INST = 4
 DETECT_SHIFT = 12
@@ -192,46 +192,111 @@ def sat8(value):
 
 @dataclass
 class NormalizerState:
-    """Running statistics of every channel of one instance."""
+    """Running statistics of every channel of one instance.
+
+    The integer pipeline keeps the mean with 8 fraction bits, the variance,
+    a valid bit per channel and the next sample index. The float reference
+    uses only mean and var.
+    """
 
     mean: np.ndarray
     var: np.ndarray
+    valid: np.ndarray = None
+    count: int = 0
+
+
+def norm_rsqrt(index):
+    """Normalizer table R(i) = round(2^16 / sqrt((i + 0.5) / 64)) for i in 64 to 255."""
+    return int(np.floor(2.0 ** 16 / np.sqrt((index + 0.5) / 64.0) + 0.5))
+
+
+NORM_TABLE = {index: norm_rsqrt(index) for index in range(64, 256)}
+
+
+def norm_scale(deviation, var):
+    """sat8 of about 16 d / sqrt(v) with the table, for one channel's Python integers."""
+    exponent = (var.bit_length() - 1) // 2
+    ratio = NORM_TABLE[(var << 6) >> (2 * exponent)]
+    magnitude = (abs(deviation) * ratio + (1 << (11 + exponent))) >> (12 + exponent)
+    return max(-128, min(127, magnitude if deviation >= 0 else -magnitude))
+
+
+def normalize_int(samples, excise, norm_log2, state=None):
+    """Integer normalizer, bit-exact to the specification.
+
+    A channel seeds its mean from its first live sample with a variance of
+    0, and the output is 0 while t < 2^k, while the channel is not live and
+    while the variance is 0. Python integers are used because d^2 of 32-bit
+    samples does not fit 64 bits.
+    """
+    samples = np.asarray(samples)
+    count, channels = samples.shape
+    if state is None or state.valid is None:
+        state = NormalizerState([0] * channels, [0] * channels, [False] * channels, 0)
+    mean = [int(value) for value in state.mean]
+    var = [int(value) for value in state.var]
+    valid = [bool(value) for value in state.valid]
+    shift = norm_log2
+    out = np.zeros((count, channels), dtype=np.int64)
+    for row in range(count):
+        t = state.count + row
+        if excise[row]:
+            if t == 0:
+                valid = [False] * channels
+            continue
+        values = samples[row].tolist()
+        line = out[row]
+        for c in range(channels):
+            x = int(values[c])
+            deviation = x - (mean[c] >> 8)
+            if t != 0 and valid[c]:
+                if t >= 1 << shift and var[c] > 0:
+                    line[c] = norm_scale(deviation, var[c])
+                mean[c] += ((x << 8) - mean[c]) >> shift
+                var[c] += (deviation * deviation - var[c]) >> shift
+            else:
+                mean[c] = x << 8
+                var[c] = 0
+                valid[c] = True
+    return out, NormalizerState(mean, var, valid, state.count + count)
 
 
 def normalize(samples, excise, norm_log2, integer=True, zero_dm=False, scale=NORM_SCALE, state=None):
     """Normalized instance samples s_c(t).
 
-    The statistics follow, for every channel and non-excised sample,
-    mean += (I - mean) 2^-k and var += ((I - mean)^2 - var) 2^-k, with the
-    output formed from the statistics before the update. Both start at 0,
-    and a channel whose variance is 0 gives 0.
+    The integer pipeline follows normalize_int(). The float reference
+    follows, for every channel and non-excised sample, mean += (I - mean)
+    2^-k and var += ((I - mean)^2 - var) 2^-k from 0, with the output
+    formed from the statistics before the update and 0 while the variance
+    is 0.
 
     Returns:
-        (out, state): out is (T, C), int64 from sat8(round(...)) when
-        integer, otherwise float without rounding or saturation. Excised
-        samples are 0.
+        (out, state): out is (T, C), int64 when integer, otherwise float
+        without rounding or saturation. Excised samples are 0.
     """
-    samples = np.asarray(samples, dtype=np.float64)
     excise = np.asarray(excise, dtype=bool)
+    if integer:
+        out, state = normalize_int(samples, excise, norm_log2, state=state)
+        if zero_dm:
+            channels = out.shape[1]
+            total = out.sum(axis=1, keepdims=True)
+            out = np.where(excise[:, None], 0, sat8(out - (2 * total + channels) // (2 * channels)))
+        return out, state
+    samples = np.asarray(samples, dtype=np.float64)
     count, channels = samples.shape
     if state is None:
         state = NormalizerState(np.zeros(channels), np.zeros(channels))
     mean = state.mean.copy()
     var = state.var.copy()
     factor = 2.0 ** -norm_log2
-    out = np.zeros((count, channels), dtype=np.int64 if integer else np.float64)
+    out = np.zeros((count, channels), dtype=np.float64)
     for t in range(count):
         if excise[t]:
             continue
         deviation = samples[t] - mean
         root = np.sqrt(var)
         value = np.divide(scale * deviation, root, out=np.zeros(channels), where=root > 0)
-        if integer:
-            value = sat8(round_half_up(value))
-            if zero_dm:
-                total = int(value.sum())
-                value = sat8(value - (2 * total + channels) // (2 * channels))
-        elif zero_dm:
+        if zero_dm:
             value = value - value.mean()
         out[t] = value
         mean = mean + deviation * factor
@@ -540,9 +605,14 @@ class BoxcarState:
 
 
 def boxcar_state(ndm, integer=True):
-    """Boxcar state after a restart or a DM-grid change."""
+    """Boxcar state after a restart or a DM-grid change.
+
+    In the integer pipeline the mean m carries 8 fraction bits and the
+    variance V 16, so m = 2^8 mean and V = 2^16 variance.
+    """
     dtype = np.int64 if integer else np.float64
-    return BoxcarState(np.zeros((ndm, HISTORY), dtype=dtype), np.zeros(ndm), np.zeros(ndm))
+    return BoxcarState(np.zeros((ndm, HISTORY), dtype=dtype), np.zeros(ndm, dtype=dtype),
+                       np.zeros(ndm, dtype=dtype))
 
 
 def snr_code(snr):
@@ -565,19 +635,25 @@ def boxcar_block(series, block, cfg, state, integer=True):
         each of those maxima. S/N is the u8.8 code when integer, otherwise
         the float value.
 
-    The trial statistics are taken as the block's own mean and variance for
-    the first max(1, warm-up) blocks after a restart, and are then updated
-    exponentially with time constant 2^box_stat_log2 blocks.
+    A block is scaled with the statistics of the blocks before it. In the
+    integer pipeline the first block after a restart sets them to its own
+    (m = S1, V = 256 S2 - S1^2), and every later block moves them by
+    m += (S1 - m) >> k and V += (256 S2 - S1^2 - V) >> k with floor
+    shifts and k = box_stat_log2. The S/N scaling is exact. The float
+    reference takes the block's own statistics for the first max(1,
+    warm-up) blocks and then moves them by 2^-k of the difference.
     """
     series = np.asarray(series)
     ndm = series.shape[0]
     shift = cfg.box_shift
     if integer:
-        centred = series.astype(np.int64) - round_half_up(state.mean)[:, None]
-        scaled = saturate(round_shift(centred, shift), BOX_W)[0]
+        series = series.astype(np.int64)
+        centred = (series << 8) - state.mean[:, None] + (1 << (shift + 7))
+        scaled = saturate(centred >> (shift + 8), BOX_W)[0]
+        sigma = np.sqrt(state.var.astype(np.float64)) * 2.0 ** -8
     else:
         scaled = (series - state.mean[:, None]) * 2.0 ** -shift
-    sigma = np.sqrt(state.var)
+        sigma = np.sqrt(state.var)
     joined = np.concatenate([state.history, scaled], axis=1)
     running = np.concatenate([np.zeros((ndm, 1), dtype=joined.dtype), np.cumsum(joined, axis=1)], axis=1)
     top = HISTORY + 1 + np.arange(BLOCK)
@@ -593,22 +669,33 @@ def boxcar_block(series, block, cfg, state, integer=True):
         snr = snr_code(snr).astype(np.float64)
     events = []
     live = state.blocks >= cfg.warmup
+    level = cfg.snr_thresh * (1.0 if integer else 2.0 ** -SNR_FRAC_BITS)
     for d in range(ndm):
         for row in range(ROWS):
             index = int(np.argmax(snr[d, row]))
             value = snr[d, row, index]
-            if live and sigma[d] > 0 and value >= cfg.snr_thresh * (1.0 if integer else 2.0 ** -SNR_FRAC_BITS):
+            if live and sigma[d] > 0 and value > 0 and value >= level:
                 sample = BLOCK * block + ROW * row + int(place[d, row, index])
                 events.append(Peak(PEAK, block, d, sample, index, int(value) if integer else float(value)))
         events.append(Peak(DM_END, block, d))
     events.append(Peak(BLOCK_END, block, ndm - 1))
 
+    # Update the trial statistics
     state.history = joined[:, -HISTORY:].copy()
-    block_mean = series.mean(axis=1).astype(np.float64)
-    block_var = series.astype(np.float64).var(axis=1)
-    if state.blocks < max(1, cfg.warmup):
+    if integer:
+        sum1 = series.sum(axis=1)
+        sum2 = (series * series).sum(axis=1)
+        block_mean = sum1
+        block_var = BLOCK * sum2 - sum1 * sum1
+    else:
+        block_mean = series.mean(axis=1).astype(np.float64)
+        block_var = series.astype(np.float64).var(axis=1)
+    if state.blocks == 0 or (not integer and state.blocks < cfg.warmup):
         state.mean = block_mean
         state.var = block_var
+    elif integer:
+        state.mean = state.mean + ((block_mean - state.mean) >> cfg.box_stat_log2)
+        state.var = state.var + ((block_var - state.var) >> cfg.box_stat_log2)
     else:
         factor = 2.0 ** -cfg.box_stat_log2
         state.mean = state.mean + (block_mean - state.mean) * factor
@@ -672,19 +759,26 @@ class SifterResult:
 class Sifter:
     """Clustering, block quota, queue and trigger selection of one instance.
 
-    Where several clusters match a peak, it joins the one opened first.
-    Clusters closed by one event become candidates in the order they were
-    opened. Both choices are free in the specification.
+    Clusters sit in 16 slots. A new cluster takes the lowest free slot, a
+    peak that matches several clusters joins the lowest matching slot, and
+    when every slot is open the weakest cluster (lowest slot on a tie) is
+    closed first. Clusters closed by one event become candidates in slot
+    order, which the specification leaves free.
     """
 
     def __init__(self, cfg, queue=None, integer=True):
         self.cfg = cfg
         self.dump_level = cfg.dump_thresh * (1.0 if integer else 2.0 ** -SNR_FRAC_BITS)
-        self.open = []
+        self.slots = [None] * MAX_CLUSTERS
         self.opened = 0
         self.block_count = 0
         self.queue = queue if queue is not None else CandidateQueue()
         self.result = SifterResult()
+
+    @property
+    def open(self):
+        """Open clusters in slot order."""
+        return [cluster for cluster in self.slots if cluster is not None]
 
     def _matches(self, cluster, peak):
         width = 1 << peak.width_log2
@@ -696,9 +790,9 @@ class Sifter:
             and abs(peak.width_log2 - cluster.best.width_log2) <= self.cfg.width_tol
         )
 
-    def _close(self, cluster):
-        self.open.remove(cluster)
-        candidate = cluster.candidate()
+    def _close(self, slot):
+        candidate = self.slots[slot].candidate()
+        self.slots[slot] = None
         self.result.candidates.append(candidate)
         if self.block_count >= self.cfg.block_quota:
             self.result.quota_drops += 1
@@ -711,33 +805,42 @@ class Sifter:
         if candidate.snr >= self.dump_level:
             self.result.triggers.append(candidate)
 
+    def _join(self, cluster, peak):
+        width = 1 << peak.width_log2
+        cluster.first = min(cluster.first, peak.sample - width + 1)
+        cluster.last = max(cluster.last, peak.sample)
+        cluster.last_dm = peak.dm
+        cluster.low_dm = min(cluster.low_dm, peak.dm)
+        cluster.high_dm = max(cluster.high_dm, peak.dm)
+        cluster.peaks += 1
+        if peak.snr > cluster.best.snr:
+            cluster.best = peak
+
     def event(self, peak):
         """Process one boxcar event."""
         if peak.kind == PEAK:
-            width = 1 << peak.width_log2
-            for cluster in self.open:
-                if self._matches(cluster, peak):
-                    cluster.first = min(cluster.first, peak.sample - width + 1)
-                    cluster.last = max(cluster.last, peak.sample)
-                    cluster.last_dm = peak.dm
-                    cluster.low_dm = min(cluster.low_dm, peak.dm)
-                    cluster.high_dm = max(cluster.high_dm, peak.dm)
-                    cluster.peaks += 1
-                    if peak.snr > cluster.best.snr:
-                        cluster.best = peak
+            for cluster in self.slots:
+                if cluster is not None and self._matches(cluster, peak):
+                    self._join(cluster, peak)
                     return
-            if len(self.open) == MAX_CLUSTERS:
-                weakest = min(self.open, key=lambda item: (item.best.snr, item.opened))
+
+            # Free the weakest slot when every slot is open
+            if None not in self.slots:
+                weakest = min(range(MAX_CLUSTERS), key=lambda slot: (self.slots[slot].best.snr, slot))
                 self._close(weakest)
-            self.open.append(Cluster(peak.sample - width + 1, peak.sample, peak.dm, peak.dm, peak.dm, peak,
-                                     opened=self.opened))
+            width = 1 << peak.width_log2
+            slot = self.slots.index(None)
+            self.slots[slot] = Cluster(peak.sample - width + 1, peak.sample, peak.dm, peak.dm, peak.dm, peak,
+                                       opened=self.opened)
             self.opened += 1
         elif peak.kind == DM_END:
-            for cluster in [item for item in self.open if item.last_dm + self.cfg.dm_tol <= peak.dm]:
-                self._close(cluster)
+            for slot, cluster in enumerate(self.slots):
+                if cluster is not None and cluster.last_dm + self.cfg.dm_tol <= peak.dm:
+                    self._close(slot)
         elif peak.kind == BLOCK_END:
-            for cluster in list(self.open):
-                self._close(cluster)
+            for slot, cluster in enumerate(self.slots):
+                if cluster is not None:
+                    self._close(slot)
             self.block_count = 0
         else:
             raise ValueError(f"unknown event {peak.kind}")

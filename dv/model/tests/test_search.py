@@ -26,18 +26,31 @@ def direct_integrate(power, invalid, nf, nt):
 
 
 def direct_normalize(samples, excise, k, zero_dm):
+    """Integer normalizer written from the register-level rules with plain loops."""
     count, channels = samples.shape
     out = np.zeros((count, channels), dtype=np.int64)
     for c in range(channels):
-        mean = 0.0
-        var = 0.0
+        m = 0
+        v = 0
+        valid = False
         for t in range(count):
             if excise[t]:
+                if t == 0:
+                    valid = False
                 continue
-            x = float(samples[t, c])
-            value = 0 if var == 0 else math.floor(16 * (x - mean) / math.sqrt(var) + 0.5)
-            out[t, c] = min(max(value, -128), 127)
-            mean, var = mean + (x - mean) / 2 ** k, var + ((x - mean) ** 2 - var) / 2 ** k
+            x = int(samples[t, c])
+            d = x - (m >> 8)
+            if t == 0 or not valid:
+                m, v, valid = x << 8, 0, True
+                continue
+            if t >= 2 ** k and v > 0:
+                e = (len(bin(v)) - 3) // 2
+                i = (v * 64) // 4 ** e
+                r = math.floor(65536 / math.sqrt((i + 0.5) / 64) + 0.5)
+                magnitude = (abs(d) * r + 2 ** (11 + e)) // 2 ** (12 + e)
+                out[t, c] = min(max(magnitude if d >= 0 else -magnitude, -128), 127)
+            m += ((x << 8) - m) >> k
+            v += (d * d - v) >> k
     if zero_dm:
         for t in range(count):
             if excise[t]:
@@ -56,23 +69,19 @@ def direct_ring_byte(t, c, channels, base=0):
 
 
 def direct_boxcar(series, cfg, blocks):
-    """Boxcar of consecutive blocks with plain loops and the model's statistics rule."""
+    """Boxcar of consecutive blocks with plain loops and the integer statistics rule."""
     ndm = series.shape[0]
+    shift = cfg.box_shift
     peaks = []
     for d in range(ndm):
         history = [0] * 127
-        mean = 0.0
-        var = 0.0
+        mean = 0
+        var = 0
         for b in range(blocks):
             x = [int(v) for v in series[d, 256 * b:256 * b + 256]]
-            y = []
-            for value in x:
-                centred = value - math.floor(mean + 0.5)
-                if cfg.box_shift:
-                    centred = (centred + (1 << (cfg.box_shift - 1))) >> cfg.box_shift
-                y.append(min(max(centred, -32768), 32767))
+            y = [min(max((256 * value - mean + 2 ** (shift + 7)) // 2 ** (shift + 8), -32768), 32767)
+                 for value in x]
             joined = history + y
-            sigma = math.sqrt(var)
             for row in range(4):
                 best = None
                 for index in range(8):
@@ -84,23 +93,23 @@ def direct_boxcar(series, cfg, blocks):
                         total = sum(joined[t - i] for i in range(width))
                         if top is None or total > top:
                             top, where = total, j
-                    if sigma > 0:
-                        value = top * 2 ** cfg.box_shift / (sigma * math.sqrt(width))
+                    if var > 0:
+                        value = top * 2 ** (shift + 8) / math.sqrt(var * width)
                         snr = min(math.floor(max(value, 0) * 256), 65535)
                     else:
                         snr = 0
                     if best is None or snr > best[0]:
                         best = (snr, index, 256 * b + 64 * row + where)
-                if b >= cfg.warmup and sigma > 0 and best[0] >= cfg.snr_thresh:
+                if b >= cfg.warmup and best[0] > 0 and best[0] >= cfg.snr_thresh:
                     peaks.append((b, d, best[2], best[1], best[0]))
             history = joined[-127:]
-            block_mean = sum(x) / 256
-            block_var = sum((v - block_mean) ** 2 for v in x) / 256
-            if b < max(1, cfg.warmup):
-                mean, var = block_mean, block_var
+            s1 = sum(x)
+            block_var = 256 * sum(v * v for v in x) - s1 * s1
+            if b == 0:
+                mean, var = s1, block_var
             else:
-                mean += (block_mean - mean) / 2 ** cfg.box_stat_log2
-                var += (block_var - var) / 2 ** cfg.box_stat_log2
+                mean += (s1 - mean) // 2 ** cfg.box_stat_log2
+                var += (block_var - var) // 2 ** cfg.box_stat_log2
     return sorted(peaks)
 
 
@@ -162,7 +171,13 @@ def test_normalizer(checks, rng):
         expect = direct_normalize(samples, excise, k, zero_dm)
         checks.check(f"normalizer k {k} zero-DM {zero_dm}", np.array_equal(out, expect),
                      f"{int(np.abs(out - expect).max())} max difference")
+    excise_first = excise.copy()
+    excise_first[0] = True
+    out, _ = search.normalize(samples, excise_first, 2)
+    checks.check("an excised first sample delays the seed", np.array_equal(
+        out, direct_normalize(samples, excise_first, 2, False)) and not out[:4].any())
     out, _ = search.normalize(samples, excise, 4)
+    checks.check("no output while t < 2^k", not out[:16].any() and out[16:].any())
     checks.check("excised samples are written as 0", not out[excise].any() and excise.any())
     checks.check("output stays in 8 bits", out.min() >= -128 and out.max() <= 127)
 
@@ -314,6 +329,17 @@ def test_boxcar(checks, rng):
         mine[:4] == theirs[:4] and abs(mine[4] - theirs[4]) <= 1 for mine, theirs in zip(sorted(peaks), expect))
     checks.check("boxcar peaks match the direct sums", same and len(peaks) > 0,
                  f"{len(peaks)} peaks, {len(expect)} direct")
+    cfg = search.SearchConfig(ndm=ndm, box_shift=2, warmup=3, snr_thresh=3 << 8, box_stat_log2=3)
+    state = search.boxcar_state(ndm)
+    late = []
+    for b in range(blocks):
+        events, _, _ = search.boxcar_block(series[:, 256 * b:256 * b + 256], b, cfg, state)
+        late.extend((p.block, p.dm, p.sample, p.width_log2, p.snr) for p in events if p.kind == search.PEAK)
+    expect = direct_boxcar(series, cfg, blocks)
+    checks.check("statistics move from the first block on through the warm-up",
+                 [item[:4] for item in sorted(late)] == [item[:4] for item in expect] and len(late) > 0
+                 and all(abs(mine[4] - theirs[4]) <= 1 for mine, theirs in zip(sorted(late), expect)),
+                 f"{len(late)} peaks, {len(expect)} direct")
     checks.check("the wide pulse is found at width 8",
                  any(p[1] == 1 and p[3] == 3 and p[2] == 256 * 2 + 47 for p in peaks))
     checks.check("the narrow pulse is found at width 1", any(p[1] == 2 and p[3] == 0 and p[2] == 256 * 3 + 200
@@ -335,7 +361,7 @@ def test_boxcar(checks, rng):
     # Break ties by width, then sample
     cfg = search.SearchConfig(ndm=1, warmup=0, snr_thresh=0)
     state = search.boxcar_state(1)
-    state.var[:] = 1.0
+    state.var[:] = 1 << 16
     state.blocks = 1
     flat = np.zeros((1, 256), dtype=np.int64)
     flat[0, 10] = 4
@@ -397,6 +423,27 @@ def test_sifter(checks, rng):
     sifter.event(peak(0, 0, 99999, 0, 3000))
     checks.check("the weakest open cluster closes first", len(sifter.result.candidates) == 1
                  and sifter.result.candidates[0].snr == 100 and len(sifter.open) == 16)
+
+    # Reuse a freed slot and break ties on the slot
+    cfg = search.SearchConfig(dm_tol=1, time_tol=100, width_tol=3, block_quota=255)
+    sifter = search.Sifter(cfg)
+    sifter.event(peak(0, 0, 100, 0, 900))
+    sifter.event(peak(0, 0, 1000, 0, 900))
+    sifter.event(peak(0, 1, 2000, 0, 900))
+    sifter.event(search.Peak(search.DM_END, 0, 1))
+    sifter.event(peak(0, 2, 2200, 0, 900))
+    sifter.event(peak(0, 2, 2100, 0, 900))
+    layout = [cluster and (cluster.first, cluster.peaks) for cluster in sifter.slots[:3]]
+    checks.check("a new cluster takes the lowest free slot and a peak joins the lowest matching slot",
+                 layout == [(2100, 2), None, (2000, 1)], f"{layout}")
+    cfg = search.SearchConfig(dm_tol=0, time_tol=4, block_quota=255)
+    sifter = search.Sifter(cfg)
+    for n in range(16):
+        sifter.event(peak(0, 0, 1000 * n, 0, 500 if n in (3, 9) else 2000))
+    sifter.event(peak(0, 0, 99999, 0, 3000))
+    checks.check("a tie for the weakest closes the lowest slot",
+                 [c.sample for c in sifter.result.candidates] == [3000] and sifter.slots[3].best.sample == 99999
+                 and sifter.slots[9].best.sample == 9000)
 
     # Fill the quota and the queue
     cfg = search.SearchConfig(dm_tol=0, time_tol=0, block_quota=5)
