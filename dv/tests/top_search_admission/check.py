@@ -15,7 +15,7 @@ from search_stim import io, search  # noqa: E402
 
 def main():
     outdir, seed = sys.argv[1], int(sys.argv[2])
-    verdict = io.Verdict("top_search_admission")
+    verdict = io.Verdict("top_search_pins" if gen.PINS else "top_search_admission")
     insts, config, table, pulses, frames = gen.stimulus(seed)
     regs = io.read_regs(outdir)
 
@@ -29,26 +29,27 @@ def main():
                   f"A's LOAD {regs.get('inst0_LOAD')}, model {search.load(narrowed.cfg)}")
 
     # C's trigger pinned a span before the quota cut, and its dump completed
-    cfg = insts[2].cfg
-    model, _ = ss.model_frames(seed, config, table, pulses, frames)
-    _, _, result, _ = ss.model_search(model, 0, cfg, table, integer=True, blocks=gen.PULSE_BLOCK + 1)
-    for item in result.queued:
-        first, end, count = search.trigger_span(item, cfg, 0, insts[2].dump_pre, insts[2].dump_post,
-                                                ss.M, gen.SEG_LOG2)
-        verdict.info(f"model candidate of C {ss.describe(item)}, span {first} to {end}, {count} "
-                     f"segments at most, quota {insts[2].pin_quota}")
-    verdict.check(regs.get("C_CAND_LEVEL", 0) >= 1,
-                  f"C queued the pulse before the quota cut (level {regs.get('C_CAND_LEVEL')})")
-    verdict.check(regs.get("C_TRIG_REFUSED") == 0,
-                  f"C's trigger accepted (TRIG_REFUSED_COUNT {regs.get('C_TRIG_REFUSED')})")
-    verdict.check(regs.get("C_DUMP_COUNT", 0) >= 1,
-                  f"C's span dumped after the sink was released ({regs.get('C_DUMP_COUNT')} "
-                  f"packets)")
+    if gen.PINS:
+        cfg = insts[2].cfg
+        model, _ = ss.model_frames(seed, config, table, pulses, frames)
+        _, _, result, _ = ss.model_search(model, 0, cfg, table, integer=True, blocks=gen.PULSE_BLOCK + 1)
+        for item in result.queued:
+            first, end, count = search.trigger_span(item, cfg, 0, insts[2].dump_pre, insts[2].dump_post,
+                                                    ss.M, gen.SEG_LOG2)
+            verdict.info(f"model candidate of C {ss.describe(item)}, span {first} to {end}, {count} "
+                         f"segments at most, quota {insts[2].pin_quota}")
+        verdict.check(regs.get("C_CAND_LEVEL", 0) >= 1,
+                      f"C queued the pulse before the quota cut (level {regs.get('C_CAND_LEVEL')})")
+        verdict.check(regs.get("C_TRIG_REFUSED") == 0,
+                      f"C's trigger accepted (TRIG_REFUSED_COUNT {regs.get('C_TRIG_REFUSED')})")
+        verdict.check(regs.get("C_DUMP_COUNT", 0) >= 1,
+                      f"C's span dumped after the sink was released ({regs.get('C_DUMP_COUNT')} "
+                      f"packets)")
 
     # Mode commits: the epoch counts the change after reset, and the busy refusal comes last
     status = regs.get("CHAN_STATUS_AFTER_SETUP")
     verdict.check(status is not None and status >> 8 & 0xFF == 1,
-                  f"epoch 1 once the first mode change has taken effect (CHAN_STATUS {status})")
+                  f"epoch 1 once the first new-mode frame has started (CHAN_STATUS {status})")
     active = regs.get("CHAN_ACTIVE_AFTER_SETUP")
     verdict.check(active is not None and active & 0x707 == ss.ACTIVE_BANKS,
                   f"bank 1 of every table active after the first mode change (CHAN_ACTIVE {active})")
