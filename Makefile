@@ -77,7 +77,7 @@ test:
 # Apply each fault of the mutation table to a copy and run its test
 .PHONY: mutants
 mutants:
-	$(PYTHON) dv/mutants/run.py --build-dir $(BUILD)/mutants
+	$(PYTHON) dv/mutants/run.py -j $(JOBS) --build-dir $(BUILD)/mutants
 
 clean:
 	rm -rf $(BUILD)
