@@ -675,7 +675,7 @@ module cor_boxcar_core
       wb_in.data[STATS_W-1:0] = stats_r;
     end else begin
       for (int lane = 0; lane < HIST_BEAT_SAMPLES; lane++) begin
-        wb_in.data[lane*Y_W+:Y_W] = wb_hist_r[32'(wb_count_r)*HIST_BEAT_SAMPLES+lane];
+        wb_in.data[lane*Y_W+:Y_W] = wb_hist_r[32'(wb_count_r[1:0])*HIST_BEAT_SAMPLES+lane];
       end
     end
   end
