@@ -11,7 +11,7 @@ Not built yet
 * Triggers, pins, token buckets and the dump reader. They build on the ring
   writer and the sifter, which came first, so every trigger request is counted
   as refused, the first review's quota-cut sequence (finding 6) cannot be
-  shown at the top level, and the pin part of ``top_search_admission`` fails.
+  shown at the top level, and ``top_search_pins`` fails.
 * Spectral kurtosis and zero-DM subtraction. A bypassed stage stands in their
   place, so the SK and zero-DM enable bits have no effect.
 * Formal proofs. They need the pins and the trigger path that several of them
@@ -48,9 +48,23 @@ Design shortfalls
 Mutants
 -------
 
-Two mutants of ``dv/mutants/mutants.tsv`` are waived as equivalent.
+Two mutants of ``dv/mutants/mutants.tsv`` are waived as equivalent. Mutant 8
+left the table when the radix-3 stage's pass-through of input saturation
+marks, which are always clear, was removed.
 
-* Mutant 8, because the radix-3 stage is the first stage of the FFT, so its input
-  saturation marks are always 0.
 * Mutant 13, because the requantizer's frame flag reset value is overwritten by
   the first beat after reset, which always starts a frame.
+* Mutant 15, because pins are not built yet, so a segment reservation never
+  fails and the ring writer leaves its waiting state in the same clock with or
+  without the fault. It has to be run again once pins are built.
+
+Verification
+------------
+
+* The first twelve rows of the mutation table were run once before the table
+  was committed. Later rows were committed before their first run.
+* No line or branch coverage has been measured.
+* The simulator's random start state is a trial feature of its current
+  release.
+* Timing has been estimated by synthesis for single units only, not measured
+  after layout.
