@@ -189,9 +189,13 @@ Top-level tests
      - throughput target, review findings 3 and 4
      - 1, 2
    * - ``top_search_admission``
-     - Every refusal reason, commits in mid-traffic, window overlaps, and the
-       first review's quota-cut sequence.
-     - second-review cases 2 and 3, review finding 6
+     - Every refusal reason, commits in mid-traffic and window overlaps.
+     - second-review cases 2 and 3
+     - 1, 2
+   * - ``top_search_pins``
+     - The admission run with a pinned span, its dump and the first review's
+       quota-cut sequence.
+     - review finding 6
      - 1, 2
    * - ``top_search_history``
      - Record prefetches behind unanswered write-backs with delayed
@@ -210,7 +214,7 @@ Top-level tests
      - reset rules
      - 1, 2
 
-The pin part of ``top_search_admission`` fails until pins are built.
+``top_search_pins`` fails until pins and dumps are built.
 
 Other checks
 ------------
