@@ -77,6 +77,31 @@ def split_epochs(lines, tag, instances, resets, faults=None):
     return epochs
 
 
+def check_queued_restart(index, lines):
+    """A job that joins the drain queue in its restart's clock is dropped, never drained."""
+    marks = [k for k, line in enumerate(lines) if line.split()[:2] == ["K", str(index)]]
+    if len(marks) != 1:
+        print(f"check: instance {index}: {len(marks)} restarts as a job joined the drain queue, "
+              f"expected 1")
+        return 1
+    block, low = (int(value) for value in lines[marks[0]].split()[2:4])
+    for line in lines[marks[0] + 1:]:
+        fields = line.split()
+        if len(fields) < 4 or fields[0] not in ("Q", "D") or int(fields[1]) != index:
+            continue
+        if fields[0] == "Q" and (int(fields[2]), int(fields[3])) == (block, low):
+            print(f"check: instance {index}: job at block {block} dm {low}, queued in its "
+                  f"restart's clock, was dropped")
+            return 0
+        if fields[0] == "D" and (int(fields[2]), int(fields[3])) == (block, low):
+            print(f"check: instance {index}: job at block {block} dm {low}, queued in its "
+                  f"restart's clock, drained with stale {fields[9]}")
+            return 1
+    print(f"check: instance {index}: job at block {block} dm {low}, queued in its restart's "
+          f"clock, never left the queue")
+    return 1
+
+
 def main():
     outdir = Path(sys.argv[1])
     scenario = json.loads((outdir / "scenario.json").read_text())
@@ -150,6 +175,8 @@ def main():
         if (inst["restart"] < 0 or inst.get("stale")) and not stale_tail.get(0):
             print(f"check: instance {index}: the restart or fault came with no job draining")
             failures += 1
+        if inst.get("queued"):
+            failures += check_queued_restart(index, (outdir / "drain.txt").read_text().splitlines())
         if inst["restart"] < 0 and not queue_drops.get(index):
             print(f"check: instance {index}: the restart found no finished job queued for the drain")
             failures += 1

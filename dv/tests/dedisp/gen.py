@@ -38,7 +38,7 @@ def engine_load(inst, channels):
 DM_TOP = (1 << 20) - 1
 
 # Drain ready percentage of each seed, 70 unless listed
-DRAIN_PERCENT = {15: 15, 16: 8}
+DRAIN_PERCENT = {15: 15, 16: 8, 18: 8}
 
 
 def scenario(seed, rng):
@@ -46,10 +46,13 @@ def scenario(seed, rng):
 
     A positive restart restarts the instance 40 clocks after its job of that
     number is taken, a negative one during the drain of its job of that number.
+    A queued restart lands in the very clock its job of that number enters the
+    drain queue.
     """
-    def inst(ndm, dm0, step, nf, blocks, period=0, restart=0, fault=0, load=0, stale=0):
+    def inst(ndm, dm0, step, nf, blocks, period=0, restart=0, fault=0, load=0, stale=0, queued=0):
         return {"ndm": ndm, "dm0": dm0, "step": step, "nf": nf, "blocks": blocks,
-                "period": period, "restart": restart, "fault": fault, "load": load, "stale": stale}
+                "period": period, "restart": restart, "fault": fault, "load": load, "stale": stale,
+                "queued": queued}
 
     if seed == 1:
         return 256, False, {0: inst(65, int(rng.integers(0, 20000)), int(rng.integers(1, 2049)), 8, 3)}
@@ -104,6 +107,15 @@ def scenario(seed, rng):
             1: inst(130, 500, 512, 16, 3, fault=2, stale=1),
             3: inst(14, 800, 1024, 16, 4),
         }
+    if seed == 17:
+        # Restart in the clock a finished job joins the drain queue
+        return 256, False, {
+            0: inst(130, 700, 512, 16, 3, queued=2),
+            2: inst(65, 2500, 256, 16, 2),
+        }
+    if seed == 18:
+        # The same with the drain still busy on the job before
+        return 256, False, {0: inst(130, 700, 512, 16, 2, queued=2, stale=1)}
     if seed == 10:
         # A long job lets a high-load instance bank credit while another waits
         return 256, False, {
@@ -176,7 +188,7 @@ def main():
     rings = {}
     for index in range(NUM_INST):
         if index not in instances:
-            lines.append("0 1 0 0 1 0 0 0 0 0 0 0")
+            lines.append("0 1 0 0 1 0 0 0 0 0 0 0 0")
             continue
         inst = instances[index]
         channels = mode // inst["nf"]
@@ -188,7 +200,8 @@ def main():
         inst["delay_exact"] = int(((bottom.max() * fraction.max()) + (1 << 23)) >> 24)
         lines.append(" ".join(str(value) for value in (
             1, inst["ndm"], inst["dm0"], inst["step"], inst["nf"], inst["blocks"], inst["dmax"],
-            inst["load"], inst["period"], inst["restart"], inst["fault"], inst["delay_exact"])))
+            inst["load"], inst["period"], inst["restart"], inst["fault"], inst["delay_exact"],
+            inst["queued"])))
         samples = rng.integers(-128, 128, size=(channels, RING_SAMPLES), dtype=np.int64)
         rings[index] = samples
         np.save(outdir / f"ring{index}.npy", samples.astype(np.int8))

@@ -14,6 +14,7 @@ module tb_dedisp;
   cor_inst_cfg_t inst_cfg[NUM_INST];
   cor_inst_state_e inst_state[NUM_INST];
   logic [NUM_INST-1:0] inst_restart;
+  logic [NUM_INST-1:0] queued_restart;
   logic [LOAD_W-1:0] inst_load[NUM_INST];
   cor_chan_active_t chan_active;
   logic delay_wr_valid;
@@ -41,7 +42,7 @@ module tb_dedisp;
       .rst_n(rst_n),
       .i_inst_cfg(inst_cfg),
       .i_inst_state(inst_state),
-      .i_inst_restart(inst_restart),
+      .i_inst_restart(inst_restart | queued_restart),
       .i_inst_load(inst_load),
       .i_chan_active(chan_active),
       .i_delay_wr_valid(delay_wr_valid),
@@ -91,6 +92,7 @@ module tb_dedisp;
   int restart_grant[NUM_INST];
   int fault_grant[NUM_INST];
   int delay_exact[NUM_INST];
+  int queued_job[NUM_INST];
   longint fault_at[NUM_INST];
   int faulted[NUM_INST];
   int busy_clocks[NUM_INST];
@@ -107,6 +109,7 @@ module tb_dedisp;
   int done_count[NUM_INST];
   int grant_count[NUM_INST];
   int restart_at[NUM_INST];
+  int jobs_queued[NUM_INST];
   int jobs_drained[NUM_INST];
   int job_beats[NUM_INST];
   int fault_marked[NUM_INST];
@@ -140,7 +143,7 @@ module tb_dedisp;
     for (int i = 0; i < NUM_INST; i++) begin
       fields = $fscanf(
           file,
-          "%d %d %d %d %d %d %d %d %d %d %d %d",
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d",
           active[i],
           ndm[i],
           dm0[i],
@@ -152,9 +155,10 @@ module tb_dedisp;
           ring_period[i],
           restart_grant[i],
           fault_grant[i],
-          delay_exact[i]
+          delay_exact[i],
+          queued_job[i]
       );
-      if (fields != 12) $fatal(1, "bad config line for instance %0d", i);
+      if (fields != 13) $fatal(1, "bad config line for instance %0d", i);
     end
     $fclose(file);
   endfunction
@@ -240,6 +244,17 @@ module tb_dedisp;
     end
   end
 
+  // Restart an instance in the clock its chosen job joins the drain queue. The
+  // pulse is combinational on the drain's input so that the kill and the queue
+  // write meet in one clock, which no registered stimulus can reach.
+  always_comb begin
+    for (int i = 0; i < NUM_INST; i++) begin
+      queued_restart[i] = rst_n && queued_job[i] != 0 && restarted[i] == 0 &&
+          dut.u_drain.i_done_valid && int'(dut.u_drain.i_done.job.inst) == i &&
+          jobs_queued[i] + 1 == queued_job[i];
+    end
+  end
+
   // Ring fill, restarts and drain handshake
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -274,11 +289,11 @@ module tb_dedisp;
         if (fetch_busy[i]) begin
           busy_clocks[i] <= busy_clocks[i] + 1;
         end
-        if ((cycle == start_at && active[i] != 0) || cycle == restart_at[i]) begin
+        if ((cycle == start_at && active[i] != 0) || cycle == restart_at[i] || queued_restart[i]) begin
           ring_samples[i] <= (ring_period[i] == 0) ? '0 : TIME_W'(dmax[i] + 1);
         end
         if (active[i] != 0 && inst_state[i] == INST_RUNNING && !fetch_busy[i] && !inst_restart[i] &&
-            cycle > start_at && cycle != restart_at[i]) begin
+            !queued_restart[i] && cycle > start_at && cycle != restart_at[i]) begin
           ring_tick[i] <= ring_tick[i] + 1;
           if (ring_period[i] == 0) begin
             ring_samples[i] <= TIME_W'(limit);
@@ -289,6 +304,11 @@ module tb_dedisp;
         if (cycle == restart_at[i]) begin
           $display("tb_dedisp: restart of instance %0d at cycle %0d", i, cycle);
           inst_restart[i] <= 1'b1;
+          restarted[i] <= 1;
+        end
+        if (queued_restart[i]) begin
+          $display("tb_dedisp: restart of instance %0d at cycle %0d as its job %0d is queued", i,
+                   cycle, queued_job[i]);
           restarted[i] <= 1;
         end
       end
@@ -383,6 +403,7 @@ module tb_dedisp;
         restart_at[i] <= -1;
         fault_at[i] <= -1;
         jobs_drained[i] <= 0;
+        jobs_queued[i] <= 0;
         job_beats[i] <= 0;
         fault_marked[i] <= 0;
       end
@@ -392,6 +413,11 @@ module tb_dedisp;
       for (int i = 0; i < NUM_INST; i++) begin
         if (inst_restart[i] && restarted[i] != 0) begin
           $fdisplay(drain_file, "R %0d", i);
+        end
+        if (queued_restart[i]) begin
+          $fdisplay(drain_file, "R %0d", i);
+          $fdisplay(drain_file, "K %0d %0d %0d", i, dut.u_drain.i_done.job.block,
+                    dut.u_drain.i_done.job.dm_lo);
         end
         if (fault_grant[i] != 0 && grant_count[i] > 0 && dut.kill[i] && fault_marked[i] == 0) begin
           $fdisplay(drain_file, "F %0d", i);
@@ -418,8 +444,12 @@ module tb_dedisp;
         job_beats[inst] <= drain.last_of_job ? 0 : job_beats[inst] + 1;
         if (drain.last_of_job) jobs_drained[inst] <= jobs_drained[inst] + 1;
       end
+      if (dut.u_drain.i_done_valid) begin
+        jobs_queued[dut.u_drain.i_done.job.inst] <= jobs_queued[dut.u_drain.i_done.job.inst] + 1;
+      end
       if (dut.u_drain.head_drop) begin
-        $fdisplay(drain_file, "Q %0d", dut.u_drain.head.job.inst);
+        $fdisplay(drain_file, "Q %0d %0d %0d", dut.u_drain.head.job.inst,
+                  dut.u_drain.head.job.block, dut.u_drain.head.job.dm_lo);
         queue_drops <= queue_drops + 1;
       end
       if (dut.u_sched.grant) begin
@@ -459,12 +489,12 @@ module tb_dedisp;
         end
       end
       for (int i = 0; i < NUM_INST; i++) begin
-        if (inst_restart[i] && restarted[i] != 0) begin
+        if ((inst_restart[i] && restarted[i] != 0) || queued_restart[i]) begin
           $fdisplay(grant_file, "R %0d", i);
         end
       end
       for (int i = 0; i < NUM_INST; i++) begin
-        if (cycle == restart_at[i]) begin
+        if (cycle == restart_at[i] || queued_restart[i]) begin
           done_count[i] <= 0;
         end else if (block_done[i]) begin
           done_count[i] <= done_count[i] + 1;
@@ -486,7 +516,8 @@ module tb_dedisp;
       finished = (reset_grant == 0 || resets_seen > 0);
       for (int i = 0; i < NUM_INST; i++) begin
         if (active[i] != 0 && fault_grant[i] == 0 &&
-            (done_count[i] < nblocks[i] || (restart_grant[i] != 0 && restarted[i] == 0))) begin
+            (done_count[i] < nblocks[i] ||
+             ((restart_grant[i] != 0 || queued_job[i] != 0) && restarted[i] == 0))) begin
           finished = 0;
         end
         if (fault_grant[i] != 0 && faulted[i] == 0) begin
