@@ -83,7 +83,7 @@ except the one listed in `dv/known_failures.txt`.
 | Mode change 4,096 to 768 and back | exactly 12 invalid frames | 12, later frames match the model | `top_mode_change` |
 | Output FIFO at M = 4,096 with single-clock stalls | no drop | no drop | `top_output_drops` |
 | Candidate queue flooded with 300 candidates | drops counted, nothing reordered | 256 kept, 44 counted | `top_search_queue` |
-| Mutants | every one killed, at most two waived | 27 of 30 killed, 2 waived as equivalent, 1 open | `make mutants` |
+| Mutants | every one killed, at most two waived | 28 of 30 killed, 2 waived as equivalent | `make mutants` |
 
 `make lint` and `make elab` pass with no warning on the top level and on every
 unit.
