@@ -259,6 +259,9 @@ Each physical segment has a table entry:
 Field             Meaning
 ================  ============================================================
 seq               slot sequence number
+head_frame        number of the frame of the segment's first byte
+tail_frame        number of the frame of the segment's last byte
+tail_done         the last byte of tail_frame is in this segment
 first_frame       number of the first frame that starts in the segment
 frame_offset      byte offset in the segment where that frame starts
 valid_bytes       bytes written in this slot (2^SEG_LOG2 unless closed early)
@@ -862,11 +865,12 @@ is empty.
 Triggers, pins and dumps
 ------------------------
 
-Triggers, pins, token buckets and the dump reader are not built in this
-release. Every trigger request is refused and counted in
-``TRIG_REFUSED_COUNT``, the dump stream never sends, and ``DUMP_COUNT`` and
-the dump done interrupt read 0. The rest of this section gives the behaviour
-that they will have.
+A candidate at or above its instance's dump threshold becomes a trigger
+request. An accepted request pins the ring segments that hold the voltages
+around the candidate, and the dump reader sends each pinned segment on the dump
+stream and then frees it. Each instance has its own token bucket and pin
+quota, so one instance cannot take the ring or the dump stream from the
+others.
 
 Trigger span
 ~~~~~~~~~~~~
@@ -883,11 +887,29 @@ where pre and post are ``DUMP_SPAN[15:0]`` and ``DUMP_SPAN[31:16]`` frames. The
 span needs at most n = ceil((E - S) x 4M / 2^SEG_LOG2) + 1 segments at the
 active M.
 
-The request is refused, and ``TRIG_REFUSED_COUNT`` increments, if the ring is
-not running, if the instance already has a span being pinned or dumped, if n
-exceeds its ``PIN_QUOTA``, or if its token bucket holds fewer than n tokens.
+The request is checked in the order below, and the first failing check
+refuses it. A refused request increments ``TRIG_REFUSED_COUNT`` and writes its
+reason to ``TRIG_STATUS[2:0]``.
+
+====  ==================  ====================================================
+Code  Reason              Refused when
+====  ==================  ====================================================
+1     ``TRIG_RING_OFF``   the ring is not running (``RING_CTRL`` is 0, the
+                          ring is stopping or faulted, or its table is being
+                          cleared)
+2     ``TRIG_INST_OFF``   the instance is not running
+3     ``TRIG_BUSY``       the instance already has a span being pinned or
+                          dumped
+4     ``TRIG_QUOTA``      n exceeds its ``PIN_QUOTA``
+5     ``TRIG_TOKENS``     its token bucket holds fewer than n whole tokens
+6     ``TRIG_NO_SLOT``    the request was accepted, but the walk could pin no
+                          slot of the span
+7     ``TRIG_FIFO_FULL``  the request found the sifter's trigger queue full
+====  ==================  ====================================================
+
 An accepted request takes n tokens and gets the instance's next trigger number
-(0 for the first accepted request after reset).
+(0 for the first accepted request after reset). A request refused with
+``TRIG_NO_SLOT`` keeps its tokens and its trigger number spent.
 
 Token bucket
 ~~~~~~~~~~~~
@@ -901,7 +923,10 @@ Pins
 ~~~~
 
 An accepted span is pinned by a walk over its slots, oldest first. A slot
-belongs to the span if it holds a byte of a frame of the span. The walk waits
+belongs to the span if it holds a byte of a frame of the span, that is, if
+its entry has head_frame <= E - 1 and tail_frame >= S. The walk ends after the
+slot that holds the last byte of frame E - 1 (tail_frame > E - 1, or
+tail_frame = E - 1 with tail_done set). The walk waits
 until the writer has finished a slot before it pins it, so a span that ends
 beyond the writer follows it. For every slot the walk reads the entry of the
 slot's physical segment and, if the entry still holds that slot and the
@@ -919,6 +944,15 @@ clear. An instance's pin bits are cleared together when the last packet of
 its span has been sent. A span in which no slot could be pinned sends no
 packet and counts in ``TRIG_REFUSED_COUNT``.
 
+An instance's span is held from its acceptance until its last packet has
+been accepted on the dump stream, and ``TRIG_STATUS[4]`` reads 1 meanwhile. A
+stop, a restart or a fault of the instance does not affect a span it holds,
+because the ring's contents do not depend on the search. A mode change closes
+the writer's segment early, so a span across it has a shorter packet at the
+change, and the walk may reach the pin quota and cut the span. A ring stop or
+ring fault lets the packet in progress complete and then releases every span,
+whose remaining segments are not sent and which raise no dump done interrupt.
+
 Dump stream
 ~~~~~~~~~~~
 
@@ -931,7 +965,8 @@ Signal                  Width  Meaning
 ``o_dump_tkeep``        64     valid bytes of the beat
 ``o_dump_tlast``        1      last beat of a packet
 ``o_dump_tuser``        4      [0] header beat, [1] packet is the last of its
-                               span (every beat), [3:2] zero
+                               span (every beat), [2] the beat's read had an
+                               error response, [3] zero
 ``o_dump_tid``          2      instance, on every beat of the packet
 ======================  =====  ==============================================
 
@@ -945,6 +980,11 @@ Because valid_bytes is a multiple of 1 KB, it is all ones on every beat in this
 release. ``tvalid`` may fall between beats of a packet. ``DUMP_COUNT``
 counts packets, and the dump done interrupt is set when the last packet of a
 span has been accepted.
+
+An error response on a dump read is a ring fault (see Voltage ring). The
+packet in progress still completes at its full length, so the stream stays
+framed, and each beat of the failed read is sent as zero with
+``o_dump_tuser[2]`` set.
 
 Header beat, word w in bits [32w+31:32w]:
 
@@ -1172,10 +1212,15 @@ Offset  Name                 Type  Fields
 0x8C    TRIG_REFUSED_COUNT   RO    trigger requests refused
 0x90    BLOCK_COUNT          RO    blocks searched (see Boxcar and threshold)
 0x94    DUMP_COUNT           RO    segments dumped
+0x98    TRIG_STATUS          RO    [2:0] reason of the last refused trigger
+                                   request (see Trigger span), [4] span held,
+                                   [26:16] segments pinned by the instance
+0x9C    TOKEN_LEVEL          RO    [10:0] whole tokens in the bucket
 0xA0    IRQ_STATUS           W1C   [0] candidate queued, [1] fault,
                                    [2] queue drop, [3] commit done,
                                    [4] commit refused, [5] dump done
 0xA4    IRQ_ENABLE           RW    same bits
+0xA8    SK_FLAG_COUNT        RO    channel windows flagged by spectral kurtosis
 ======  ===================  ====  ============================================
 
 The four candidate words are laid out as given under Candidate queue.

@@ -290,6 +290,9 @@ package cor_pkg;
   // Segment table entry
   typedef struct packed {
     logic [SLOT_SEQ_W-1:0] seq;
+    logic [FRAME_W-1:0] head_frame;
+    logic [FRAME_W-1:0] tail_frame;
+    logic tail_done;
     logic [FRAME_W-1:0] first_frame;
     logic [SEG_BYTES_W-1:0] frame_offset;
     logic [SEG_BYTES_W-1:0] valid_bytes;
@@ -422,6 +425,31 @@ package cor_pkg;
     logic [INST_W-1:0] inst;
     cor_cand_t cand;
   } cor_trig_t;
+
+  // Trigger request outcome, in the order the checks are made
+  typedef enum logic [2:0] {
+    TRIG_OK = 3'd0,
+    TRIG_RING_OFF = 3'd1,
+    TRIG_INST_OFF = 3'd2,
+    TRIG_BUSY = 3'd3,
+    TRIG_QUOTA = 3'd4,
+    TRIG_TOKENS = 3'd5,
+    TRIG_NO_SLOT = 3'd6,
+    TRIG_FIFO_FULL = 3'd7
+  } cor_trig_refuse_e;
+
+  // Spectral kurtosis flag lookup, one word of 32 instance channels of one window
+  localparam int SK_WINDOWS = 64;
+  localparam int SK_WINDOW_W = 6;
+  localparam int SK_WORD_CHANNELS = 32;
+  localparam int SK_WORD_W = CHAN_W - 5;
+  localparam int SK_LOOKUP_LATENCY = 2;
+
+  typedef struct packed {
+    logic [INST_W-1:0] inst;
+    logic [SK_WINDOW_W-1:0] window;
+    logic [SK_WORD_W-1:0] word;
+  } cor_sk_req_t;
 
   // Dedispersion job
   typedef struct packed {

@@ -19,4 +19,14 @@ package cor_ring_pkg;
     cor_seg_entry_t entry;
   } cor_seg_req_t;
 
+  // Dump packet command, ring control to the dump mover. The header beat is sent first,
+  // then the segment's bytes from addr.
+  typedef struct packed {
+    logic [INST_W-1:0] inst;
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [SEG_BYTES_W-1:0] bytes;
+    logic last_of_span;
+    logic [DUMP_TDATA_W-1:0] header;
+  } cor_dump_cmd_t;
+
 endpackage
