@@ -297,7 +297,8 @@ numbers slots from 0 again. Writing 1 while the ring runs has no effect.
 Writing 0 stops the ring. The writer completes the frame in progress and its
 bursts, the dump reader completes the packet in progress, every pinned span is
 released without being dumped further, and ``RING_STATUS[0]`` stays 1 until
-the writer's buffer is empty and no ring write is outstanding. A window
+the writer's buffer is empty, no ring write is outstanding and the packet in
+progress has been sent. A window
 violation (a refused ring write) or an error response on a ring write or a
 dump read is a ring fault. It sets
 ``RING_STATUS[2]`` and the ring fault interrupt, and stops the ring like a
@@ -883,13 +884,22 @@ frames f with S <= f < E,
 
    E = F(t) + (ceil(B(d) / 2^8) + 1) N_t + post
 
-where pre and post are ``DUMP_SPAN[15:0]`` and ``DUMP_SPAN[31:16]`` frames. The
-span needs at most n = ceil((E - S) x 4M / 2^SEG_LOG2) + 1 segments at the
-active M.
+where B(d) = DM0 + d x DMSTEP is the trial's delay at the bottom of the band
+in samples x 2^8, and pre and post are ``DUMP_SPAN[15:0]`` and
+``DUMP_SPAN[31:16]`` frames. The span needs at most
+n = ceil((E - S) x 4M / 2^SEG_LOG2) + 1 segments at the active M.
 
-The request is checked in the order below, and the first failing check
-refuses it. A refused request increments ``TRIG_REFUSED_COUNT`` and writes its
-reason to ``TRIG_STATUS[2:0]``.
+F0 (``START_FRAME``), N_t, DM0, DMSTEP, ``DUMP_SPAN``, M and SEG_LOG2 are
+taken as they are when the request is checked, which is a few clocks after the
+sifter closes the candidate. Frame numbers are 32 bits and S and E are
+computed modulo 2^32. Two frame numbers are compared by the sign of their
+difference modulo 2^32, so S may lie before frame 0 (S then reads as a
+negative number in the header).
+
+The requests of all instances are checked one per clock in the order the
+sifter sends them. A request is checked in the order below, and the first
+failing check refuses it. A refused request increments ``TRIG_REFUSED_COUNT``
+and writes its reason to ``TRIG_STATUS[2:0]``.
 
 ====  ==================  ====================================================
 Code  Reason              Refused when
@@ -898,8 +908,7 @@ Code  Reason              Refused when
                           ring is stopping or faulted, or its table is being
                           cleared)
 2     ``TRIG_INST_OFF``   the instance is not running
-3     ``TRIG_BUSY``       the instance already has a span being pinned or
-                          dumped
+3     ``TRIG_BUSY``       the instance already holds a span
 4     ``TRIG_QUOTA``      n exceeds its ``PIN_QUOTA``
 5     ``TRIG_TOKENS``     its token bucket holds fewer than n whole tokens
 6     ``TRIG_NO_SLOT``    the request was accepted, but the walk could pin no
@@ -908,50 +917,70 @@ Code  Reason              Refused when
 ====  ==================  ====================================================
 
 An accepted request takes n tokens and gets the instance's next trigger number
-(0 for the first accepted request after reset). A request refused with
-``TRIG_NO_SLOT`` keeps its tokens and its trigger number spent.
+(0 for the first accepted request after reset, counting modulo 2^32). A
+request refused with ``TRIG_NO_SLOT`` keeps its tokens and its trigger number
+spent, and it is counted when its walk ends. If that refusal meets another
+refusal of the same instance in one clock, it is counted one clock later.
+Requests are checked as fast as the sifter sends them, so
+``TRIG_FIFO_FULL`` is not expected in operation.
 
 Token bucket
 ~~~~~~~~~~~~
 
-Each instance's bucket counts segments. It gains ``TOKEN[15:0]`` x 2^-28
-segments per clock, up to the depth ``TOKEN[26:16]``, and it is empty after
-reset. A commit that lowers the depth below the level lowers the level to the
-depth.
+Each instance's bucket counts segments with 28 fraction bits. It gains
+``TOKEN[15:0]`` x 2^-28 segments per clock, up to the depth ``TOKEN[26:16]``,
+and it is empty after reset. A bucket that reaches the depth holds exactly
+the depth, its fraction cleared. A commit that lowers the depth below the
+level lowers the level to the depth. A refill and a charge in one clock both
+apply. A carry from the fraction reaches the whole tokens one clock after the
+fraction wraps, so ``TOKEN_LEVEL`` and the check of a request see a refill up
+to two clocks late. The bucket is not reset by a ring stop, a restart or a
+fault of its instance.
 
 Pins
 ~~~~
 
 An accepted span is pinned by a walk over its slots, oldest first. A slot
 belongs to the span if it holds a byte of a frame of the span, that is, if
-its entry has head_frame <= E - 1 and tail_frame >= S. The walk ends after the
-slot that holds the last byte of frame E - 1 (tail_frame > E - 1, or
-tail_frame = E - 1 with tail_done set). The walk waits
-until the writer has finished a slot before it pins it, so a span that ends
-beyond the writer follows it. For every slot the walk reads the entry of the
-slot's physical segment and, if the entry still holds that slot and the
-segment is neither the writer's current nor its reserved segment, sets the
-instance's pin bit. Otherwise the slot is lost and the dump says so. Slots older
-than the ring's contents are lost the same way. The walk pins at most
-``PIN_QUOTA`` segments, and a span that needs more, because a mode change
-closed a segment early inside it, is cut at its end.
+its entry has head_frame <= E - 1 and tail_frame >= S. The walk begins at
+slot max(0, W - NSEG), where W is the number of slots the writer had finished
+when the request was accepted, and reads one slot per clock. It ends after
+the slot that holds the last byte of frame E - 1 (tail_frame > E - 1, or
+tail_frame = E - 1 with tail_done set), or at a slot that starts after frame
+E - 1 (head_frame > E - 1), which is then not part of the span. The walk
+waits until the writer has finished a slot before it reads it, so a span that
+ends beyond the writer follows it. Walks of different instances run at the
+same time and share the clock cycles in turn.
 
-The walk and the writer's reservation pass through one read-modify-write
-sequencer on the segment table, one operation per clock. Whichever comes first
-is done first, and the later one sees its result. A segment may carry the pin
-bits of several instances, and it is free again only when every pin bit is
-clear. An instance's pin bits are cleared together when the last packet of
-its span has been sent. A span in which no slot could be pinned sends no
-packet and counts in ``TRIG_REFUSED_COUNT``.
+For every slot of the span the walk reads the entry of the slot's physical
+segment and, if the entry still holds that slot and the segment is neither
+the writer's current nor its reserved segment, sets the instance's pin bit.
+Otherwise the slot is lost. If the oldest slot the walk reads starts after
+frame S (head_frame > S), the part of the span before it is older than the
+ring's contents and counts as a lost slot too. A lost slot is reported in
+bit 18 of the header of the next packet of the span. The walk pins at most
+``PIN_QUOTA`` segments, and a span that needs more, because a mode change
+closed a segment early inside it, is cut after its last pinned segment.
+
+The walk and the writer's reservation pass through one sequencer on the
+segment table, one operation per clock, and the pin bits are kept beside the
+table. Whichever comes first is done first, and the later one sees its
+result. A segment may carry the pin bits of several instances, and it is free
+again only when every pin bit is clear. An instance's pin bits are cleared
+together when the last packet of its span has been sent. A span in which no
+slot could be pinned sends no packet and counts in ``TRIG_REFUSED_COUNT``.
 
 An instance's span is held from its acceptance until its last packet has
-been accepted on the dump stream, and ``TRIG_STATUS[4]`` reads 1 meanwhile. A
-stop, a restart or a fault of the instance does not affect a span it holds,
-because the ring's contents do not depend on the search. A mode change closes
-the writer's segment early, so a span across it has a shorter packet at the
-change, and the walk may reach the pin quota and cut the span. A ring stop or
-ring fault lets the packet in progress complete and then releases every span,
-whose remaining segments are not sent and which raise no dump done interrupt.
+been accepted on the dump stream, until its walk ends with no slot pinned,
+or until a ring stop releases it. ``TRIG_STATUS[4]`` reads 1 meanwhile, and
+``TRIG_STATUS[26:16]`` counts the segments the span has pinned. A stop, a
+restart or a fault of the instance does not affect a span it holds, because
+the ring's contents do not depend on the search. A mode change closes the
+writer's segment early, so a span across it has a shorter packet at the
+change, and the walk may reach the pin quota and cut the span. A ring stop
+or ring fault ends every walk, lets the packet in progress complete and then
+releases every span, whose remaining segments are not sent and which raise
+no dump done interrupt.
 
 Dump stream
 ~~~~~~~~~~~
@@ -977,9 +1006,11 @@ beat, segment byte 64j + k in bits [8k+7:8k] of data beat j. A segment closed
 early therefore gives a shorter packet. ``o_dump_tkeep`` marks the valid bytes
 of the last beat, low bytes first, and is all ones on every other beat.
 Because valid_bytes is a multiple of 1 KB, it is all ones on every beat in this
-release. ``tvalid`` may fall between beats of a packet. ``DUMP_COUNT``
-counts packets, and the dump done interrupt is set when the last packet of a
-span has been accepted.
+release. ``tvalid`` may fall between beats of a packet. A segment is sent
+only once the walk has either found the next pinned slot of the span or
+ended, because the last packet is marked as such from its header on.
+``DUMP_COUNT`` counts a packet when its last beat is accepted, and the dump
+done interrupt is set when the last packet of a span has been accepted.
 
 An error response on a dump read is a ring fault (see Voltage ring). The
 packet in progress still completes at its full length, so the stream stays
@@ -996,7 +1027,8 @@ Word  Bits     Field
 0     [16]     first packet of the span
 0     [17]     last packet of the span
 0     [18]     a slot of the span before this packet was lost
-0     [19]     the span was cut at its end by the pin quota
+0     [19]     the span was cut at its end by the pin quota (last packet
+               only)
 0     [20]     dropped, a frame was dropped from the ring inside this slot
 0     [21]     no frame starts in this segment
 1     [31:0]   trigger number
@@ -1211,7 +1243,7 @@ Offset  Name                 Type  Fields
 0x88    QUEUE_DROP_COUNT     RO    candidates dropped at a full queue
 0x8C    TRIG_REFUSED_COUNT   RO    trigger requests refused
 0x90    BLOCK_COUNT          RO    blocks searched (see Boxcar and threshold)
-0x94    DUMP_COUNT           RO    segments dumped
+0x94    DUMP_COUNT           RO    dump packets sent
 0x98    TRIG_STATUS          RO    [2:0] reason of the last refused trigger
                                    request (see Trigger span), [4] span held,
                                    [26:16] segments pinned by the instance
@@ -1288,7 +1320,11 @@ pin walk and writer reservation on one segment     ordered by the sequencer, and
                                                    and never pinned
 two instances pinning one segment                  both pin bits are set, and the segment is free
                                                    only when both are clear
-trigger while the instance has a span              refused and counted
+trigger while the instance has a span              refused with ``TRIG_BUSY`` and counted, also in
+                                                   the clock in which the span's last packet ends
+trigger and ring stop or ring fault in one clock   refused with ``TRIG_RING_OFF``
+walk ends with no slot and another refusal of the  both are counted, the walk's one clock later
+same instance in one clock
 token refill and token charge in one clock         both apply
 ring configuration write while the ring runs       ignored
 ring configuration write while a ring enable is    held without a response until the enable is
