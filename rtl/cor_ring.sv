@@ -1,4 +1,4 @@
-// Voltage ring writer
+// Voltage ring, triggers and dumps
 
 module cor_ring
   import cor_pkg::*;
@@ -7,24 +7,37 @@ module cor_ring
     input logic clk,
     input logic rst_n,
     input logic i_req_valid,
-    // The frame flags travel with the stream only
-    /* verilator lint_off UNUSEDSIGNAL */
     input cor_req_beat_t i_req,
-    /* verilator lint_on UNUSEDSIGNAL */
 
-    // Configuration, the size is checked by the memory manager
-    /* verilator lint_off UNUSEDSIGNAL */
+    // Configuration
     input cor_window_t i_ring_window,
-    /* verilator lint_on UNUSEDSIGNAL */
     input logic [SEG_LOG2_W-1:0] i_seg_log2,
     input logic [SEG_CNT_W-1:0] i_nseg,
     input logic i_enable,
+    input cor_mode_e i_mode,
+    input cor_inst_cfg_t i_inst_cfg[NUM_INST],
+    input cor_inst_state_e i_inst_state[NUM_INST],
+    input logic [FRAME_W-1:0] i_start_frame[NUM_INST],
+
+    // Trigger requests from the sifter
+    input logic i_trig_valid,
+    output logic o_trig_ready,
+    input cor_trig_t i_trig,
+    input logic [NUM_INST-1:0] i_trig_drop_event,
 
     // Status
     output logic o_running,
     output logic [SEG_W-1:0] o_segment,
     output logic [SLOT_SEQ_W-1:0] o_slot,
     output logic o_ring_drop_event,
+    output logic o_fault,
+    output logic [NUM_INST-1:0] o_trig_refused_event,
+    output cor_trig_refuse_e o_trig_refuse_reason[NUM_INST],
+    output logic [NUM_INST-1:0] o_span_busy,
+    output logic [SEG_CNT_W-1:0] o_token_level[NUM_INST],
+    output logic [SEG_CNT_W-1:0] o_inst_pinned[NUM_INST],
+    output logic [NUM_INST-1:0] o_dump_event,
+    output logic [NUM_INST-1:0] o_dump_done_event,
 
     // Memory write client
     output logic o_wr_req_valid,
@@ -36,533 +49,275 @@ module cor_ring
     input logic i_wr_resp_valid,
     input logic i_wr_resp_err,
     input logic i_wr_req_fault,
-    output logic o_fault
+
+    // Memory read client
+    output logic o_rd_req_valid,
+    input logic i_rd_req_ready,
+    output cor_mem_req_t o_rd_req,
+    input logic i_rd_data_valid,
+    input logic [AXI_DATA_W-1:0] i_rd_data,
+    input logic i_rd_last,
+    input logic i_rd_err,
+    input logic i_rd_req_fault,
+
+    // Dump stream
+    output logic o_dump_tvalid,
+    input logic i_dump_tready,
+    output logic [DUMP_TDATA_W-1:0] o_dump_tdata,
+    output logic [DUMP_TKEEP_W-1:0] o_dump_tkeep,
+    output logic o_dump_tlast,
+    output logic [DUMP_TUSER_W-1:0] o_dump_tuser,
+    output logic [DUMP_TID_W-1:0] o_dump_tid
 );
 
-  localparam int BEATS_PER_WORD = AXI_DATA_W / CHAN_TDATA_W;
-  localparam int BURST_REQ_BEATS = RING_BURST_BEATS * BEATS_PER_WORD;
-  localparam int BURST_BEAT_W = $clog2(BURST_REQ_BEATS);
-  localparam int BURST_BYTES = RING_BURST_BEATS * BEAT_BYTES;
-  localparam int BUF_BURSTS = 4;
-  localparam int SLOT_INDEX_W = $clog2(MAX_SEGMENTS);
-  localparam int SHIFTED_W = SEG_W + SEG_LOG2_MAX;
-
-  localparam int OUT_W = $clog2(MAX_WRITES + 1);
-
-  typedef enum logic [1:0] {
-    RING_IDLE,
-    RING_CLEAR,
-    RING_ARMED,
-    RING_RUN
-  } ring_state_e;
-
-  typedef enum logic [2:0] {
-    RES_IDLE,
-    RES_PICK,
-    RES_SHIFT,
-    RES_SUM,
-    RES_OP,
-    RES_WAIT
-  } res_state_e;
-
-  ring_state_e state_r;
-  logic fault_r;
-  logic fault_set;
-  logic stop_request;
-  logic stop_now;
-  logic clear_now;
-  logic [OUT_W-1:0] outstanding_r;
-
-  // Beat position and frame state
-  logic [BURST_BEAT_W-1:0] beat_r;
-  logic in_frame_r;
-  logic burst_keep_r;
-  logic frame_cut_r;
-  logic take;
-  logic start_now;
-  logic burst_start;
-  logic room;
-  logic sof_switch;
-  logic mid_switch;
-  logic switch_now;
-  logic missing;
-  logic admit;
-  logic keep;
-  logic cut_now;
-  logic drop_now;
-  logic commit_sof;
-  logic commit_pending;
-  logic move;
-
-  // Current slot, and the frame start to rewind to
-  logic [SEG_W-1:0] cur_seg_r;
-  logic [SLOT_SEQ_W-1:0] slot_r;
-  logic [SEG_BYTES_W-1:0] offset_r;
-  logic [SEG_BYTES_W-1:0] offset_base;
-  logic [SEG_BYTES_W-1:0] seg_bytes;
-  logic [AXI_ADDR_W-1:0] burst_addr_r;
-  logic [AXI_ADDR_W-1:0] addr_now;
-  logic [EPOCH_W-1:0] slot_epoch_r;
-  logic slot_first_valid_r;
-  logic [FRAME_W-1:0] slot_first_frame_r;
-  logic [SEG_BYTES_W-1:0] slot_first_offset_r;
-  logic slot_dropped_r;
-  logic pending_r;
-  logic [AXI_ADDR_W-1:0] frame_addr_r;
-  logic [SEG_BYTES_W-1:0] frame_offset_r;
-  logic saved_first_valid_r;
-
-  // Reservation of the next segment
-  res_state_e res_state_r;
-  logic res_valid_r;
-  logic [SEG_W-1:0] res_seg_r;
-  logic [AXI_ADDR_W-1:0] res_addr_r;
-  logic [SLOT_SEQ_W-1:0] res_seq_r;
-  logic [SEG_W-1:0] cand_seg_r;
-  logic [SHIFTED_W-1:0] cand_shift_r;
-  logic [AXI_ADDR_W-1:0] cand_addr_r;
-  logic res_kick;
-  logic res_from_zero;
-  logic [SEG_W-1:0] res_after;
-  logic [SEG_W-1:0] pick_after_r;
-  logic pick_from_zero_r;
-  logic pick_start;
-  logic pick_done;
-  logic pick_found;
-  logic [SEG_W-1:0] pick_segment;
+  // Writer and sequencer
+  logic accepting;
+  logic dump_idle;
+  logic dump_error;
+  logic seq_clear;
+  logic seq_clearing;
+  logic seq_wr_valid;
+  logic seq_wr_ready;
+  cor_seg_req_t seq_wr_req;
+  logic seq_wr_done;
+  logic seq_wr_ok;
   logic [MAX_SEGMENTS-1:0] pinned;
+  logic close_valid;
+  logic [SLOT_SEQ_W-1:0] close_slot;
+  cor_slot_info_t close_info;
+  logic [SLOT_SEQ_W-1:0] closed_slots;
 
-  // Segment table port
-  logic close_pending_r;
-  cor_seg_req_t close_req_r;
-  logic close_now;
-  cor_seg_req_t close_req;
-  logic seq_valid;
-  logic seq_ready;
-  cor_seg_req_t seq_req;
-  logic seq_done;
-  logic seq_ok;
-  logic reserve_inflight_r;
+  // Triggers and walks
+  logic accept_valid;
+  cor_span_t accept;
+  logic [NUM_INST-1:0] no_slot;
+  logic [NUM_INST-1:0] span_end;
+  logic [NUM_INST-1:0] span_over;
+  logic release_spans;
+  logic pin_valid;
+  logic pin_ready;
+  cor_pin_op_t pin_op;
+  logic pin_done;
+  cor_pin_op_t pin_done_op;
+  logic pin_holdable;
+  logic pin_set;
+  logic push_valid;
+  logic [INST_W-1:0] push_inst;
+  cor_pin_entry_t push_entry;
+  logic [NUM_INST-1:0] walk_done;
+  logic [NUM_INST-1:0] walk_cut;
 
-  // Burst buffer
-  logic buffer_busy;
-  logic req_take;
+  // Dump scheduling
+  logic entry_rd_valid;
+  logic entry_rd_ready;
+  logic [SEG_W-1:0] entry_rd_segment;
+  logic entry_rd_done;
+  cor_seg_entry_t entry;
+  logic cmd_valid;
+  logic cmd_ready;
+  cor_dump_cmd_t cmd;
+  logic done_valid;
+  logic [INST_W-1:0] done_inst;
+  logic done_last_of_span;
+  logic mover_idle;
 
-  assign seg_bytes = SEG_BYTES_W'(1) << i_seg_log2;
-  assign stop_request = !i_enable || fault_r;
-
-  // Decide what happens to this beat
-  assign start_now = (state_r == RING_ARMED) && i_req_valid && i_req.sof && res_valid_r &&
-      !stop_request;
-  assign take = start_now || ((state_r == RING_RUN) && i_req_valid && !(stop_request && i_req.sof));
-  assign burst_start = beat_r == '0;
-
-  // Move at a mode change or a full segment, tentatively when inside a frame
-  assign sof_switch = (state_r == RING_RUN) && burst_start && i_req.sof &&
-      (((i_req.epoch != slot_epoch_r) && (offset_r != '0)) || (offset_r == seg_bytes));
-  assign mid_switch = (state_r == RING_RUN) && burst_start && !i_req.sof && !frame_cut_r &&
-      (offset_r == seg_bytes);
-  assign switch_now = take && (start_now || sof_switch || mid_switch);
-  assign missing = switch_now && !res_valid_r;
-  assign admit = burst_start && room && (i_req.sof || !frame_cut_r) && !missing;
-  assign keep = burst_start ? admit : burst_keep_r;
-  assign commit_sof = take && res_valid_r && (start_now || sof_switch);
-  assign commit_pending = take && i_req.eof && pending_r;
-  assign move = commit_sof || commit_pending;
-  assign addr_now = (switch_now && res_valid_r) ? res_addr_r : burst_addr_r;
-  assign offset_base = (switch_now && res_valid_r) ? '0 : offset_r;
-
-  // A frame that loses a burst is dropped whole and the position rewinds to its start
-  assign cut_now = take && burst_start && !i_req.sof && !frame_cut_r && !admit;
-  assign drop_now = take && burst_start && !admit && (i_req.sof || !frame_cut_r);
-
-  // Run, clear, arm and stop the writer
-  assign clear_now = (state_r == RING_IDLE) && i_enable && !fault_r && (res_state_r == RES_IDLE) &&
-      !close_pending_r && seq_ready;
-  assign stop_now = (state_r == RING_RUN) && stop_request && !in_frame_r && !take;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      state_r <= RING_IDLE;
-    end else begin
-      unique case (state_r)
-        RING_IDLE: begin
-          if (clear_now) begin
-            state_r <= RING_CLEAR;
-          end
-        end
-        RING_CLEAR: begin
-          if (seq_ready) begin
-            state_r <= stop_request ? RING_IDLE : RING_ARMED;
-          end
-        end
-        RING_ARMED: begin
-          if (stop_request) begin
-            state_r <= RING_IDLE;
-          end else if (start_now) begin
-            state_r <= RING_RUN;
-          end
-        end
-        default: begin
-          if (stop_now) begin
-            state_r <= RING_IDLE;
-          end
-        end
-      endcase
-    end
-  end
-
-  // Latch faults until the ring is disabled. A move that finds its reservation still in
-  // progress drops the frame instead, which needs two moves within about ten clocks.
-  assign fault_set = (i_wr_resp_valid && i_wr_resp_err) || i_wr_req_fault || (pick_done && !pick_found);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      fault_r <= 1'b0;
-    end else if (fault_set) begin
-      fault_r <= 1'b1;
-    end else if (state_r == RING_IDLE && !i_enable) begin
-      fault_r <= 1'b0;
-    end
-  end
-
-  // Count bursts in flight for the running status
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      outstanding_r <= '0;
-    end else begin
-      outstanding_r <= outstanding_r + OUT_W'(req_take) - OUT_W'(i_wr_resp_valid || i_wr_req_fault);
-    end
-  end
-
-  // Track the burst and frame position
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      beat_r <= '0;
-      in_frame_r <= 1'b0;
-      burst_keep_r <= 1'b0;
-      frame_cut_r <= 1'b0;
-      o_ring_drop_event <= 1'b0;
-    end else begin
-      o_ring_drop_event <= drop_now;
-      if (take) begin
-        beat_r <= beat_r + 1'b1;
-        if (i_req.sof) begin
-          in_frame_r <= !i_req.eof;
-        end else if (i_req.eof) begin
-          in_frame_r <= 1'b0;
-        end
-        if (burst_start) begin
-          burst_keep_r <= admit;
-          frame_cut_r  <= !admit;
-        end
-      end
-    end
-  end
-
-  // Advance, move or rewind the write position
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      offset_r <= '0;
-      burst_addr_r <= '0;
-      pending_r <= 1'b0;
-    end else if (take && burst_start) begin
-      if (admit) begin
-        burst_addr_r <= addr_now + AXI_ADDR_W'(BURST_BYTES);
-        offset_r <= offset_base + SEG_BYTES_W'(BURST_BYTES);
-        if (mid_switch) begin
-          pending_r <= 1'b1;
-        end
-      end else if (cut_now) begin
-        burst_addr_r <= frame_addr_r;
-        offset_r <= frame_offset_r;
-        pending_r <= 1'b0;
-      end else if (commit_sof) begin
-        burst_addr_r <= res_addr_r;
-        offset_r <= '0;
-      end
-    end else if (commit_pending) begin
-      pending_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (take && i_req.sof) begin
-      frame_addr_r <= addr_now;
-      frame_offset_r <= offset_base;
-      saved_first_valid_r <= commit_sof ? 1'b0 : slot_first_valid_r;
-    end
-  end
-
-  // Keep the slot fields
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      cur_seg_r <= '0;
-      slot_r <= '0;
-      slot_epoch_r <= '0;
-      slot_first_valid_r <= 1'b0;
-      slot_first_frame_r <= '0;
-      slot_first_offset_r <= '0;
-      slot_dropped_r <= 1'b0;
-    end else if (commit_sof) begin
-      cur_seg_r <= res_seg_r;
-      slot_r <= res_seq_r;
-      slot_epoch_r <= i_req.epoch;
-      slot_first_valid_r <= admit;
-      slot_first_frame_r <= i_req.frame;
-      slot_first_offset_r <= '0;
-      slot_dropped_r <= !admit;
-    end else if (commit_pending) begin
-      cur_seg_r <= res_seg_r;
-      slot_r <= res_seq_r;
-      slot_first_valid_r <= 1'b0;
-      slot_dropped_r <= 1'b0;
-    end else if (take && burst_start) begin
-      // An empty slot takes the epoch of its first frame, after a dropped one too
-      if (i_req.sof && admit && (offset_r == '0)) begin
-        slot_epoch_r <= i_req.epoch;
-      end
-      if (i_req.sof && admit && !slot_first_valid_r) begin
-        slot_first_valid_r  <= 1'b1;
-        slot_first_frame_r  <= i_req.frame;
-        slot_first_offset_r <= offset_r;
-      end
-      if (cut_now) begin
-        slot_first_valid_r <= saved_first_valid_r;
-      end
-      if (drop_now) begin
-        slot_dropped_r <= 1'b1;
-      end
-    end
-  end
-
-  assign req_take = o_wr_req_valid && i_wr_req_ready;
-  assign o_running = (state_r != RING_IDLE) || buffer_busy || (outstanding_r != '0);
-  assign o_segment = cur_seg_r;
-  assign o_slot = slot_r;
-
-  // Close the slot on a move or when the writer stops
-  assign close_now = (commit_sof && !start_now) || commit_pending || (stop_now && (offset_r != '0));
-
-  always_comb begin
-    logic [SEG_BYTES_W-1:0] valid_bytes;
-    valid_bytes = commit_pending ? seg_bytes : offset_r;
-    close_req = '0;
-    close_req.op = SEG_OP_CLOSE;
-    close_req.segment = cur_seg_r;
-    close_req.entry.seq = slot_r;
-    close_req.entry.first_frame = slot_first_valid_r ? slot_first_frame_r : '0;
-    close_req.entry.frame_offset = slot_first_valid_r ? slot_first_offset_r : valid_bytes;
-    close_req.entry.valid_bytes = valid_bytes;
-    close_req.entry.epoch = slot_epoch_r;
-    close_req.entry.written = 1'b1;
-    close_req.entry.dropped = slot_dropped_r;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      close_pending_r <= 1'b0;
-    end else if (close_now) begin
-      close_pending_r <= 1'b1;
-    end else if (seq_ready && close_pending_r) begin
-      close_pending_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (close_now) begin
-      close_req_r <= close_req;
-    end
-  end
-
-  // Reserve the next segment one slot ahead
-  assign res_kick = ((state_r == RING_CLEAR) && seq_ready && !stop_request) || move;
-  assign res_from_zero = !move;
-  assign res_after = res_seg_r;
-  assign pick_start = res_kick || ((res_state_r == RES_WAIT) && seq_done && !seq_ok);
-
-  always_ff @(posedge clk) begin
-    if (res_kick) begin
-      pick_from_zero_r <= res_from_zero;
-      pick_after_r <= res_after;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      res_state_r <= RES_IDLE;
-      res_valid_r <= 1'b0;
-      res_seq_r <= '0;
-      reserve_inflight_r <= 1'b0;
-    end else begin
-      if (res_kick) begin
-        res_valid_r <= 1'b0;
-        res_seq_r   <= move ? res_seq_r + 1'b1 : '0;
-      end
-      if (seq_valid && seq_ready && !close_pending_r) begin
-        reserve_inflight_r <= 1'b1;
-      end else if (seq_done) begin
-        reserve_inflight_r <= 1'b0;
-      end
-      unique case (res_state_r)
-        RES_IDLE: begin
-          if (res_kick) begin
-            res_state_r <= RES_PICK;
-          end
-        end
-        RES_PICK: begin
-          if (pick_done) begin
-            res_state_r <= pick_found ? RES_SHIFT : RES_IDLE;
-          end
-        end
-        RES_SHIFT: begin
-          res_state_r <= RES_SUM;
-        end
-        RES_SUM: begin
-          res_state_r <= RES_OP;
-        end
-        RES_OP: begin
-          if (seq_ready && !close_pending_r) begin
-            res_state_r <= RES_WAIT;
-          end
-        end
-        default: begin
-          if (seq_done && reserve_inflight_r) begin
-            if (seq_ok) begin
-              res_valid_r <= 1'b1;
-              res_state_r <= RES_IDLE;
-            end else begin
-              res_state_r <= RES_PICK;
-            end
-          end
-        end
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (pick_done) begin
-      cand_seg_r <= pick_segment;
-    end
-    if (res_state_r == RES_SHIFT) begin
-      cand_shift_r <= SHIFTED_W'(cand_seg_r) << i_seg_log2;
-    end
-    if (res_state_r == RES_SUM) begin
-      cand_addr_r <= i_ring_window.base + AXI_ADDR_W'(cand_shift_r);
-    end
-    if (res_state_r == RES_WAIT && seq_done && reserve_inflight_r && seq_ok) begin
-      res_seg_r  <= cand_seg_r;
-      res_addr_r <= cand_addr_r;
-    end
-  end
-
-  cor_ring_pick u_pick (
-      .clk(clk),
-      .rst_n(rst_n),
-      .i_start(pick_start),
-      .i_from_zero(res_kick ? res_from_zero : pick_from_zero_r),
-      .i_after(res_kick ? res_after : pick_after_r),
-      .i_pinned(pinned),
-      .i_nseg(i_nseg),
-      .o_done(pick_done),
-      .o_found(pick_found),
-      .o_segment(pick_segment)
+  cor_ring_writer u_writer (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .i_req_valid      (i_req_valid),
+      .i_req            (i_req),
+      .i_ring_window    (i_ring_window),
+      .i_seg_log2       (i_seg_log2),
+      .i_nseg           (i_nseg),
+      .i_enable         (i_enable),
+      .i_fault          (dump_error),
+      .i_dump_idle      (dump_idle),
+      .o_running        (o_running),
+      .o_accepting      (accepting),
+      .o_segment        (o_segment),
+      .o_slot           (o_slot),
+      .o_ring_drop_event(o_ring_drop_event),
+      .o_wr_req_valid   (o_wr_req_valid),
+      .i_wr_req_ready   (i_wr_req_ready),
+      .o_wr_req         (o_wr_req),
+      .o_wr_data_valid  (o_wr_data_valid),
+      .i_wr_data_ready  (i_wr_data_ready),
+      .o_wr_data        (o_wr_data),
+      .i_wr_resp_valid  (i_wr_resp_valid),
+      .i_wr_resp_err    (i_wr_resp_err),
+      .i_wr_req_fault   (i_wr_req_fault),
+      .o_fault          (o_fault),
+      .o_seq_clear      (seq_clear),
+      .i_seq_clearing   (seq_clearing),
+      .o_seq_valid      (seq_wr_valid),
+      .i_seq_ready      (seq_wr_ready),
+      .o_seq_req        (seq_wr_req),
+      .i_seq_done       (seq_wr_done),
+      .i_seq_ok         (seq_wr_ok),
+      .i_pinned         (pinned),
+      .o_close_valid    (close_valid),
+      .o_close_slot     (close_slot),
+      .o_close_info     (close_info),
+      .o_closed_slots   (closed_slots)
   );
 
-  // Segment table, closes first
-  assign seq_valid = close_pending_r || (res_state_r == RES_OP);
-
-  always_comb begin
-    seq_req = close_req_r;
-    if (!close_pending_r) begin
-      seq_req = '0;
-      seq_req.op = SEG_OP_RESERVE;
-      seq_req.segment = cand_seg_r;
-      seq_req.entry.seq = res_seq_r;
-    end
-  end
-
-  // Pin operations join this port with the trigger logic
+  // Segment table shared by the writer, the walk and the dump scheduler
   cor_ring_seq u_seq (
-      .clk(clk),
-      .rst_n(rst_n),
-      .i_clear(clear_now),
-      .i_wr_valid(seq_valid),
-      .o_wr_ready(seq_ready),
-      .i_wr_req(seq_req),
-      .o_wr_done(seq_done),
-      .o_wr_ok(seq_ok),
-      .i_pin_valid(1'b0),
-      .i_pin_req('0),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .o_pin_ready(),
-      .o_pin_done(),
-      .o_pin_ok(),
-      .o_pin_entry(),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .o_pinned(pinned)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .i_clear       (seq_clear),
+      .o_clearing    (seq_clearing),
+      .i_wr_valid    (seq_wr_valid),
+      .o_wr_ready    (seq_wr_ready),
+      .i_wr_req      (seq_wr_req),
+      .o_wr_done     (seq_wr_done),
+      .o_wr_ok       (seq_wr_ok),
+      .i_cur_segment (o_segment),
+      .i_rd_valid    (entry_rd_valid),
+      .o_rd_ready    (entry_rd_ready),
+      .i_rd_segment  (entry_rd_segment),
+      .o_rd_done     (entry_rd_done),
+      .i_pin_valid   (pin_valid),
+      .o_pin_ready   (pin_ready),
+      .i_pin_op      (pin_op),
+      .o_pin_done    (pin_done),
+      .o_pin_op      (pin_done_op),
+      .o_pin_holdable(pin_holdable),
+      .i_pin_set     (pin_set),
+      .o_entry       (entry),
+      .i_unpin       (span_end),
+      .o_pinned      (pinned)
   );
 
-  // Slot table, written as each slot starts and read by the pin walk
-  cor_ram_1r1w #(
-      .DEPTH(MAX_SEGMENTS),
-      .WIDTH(SEG_W)
-  ) u_slot_table (
-      .clk(clk),
-      .i_wr_en(move),
-      .i_wr_addr(res_seq_r[SLOT_INDEX_W-1:0]),
-      .i_wr_data(res_seg_r),
-      .i_rd_en(1'b0),
-      .i_rd_addr('0),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .o_rd_data()
-      /* verilator lint_on PINCONNECTEMPTY */
+  // Trigger checks and token buckets
+  cor_ring_trig u_trig (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .i_trig_valid     (i_trig_valid),
+      .o_trig_ready     (o_trig_ready),
+      .i_trig           (i_trig),
+      .i_trig_drop_event(i_trig_drop_event),
+      .i_inst_cfg       (i_inst_cfg),
+      .i_inst_state     (i_inst_state),
+      .i_start_frame    (i_start_frame),
+      .i_mode           (i_mode),
+      .i_seg_log2       (i_seg_log2),
+      .i_ring_accepting (accepting),
+      .o_accept_valid   (accept_valid),
+      .o_accept         (accept),
+      .i_no_slot        (no_slot),
+      .i_span_end       (span_over),
+      .i_release        (release_spans),
+      .o_span_busy      (o_span_busy),
+      .o_token_level    (o_token_level),
+      .o_refused_event  (o_trig_refused_event),
+      .o_refuse_reason  (o_trig_refuse_reason)
   );
 
-  // Buffer admitted bursts for the memory manager
-  cor_ring_buffer #(
-      .BUF_BURSTS(BUF_BURSTS)
-  ) u_buffer (
-      .clk(clk),
-      .rst_n(rst_n),
-      .i_beat_valid(take && keep),
-      .i_beat_index(beat_r),
-      .i_beat_data(i_req.data),
-      .i_burst_start(take && admit),
-      .i_burst_addr(addr_now),
-      .o_room(room),
-      .o_busy(buffer_busy),
-      .o_wr_req_valid(o_wr_req_valid),
-      .i_wr_req_ready(i_wr_req_ready),
-      .o_wr_req(o_wr_req),
-      .o_wr_data_valid(o_wr_data_valid),
-      .i_wr_data_ready(i_wr_data_ready),
-      .o_wr_data(o_wr_data)
+  assign span_over = span_end | no_slot;
+
+  // Pin walks
+  cor_ring_walk u_walk (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .i_nseg        (i_nseg),
+      .i_accept_valid(accept_valid),
+      .i_accept      (accept),
+      .i_span_end    (span_end),
+      .i_release     (release_spans),
+      .i_close_valid (close_valid),
+      .i_close_slot  (close_slot),
+      .i_close_info  (close_info),
+      .i_closed_slots(closed_slots),
+      .o_pin_valid   (pin_valid),
+      .i_pin_ready   (pin_ready),
+      .o_pin_op      (pin_op),
+      .i_pin_done    (pin_done),
+      .i_pin_op      (pin_done_op),
+      .i_pin_holdable(pin_holdable),
+      .o_pin_set     (pin_set),
+      .o_push_valid  (push_valid),
+      .o_push_inst   (push_inst),
+      .o_push_entry  (push_entry),
+      .o_walk_done   (walk_done),
+      .o_cut         (walk_cut),
+      .o_no_slot     (no_slot),
+      .o_inst_pinned (o_inst_pinned)
   );
 
-  assign o_fault = fault_r;
+  // Dump packets in turn
+  cor_ring_sched u_sched (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .i_ring_window      (i_ring_window),
+      .i_seg_log2         (i_seg_log2),
+      .i_accept_valid     (accept_valid),
+      .i_accept           (accept),
+      .i_push_valid       (push_valid),
+      .i_push_inst        (push_inst),
+      .i_push_entry       (push_entry),
+      .i_walk_done        (walk_done),
+      .i_cut              (walk_cut),
+      .i_stop             (!accepting),
+      .o_idle             (dump_idle),
+      .o_release          (release_spans),
+      .o_rd_valid         (entry_rd_valid),
+      .i_rd_ready         (entry_rd_ready),
+      .o_rd_segment       (entry_rd_segment),
+      .i_rd_done          (entry_rd_done),
+      .i_entry            (entry),
+      .o_cmd_valid        (cmd_valid),
+      .i_cmd_ready        (cmd_ready),
+      .o_cmd              (cmd),
+      .i_done_valid       (done_valid),
+      .i_done_inst        (done_inst),
+      .i_done_last_of_span(done_last_of_span),
+      .i_mover_idle       (mover_idle),
+      .o_span_end         (span_end),
+      .o_dump_event       (o_dump_event)
+  );
+
+  assign o_dump_done_event = span_end;
+
+  // Dump data mover
+  cor_ring_dump u_dump (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .i_cmd_valid        (cmd_valid),
+      .o_cmd_ready        (cmd_ready),
+      .i_cmd              (cmd),
+      .o_done_valid       (done_valid),
+      .o_done_inst        (done_inst),
+      .o_done_last_of_span(done_last_of_span),
+      .o_idle             (mover_idle),
+      .o_rd_error         (dump_error),
+      .o_rd_req_valid     (o_rd_req_valid),
+      .i_rd_req_ready     (i_rd_req_ready),
+      .o_rd_req           (o_rd_req),
+      .i_rd_data_valid    (i_rd_data_valid),
+      .i_rd_data          (i_rd_data),
+      .i_rd_last          (i_rd_last),
+      .i_rd_err           (i_rd_err),
+      .i_rd_req_fault     (i_rd_req_fault),
+      .o_dump_tvalid      (o_dump_tvalid),
+      .i_dump_tready      (i_dump_tready),
+      .o_dump_tdata       (o_dump_tdata),
+      .o_dump_tkeep       (o_dump_tkeep),
+      .o_dump_tlast       (o_dump_tlast),
+      .o_dump_tuser       (o_dump_tuser),
+      .o_dump_tid         (o_dump_tid)
+  );
 
 `ifndef SYNTHESIS
-  // Frames and segments fall on burst boundaries
-  a_sof_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n) take && i_req.sof |-> burst_start);
-  a_offset_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) offset_r <= seg_bytes);
-
-  // A close is never overwritten before the table takes it
-  a_close_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) close_now |-> !close_pending_r || seq_ready);
-
-  // The writer never writes a pinned segment
-  a_write_unpinned :
+  // The writer never writes a pinned segment, checked at the ring's edge too
+  a_written_unpinned :
   assert property (@(posedge clk) disable iff (!rst_n)
-      take && admit |-> !pinned[(switch_now || pending_r) ? res_seg_r : cur_seg_r]);
+      o_wr_req_valid && i_wr_req_ready |->
+      !pinned[SEG_W'((o_wr_req.addr - i_ring_window.base) >> i_seg_log2)]);
 
-  // Every burst lies inside the ring
-  a_burst_in_ring :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      take && admit |-> (addr_now >= i_ring_window.base) && ({1'b0, addr_now} + (AXI_ADDR_W + 1)'(BURST_BYTES) <=
-      {1'b0, i_ring_window.base} + ((AXI_ADDR_W + 1)'(i_nseg) << i_seg_log2)));
+  // Pins only while the ring accepts or a span is held
+  a_pins_held :
+  assert property (@(posedge clk) disable iff (!rst_n) pin_set |-> accepting || !release_spans);
 `endif
 
 endmodule

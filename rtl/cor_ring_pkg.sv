@@ -19,6 +19,37 @@ package cor_ring_pkg;
     cor_seg_entry_t entry;
   } cor_seg_req_t;
 
+  // Slot table word, written when a slot is closed
+  typedef struct packed {
+    logic [SEG_W-1:0] segment;
+    logic [FRAME_W-1:0] head_frame;
+    logic [FRAME_W-1:0] tail_frame;
+    logic tail_done;
+  } cor_slot_info_t;
+
+  // Accepted trigger request, trigger unit to walk and dump scheduler
+  typedef struct packed {
+    logic [INST_W-1:0] inst;
+    logic [FRAME_W-1:0] span_start;
+    logic [FRAME_W-1:0] span_end;
+    logic [SEG_CNT_W-1:0] quota;
+    logic [SLOT_SEQ_W-1:0] trigger;
+  } cor_span_t;
+
+  // Pin operation, walk to sequencer and back
+  typedef struct packed {
+    logic [INST_W-1:0] inst;
+    logic generation;
+    logic [SLOT_SEQ_W-1:0] slot;
+    logic [SEG_W-1:0] segment;
+  } cor_pin_op_t;
+
+  // Pinned slot of a span, in slot order
+  typedef struct packed {
+    logic [SEG_W-1:0] segment;
+    logic lost_before;
+  } cor_pin_entry_t;
+
   // Dump packet command, ring control to the dump mover. The header beat is sent first,
   // then the segment's bytes from addr.
   typedef struct packed {
