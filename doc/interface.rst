@@ -1224,6 +1224,10 @@ Offset  Name                 Type  Fields
 ======  ===================  ====  ============================================
 
 The four candidate words are laid out as given under Candidate queue.
+``TRIG_STATUS`` and ``TOKEN_LEVEL`` show the state of the clock before the
+read, and the reason in ``TRIG_STATUS[2:0]`` stays until the next refused
+request. ``DUMP_COUNT`` and ``SK_FLAG_COUNT`` saturate like the global
+counters.
 
 A status bit is set by its event and stays set until software writes 1 to it.
 

@@ -92,6 +92,14 @@ module cor_regs
     input logic [NUM_INST-1:0] i_block_done,
     input logic [FRAME_W-1:0] i_start_frame[NUM_INST],
 
+    // Triggers, pins and dumps
+    input cor_trig_refuse_e i_trig_refuse_reason[NUM_INST],
+    input logic [NUM_INST-1:0] i_span_busy,
+    input logic [SEG_CNT_W-1:0] i_token_level[NUM_INST],
+    input logic [NUM_INST-1:0] i_dump_event,
+    input logic [NUM_INST-1:0] i_dump_done_event,
+    input logic [NUM_INST-1:0] i_sk_flag_event,
+
     // Interrupts
     output logic [NUM_INST-1:0] o_irq_inst,
     output logic o_irq_global
@@ -623,6 +631,13 @@ module cor_regs
         .i_queue_drop_event(i_queue_drop_event[k]),
         .i_trig_refused_event(i_trig_refused_event[k]),
         .i_block_done(i_block_done[k]),
+        .i_trig_refuse_reason(i_trig_refuse_reason[k]),
+        .i_span_busy(i_span_busy[k]),
+        .i_pinned(i_inst_pinned[k]),
+        .i_token_level(i_token_level[k]),
+        .i_dump_event(i_dump_event[k]),
+        .i_dump_done_event(i_dump_done_event[k]),
+        .i_sk_flag_event(i_sk_flag_event[k]),
         .o_irq(o_irq_inst[k])
     );
   end

@@ -42,6 +42,15 @@ module cor_regs_inst
     input logic i_queue_drop_event,
     input logic i_trig_refused_event,
     input logic i_block_done,
+
+    // Triggers, pins and dumps
+    input cor_trig_refuse_e i_trig_refuse_reason,
+    input logic i_span_busy,
+    input logic [SEG_CNT_W-1:0] i_pinned,
+    input logic [SEG_CNT_W-1:0] i_token_level,
+    input logic i_dump_event,
+    input logic i_dump_done_event,
+    input logic i_sk_flag_event,
     output logic o_irq
 );
 
@@ -83,6 +92,12 @@ module cor_regs_inst
   logic [COUNT_W-1:0] queue_drop_count;
   logic [COUNT_W-1:0] trig_refused_count;
   logic [COUNT_W-1:0] block_count;
+  logic [COUNT_W-1:0] dump_count;
+  logic [COUNT_W-1:0] sk_flag_count;
+  cor_trig_refuse_e trig_reason_r;
+  logic span_busy_r;
+  logic [SEG_CNT_W-1:0] pinned_r;
+  logic [SEG_CNT_W-1:0] token_level_r;
   logic unused_reserved;
 
   // Decode commands, a write with more than one command bit is ignored
@@ -233,6 +248,23 @@ module cor_regs_inst
     end
   end
 
+  // Keep the last refusal reason and sample the trigger status
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      trig_reason_r <= TRIG_OK;
+      span_busy_r   <= 1'b0;
+      pinned_r      <= '0;
+      token_level_r <= '0;
+    end else begin
+      if (i_trig_refused_event) begin
+        trig_reason_r <= i_trig_refuse_reason;
+      end
+      span_busy_r   <= i_span_busy;
+      pinned_r      <= i_pinned;
+      token_level_r <= i_token_level;
+    end
+  end
+
   // Ignore the reserved record bits, which read as zero
   assign unused_reserved = ^{cand_head_r.reserved_hi, cand_head_r.reserved_lo};
 
@@ -293,6 +325,24 @@ module cor_regs_inst
       .o_count(block_count)
   );
 
+  cor_regs_counter #(
+      .COUNT_W(COUNT_W)
+  ) u_dump_count (
+      .clk(clk),
+      .rst_n(rst_n),
+      .i_inc(i_dump_event),
+      .o_count(dump_count)
+  );
+
+  cor_regs_counter #(
+      .COUNT_W(COUNT_W)
+  ) u_sk_flag_count (
+      .clk(clk),
+      .rst_n(rst_n),
+      .i_inc(i_sk_flag_event),
+      .o_count(sk_flag_count)
+  );
+
   // Set interrupt status. A new event wins over a clear in the same clock.
   always_comb begin
     irq_set = '0;
@@ -301,6 +351,7 @@ module cor_regs_inst
     irq_set[IRQ_FAULT] = fault_taken;
     irq_set[IRQ_COMMIT_DONE] = accept;
     irq_set[IRQ_COMMIT_REFUSED] = refuse;
+    irq_set[IRQ_DUMP_DONE] = i_dump_done_event;
   end
 
   always_ff @(posedge clk) begin
@@ -391,6 +442,14 @@ module cor_regs_inst
       INST_QUEUE_DROP_COUNT: o_rd_data = queue_drop_count;
       INST_TRIG_REFUSED_COUNT: o_rd_data = trig_refused_count;
       INST_BLOCK_COUNT: o_rd_data = block_count;
+      INST_DUMP_COUNT: o_rd_data = dump_count;
+      INST_TRIG_STATUS: begin
+        o_rd_data[TRIG_STATUS_REASON_LSB+:TRIG_STATUS_REASON_W] = trig_reason_r;
+        o_rd_data[TRIG_STATUS_HELD_LSB] = span_busy_r;
+        o_rd_data[TRIG_STATUS_PINNED_LSB+:TRIG_STATUS_PINNED_W] = pinned_r;
+      end
+      INST_TOKEN_LEVEL: o_rd_data[TOKEN_LEVEL_VALUE_LSB+:TOKEN_LEVEL_VALUE_W] = token_level_r;
+      INST_SK_FLAG_COUNT: o_rd_data = sk_flag_count;
       INST_IRQ_STATUS: o_rd_data[INST_IRQ_W-1:0] = irq_status_r;
       INST_IRQ_ENABLE: o_rd_data[INST_IRQ_W-1:0] = irq_enable_r;
       default: ;

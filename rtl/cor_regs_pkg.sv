@@ -89,8 +89,11 @@ package cor_regs_pkg;
   localparam logic [7:0] INST_TRIG_REFUSED_COUNT = 8'h8C;
   localparam logic [7:0] INST_BLOCK_COUNT = 8'h90;
   localparam logic [7:0] INST_DUMP_COUNT = 8'h94;
+  localparam logic [7:0] INST_TRIG_STATUS = 8'h98;
+  localparam logic [7:0] INST_TOKEN_LEVEL = 8'h9C;
   localparam logic [7:0] INST_IRQ_STATUS = 8'hA0;
   localparam logic [7:0] INST_IRQ_ENABLE = 8'hA4;
+  localparam logic [7:0] INST_SK_FLAG_COUNT = 8'hA8;
 
   // Register values
   localparam logic [31:0] ID_VALUE = 32'h4346_5242;
@@ -275,5 +278,13 @@ package cor_regs_pkg;
   localparam int CAND_HEAD3_EXTENT_W = 16;
   localparam int CAND_POP_HEAD_LSB = 0;
   localparam int CAND_POP_HEAD_W = 1;
+  localparam int TRIG_STATUS_REASON_LSB = 0;
+  localparam int TRIG_STATUS_REASON_W = 3;
+  localparam int TRIG_STATUS_HELD_LSB = 4;
+  localparam int TRIG_STATUS_HELD_W = 1;
+  localparam int TRIG_STATUS_PINNED_LSB = 16;
+  localparam int TRIG_STATUS_PINNED_W = 11;
+  localparam int TOKEN_LEVEL_VALUE_LSB = 0;
+  localparam int TOKEN_LEVEL_VALUE_W = 11;
 
 endpackage

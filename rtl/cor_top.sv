@@ -202,6 +202,14 @@ module cor_top
   /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_INST-1:0] trig_refused_event;
 
+  // Trigger status, tokens, dumps and spectral kurtosis flags
+  cor_trig_refuse_e trig_refuse_reason[NUM_INST];
+  logic [NUM_INST-1:0] span_busy;
+  logic [SEG_CNT_W-1:0] token_level[NUM_INST];
+  logic [NUM_INST-1:0] dump_event;
+  logic [NUM_INST-1:0] dump_done_event;
+  logic [NUM_INST-1:0] sk_flag_event;
+
   // Memory clients
   logic [NUM_WR_CLIENTS-1:0] wr_req_valid;
   logic [NUM_WR_CLIENTS-1:0] wr_req_ready;
@@ -298,6 +306,12 @@ module cor_top
       .i_trig_refused_event(trig_refused_event),
       .i_block_done        (block_done),
       .i_start_frame       (start_frame),
+      .i_trig_refuse_reason(trig_refuse_reason),
+      .i_span_busy         (span_busy),
+      .i_token_level       (token_level),
+      .i_dump_event        (dump_event),
+      .i_dump_done_event   (dump_done_event),
+      .i_sk_flag_event     (sk_flag_event),
       .o_irq_inst          (o_irq_inst),
       .o_irq_global        (o_irq_global)
   );
@@ -618,6 +632,17 @@ module cor_top
     assign trig_refused_event[inst] = trig_drop_event[inst] ||
         (trig_valid && (trig.inst == INST_W'(inst)));
   end
+
+  // Tie off trigger status, token, dump and kurtosis inputs
+  for (genvar inst = 0; inst < NUM_INST; inst++) begin : g_trigger_status
+    assign trig_refuse_reason[inst] = TRIG_OK;
+    assign token_level[inst] = '0;
+  end
+  assign span_busy = '0;
+  assign dump_event = '0;
+  assign dump_done_event = '0;
+  assign sk_flag_event = '0;
+
   assign o_dump_tvalid = 1'b0;
   assign o_dump_tdata = '0;
   assign o_dump_tkeep = '0;

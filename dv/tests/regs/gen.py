@@ -6,7 +6,8 @@ Writes OUTDIR/commands.txt, one command per line as four hex fields:
   R addr expect mask   read and compare the masked value
   P addr expect mask   poll until the masked value matches
   S id value -         drive a testbench input (1 fault, 2 pinned, 3 mode-change delay, 4 ring running,
-                       5 start frame, 6 epoch step)
+                       5 start frame, 6 epoch step, 7 trigger refusal, 8 span held, 9 token level,
+                       10 dump done)
   X id index expect    compare a port of the unit
   H addr data -        write that must be held until the mode change takes effect
   E cycles - -         random events, then counters, logs and sticky flags checked by the testbench
@@ -44,7 +45,9 @@ PIN_QUOTA, TOKEN, DUMP_SPAN, LOAD = 0x40, 0x44, 0x48, 0x4C
 START_FRAME, CAND_LEVEL, CAND_HEAD, CAND_POP = 0x50, 0x60, [0x64, 0x68, 0x6C, 0x70], 0x74
 EXCISED_COUNT, QUOTA_DROP_COUNT, QUEUE_DROP_COUNT = 0x80, 0x84, 0x88
 TRIG_REFUSED_COUNT, BLOCK_COUNT, DUMP_COUNT = 0x8C, 0x90, 0x94
-INST_IRQ_STATUS, INST_IRQ_ENABLE = 0xA0, 0xA4
+TRIG_STATUS, TOKEN_LEVEL = 0x98, 0x9C
+INST_IRQ_STATUS, INST_IRQ_ENABLE, SK_FLAG_COUNT = 0xA0, 0xA4, 0xA8
+IRQ_DUMP_DONE = 5
 
 # Writable bits of each RW register
 GLOBAL_RW = {
@@ -438,7 +441,8 @@ def build(rng):
         s.read(addr, 0)
     for i in range(4):
         for offset in list(INST_RW) + [STATE, LOAD, INST_IRQ_STATUS, START_FRAME, CAND_LEVEL] + CAND_HEAD + \
-                [EXCISED_COUNT, QUOTA_DROP_COUNT, QUEUE_DROP_COUNT, TRIG_REFUSED_COUNT, BLOCK_COUNT, DUMP_COUNT]:
+                [EXCISED_COUNT, QUOTA_DROP_COUNT, QUEUE_DROP_COUNT, TRIG_REFUSED_COUNT, BLOCK_COUNT, DUMP_COUNT,
+                 TRIG_STATUS, TOKEN_LEVEL, SK_FLAG_COUNT]:
             s.read(s.inst(i, offset), 0)
     for i in range(4):
         s.observe(OBS_STATE, i, IDLE)
@@ -470,8 +474,9 @@ def build(rng):
     for addr, value in [(ID, ID_VALUE), (VERSION, VERSION_VALUE), (CAPS, CAPS_VALUE)]:
         s.write(addr, 0x12345678)
         s.read(addr, value)
-    s.write(s.inst(0, LOAD), ALL)
-    s.read(s.inst(0, LOAD), 0)
+    for offset in (LOAD, TRIG_STATUS, TOKEN_LEVEL, DUMP_COUNT, SK_FLAG_COUNT):
+        s.write(s.inst(0, offset), ALL)
+        s.read(s.inst(0, offset), 0)
 
     s.marker("back-to-back accesses")
     s.emit("B", BACK_TO_BACK)
@@ -781,6 +786,39 @@ def build(rng):
         s.read(s.inst(i, START_FRAME), frame)
         s.write(s.inst(i, START_FRAME), ALL)
         s.read(s.inst(i, START_FRAME), frame)
+
+    s.marker("trigger status, token level and dump done")
+    for i in range(4):
+        pins = rng.randrange(2048)
+        tokens = rng.randrange(2048)
+        reason = rng.randrange(1, 8)
+        s.emit("S", 2, i | (pins << 8))
+        s.emit("S", 8, i | (1 << 4))
+        s.emit("S", 9, i | (tokens << 8))
+        s.emit("C", 2)
+        s.read(s.inst(i, TRIG_STATUS), (pins << 16) | (1 << 4))
+        s.read(s.inst(i, TOKEN_LEVEL), tokens)
+        s.emit("S", 7, i | (reason << 4))
+        s.emit("C", 2)
+        s.read(s.inst(i, TRIG_STATUS), (pins << 16) | (1 << 4) | reason)
+        s.write(s.inst(i, TRIG_STATUS), ALL)
+        s.emit("S", 2, i)
+        s.emit("S", 8, i)
+        s.emit("S", 9, i)
+        s.emit("C", 2)
+        s.read(s.inst(i, TRIG_STATUS), reason)
+        s.read(s.inst(i, TOKEN_LEVEL), 0)
+        s.read(s.inst(i, INST_IRQ_STATUS), 0, 1 << IRQ_DUMP_DONE)
+        s.emit("S", 10, i)
+        s.emit("C", 2)
+        m.inst_irq[i] |= 1 << IRQ_DUMP_DONE
+        s.read(s.inst(i, INST_IRQ_STATUS), m.inst_irq[i], 0x3F)
+        s.write(s.inst(i, INST_IRQ_ENABLE), 1 << IRQ_DUMP_DONE)
+        s.observe(OBS_IRQ_INST, 0, 1 << i)
+        s.write(s.inst(i, INST_IRQ_STATUS), 1 << IRQ_DUMP_DONE)
+        m.inst_irq[i] &= ~(1 << IRQ_DUMP_DONE)
+        s.observe(OBS_IRQ_INST, 0, 0)
+        s.write(s.inst(i, INST_IRQ_ENABLE), 0)
 
     s.marker("search counters and candidate interrupts under random events")
     s.emit("F", 2000)

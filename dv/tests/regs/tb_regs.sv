@@ -89,6 +89,14 @@ module tb_regs;
   logic [NUM_INST-1:0] block_done = '0;
   logic [FRAME_W-1:0] start_frame[NUM_INST];
 
+  // Triggers, pins and dumps
+  cor_trig_refuse_e trig_refuse_reason[NUM_INST];
+  logic [NUM_INST-1:0] span_busy = '0;
+  logic [SEG_CNT_W-1:0] token_level[NUM_INST];
+  logic [NUM_INST-1:0] dump_event = '0;
+  logic [NUM_INST-1:0] dump_done_event = '0;
+  logic [NUM_INST-1:0] sk_flag_event = '0;
+
   cor_regs dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -163,6 +171,12 @@ module tb_regs;
       .i_trig_refused_event(trig_refused_event),
       .i_block_done(block_done),
       .i_start_frame(start_frame),
+      .i_trig_refuse_reason(trig_refuse_reason),
+      .i_span_busy(span_busy),
+      .i_token_level(token_level),
+      .i_dump_event(dump_event),
+      .i_dump_done_event(dump_done_event),
+      .i_sk_flag_event(sk_flag_event),
       .o_irq_inst(irq_inst),
       .o_irq_global(irq_global)
   );
@@ -849,7 +863,11 @@ module tb_regs;
     @(negedge clk);
     rst_n = 1'b1;
     ring_running = 1'b0;
-    for (int k = 0; k < NUM_INST; k++) inst_pinned[k] = '0;
+    for (int k = 0; k < NUM_INST; k++) begin
+      inst_pinned[k] = '0;
+      token_level[k] = '0;
+    end
+    span_busy = '0;
     mode_delay = 20;
     awaddr = REG_SCRATCH;
     wdata = 32'h5A5A_0001;
@@ -1005,26 +1023,32 @@ module tb_regs;
   // Random search events against reference sums
   task automatic search_events(int cycles);
     logic [AXIL_DATA_W-1:0] value;
-    longint unsigned base[NUM_INST][5];
-    longint unsigned sums[NUM_INST][5];
+    longint unsigned base[NUM_INST][7];
+    longint unsigned sums[NUM_INST][7];
     logic [NUM_INST-1:0] cand_seen = '0;
     logic [NUM_INST-1:0] drop_seen = '0;
-    logic [7:0] counter_offset[5] = '{
+    logic [NUM_INST-1:0] dump_done_seen = '0;
+    cor_trig_refuse_e last_reason[NUM_INST];
+    logic [7:0] counter_offset[7] = '{
         INST_EXCISED_COUNT,
         INST_QUOTA_DROP_COUNT,
         INST_QUEUE_DROP_COUNT,
         INST_TRIG_REFUSED_COUNT,
-        INST_BLOCK_COUNT
+        INST_BLOCK_COUNT,
+        INST_DUMP_COUNT,
+        INST_SK_FLAG_COUNT
     };
     logic [AXIL_ADDR_W-1:0] group;
 
     for (int k = 0; k < NUM_INST; k++) begin
       group = INST_BASE + INST_STRIDE * AXIL_ADDR_W'(k);
-      for (int n = 0; n < 5; n++) begin
+      for (int n = 0; n < 7; n++) begin
         axi_read(group + AXIL_ADDR_W'(counter_offset[n]), value);
         base[k][n] = value;
         sums[k][n] = 0;
       end
+      axi_read(group + AXIL_ADDR_W'(INST_TRIG_STATUS), value);
+      last_reason[k] = cor_trig_refuse_e'(value[TRIG_STATUS_REASON_LSB+:TRIG_STATUS_REASON_W]);
     end
 
     for (int n = 0; n < cycles; n++) begin
@@ -1036,13 +1060,21 @@ module tb_regs;
         trig_refused_event[k] = rng.chance(8);
         block_done[k] = rng.chance(15);
         cand_event[k] = rng.chance(3);
+        dump_event[k] = rng.chance(12);
+        dump_done_event[k] = rng.chance(1);
+        sk_flag_event[k] = rng.chance(25);
+        trig_refuse_reason[k] = cor_trig_refuse_e'(3'(rng.next()));
+        if (trig_refused_event[k]) last_reason[k] = trig_refuse_reason[k];
         sums[k][0] += excise_event[k];
         sums[k][1] += quota_drop_event[k];
         sums[k][2] += queue_drop_event[k];
         sums[k][3] += trig_refused_event[k];
         sums[k][4] += block_done[k];
+        sums[k][5] += dump_event[k];
+        sums[k][6] += sk_flag_event[k];
       end
       cand_seen |= cand_event;
+      dump_done_seen |= dump_done_event;
       drop_seen |= queue_drop_event;
       @(posedge clk);
     end
@@ -1053,11 +1085,15 @@ module tb_regs;
     trig_refused_event = '0;
     block_done = '0;
     cand_event = '0;
+    dump_event = '0;
+    dump_done_event = '0;
+    sk_flag_event = '0;
+    for (int k = 0; k < NUM_INST; k++) trig_refuse_reason[k] = cor_trig_refuse_e'(3'(rng.next()));
     @(posedge clk);
 
     for (int k = 0; k < NUM_INST; k++) begin
       group = INST_BASE + INST_STRIDE * AXIL_ADDR_W'(k);
-      for (int n = 0; n < 5; n++) begin
+      for (int n = 0; n < 7; n++) begin
         axi_read(group + AXIL_ADDR_W'(counter_offset[n]), value);
         if (value != AXIL_DATA_W'(base[k][n] + sums[k][n])) begin
           fail($sformatf(
@@ -1070,17 +1106,24 @@ module tb_regs;
         end
       end
       axi_read(group + AXIL_ADDR_W'(INST_IRQ_STATUS), value);
-      if ((value[IRQ_CAND] != cand_seen[k]) || (value[IRQ_QUEUE_DROP] != drop_seen[k])) begin
+      if ((value[IRQ_CAND] != cand_seen[k]) || (value[IRQ_QUEUE_DROP] != drop_seen[k]) ||
+          (value[IRQ_DUMP_DONE] != dump_done_seen[k])) begin
         fail($sformatf("instance %0d IRQ_STATUS %02h after search events", k, value));
       end
-      $display("instance %0d: %0d excised, %0d blocks", k, sums[k][0], sums[k][4]);
+      axi_read(group + AXIL_ADDR_W'(INST_TRIG_STATUS), value);
+      if (value[TRIG_STATUS_REASON_LSB+:TRIG_STATUS_REASON_W] != last_reason[k]) begin
+        fail($sformatf(
+             "instance %0d TRIG_STATUS %08h, expected reason %0d", k, value, last_reason[k]));
+      end
+      $display("instance %0d: %0d excised, %0d blocks, %0d dumps, %0d flags", k, sums[k][0],
+               sums[k][4], sums[k][5], sums[k][6]);
     end
 
-    // Clear the two event bits again
+    // Clear the three event bits again
     for (int k = 0; k < NUM_INST; k++) begin
       group = INST_BASE + INST_STRIDE * AXIL_ADDR_W'(k);
       axi_write(group + AXIL_ADDR_W'(INST_IRQ_STATUS),
-                (32'h1 << IRQ_CAND) | (32'h1 << IRQ_QUEUE_DROP));
+                (32'h1 << IRQ_CAND) | (32'h1 << IRQ_QUEUE_DROP) | (32'h1 << IRQ_DUMP_DONE));
     end
   endtask
 
@@ -1104,6 +1147,8 @@ module tb_regs;
       inst_pinned[k] = '0;
       inst_fault_cause[k] = FAULT_NONE;
       start_frame[k] = '0;
+      trig_refuse_reason[k] = TRIG_OK;
+      token_level[k] = '0;
     end
 
     // Valids raised in reset must not be taken until the second clock after it
@@ -1207,6 +1252,20 @@ module tb_regs;
               epoch_bump = 1'b1;
               @(negedge clk);
               epoch_bump = 1'b0;
+            end
+            7: begin
+              trig_refused_event[b[1:0]] = 1'b1;
+              trig_refuse_reason[b[1:0]] = cor_trig_refuse_e'(b[6:4]);
+              @(negedge clk);
+              trig_refused_event = '0;
+              trig_refuse_reason[b[1:0]] = cor_trig_refuse_e'(~b[6:4]);
+            end
+            8: span_busy[b[1:0]] = b[4];
+            9: token_level[b[1:0]] = b[8+:SEG_CNT_W];
+            10: begin
+              dump_done_event[b[1:0]] = 1'b1;
+              @(negedge clk);
+              dump_done_event = '0;
             end
             default: fail($sformatf("unknown input %0d", a));
           endcase

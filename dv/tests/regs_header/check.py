@@ -26,7 +26,7 @@ CAND_FIELDS = {
     ("HEAD3", 31, 16): "CAND_HEAD3_EXTENT",
 }
 
-ENUMS = ("cor_mode_e", "cor_inst_state_e", "cor_fault_e", "cor_commit_e")
+ENUMS = ("cor_mode_e", "cor_inst_state_e", "cor_fault_e", "cor_commit_e", "cor_trig_refuse_e")
 HELPERS = {"COR_INST_REG": "(i, offset)"}
 
 
