@@ -6,12 +6,18 @@ module cor_ring_sched
 (
     input logic clk,
     input logic rst_n,
+    // The memory manager checks the window's size
+    /* verilator lint_off UNUSEDSIGNAL */
     input cor_window_t i_ring_window,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic [SEG_LOG2_W-1:0] i_seg_log2,
 
     // Spans and their pinned slots
     input logic i_accept_valid,
+    // The walk keeps the quota
+    /* verilator lint_off UNUSEDSIGNAL */
     input cor_span_t i_accept,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic i_push_valid,
     input logic [INST_W-1:0] i_push_inst,
     input cor_pin_entry_t i_push_entry,
@@ -81,7 +87,10 @@ module cor_ring_sched
   logic [$clog2(LIST_DEPTH)-1:0] list_addr;
   cor_pin_entry_t list_rdata;
   cor_pin_entry_t slot_r;
+  // The header carries only some of the entry's fields
+  /* verilator lint_off UNUSEDSIGNAL */
   cor_seg_entry_t entry_r;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [SHIFTED_W-1:0] shifted_r;
 
   // Choose an instance with a packet ready, in turn

@@ -12,7 +12,10 @@ module cor_ring_seq
     // Ring writer reservations and closes, served first
     input logic i_wr_valid,
     output logic o_wr_ready,
+    // The writer's requests carry no instance
+    /* verilator lint_off UNUSEDSIGNAL */
     input cor_seg_req_t i_wr_req,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic o_wr_done,
     output logic o_wr_ok,
     input logic [SEG_W-1:0] i_cur_segment,

@@ -54,7 +54,7 @@ module cor_ring_trig
     logic [INST_W-1:0] inst;
     logic [FRAME_W-1:0] sample;
     logic [DM_W-1:0] dm;
-    logic [MAX_BOXCAR_LOG2-1:0] width_log2;
+    logic [2:0] width_log2;
     logic [NT_W-1:0] nt;
     logic [DM0_W-1:0] dm0;
     logic [DMSTEP_W-1:0] dmstep;
@@ -97,12 +97,13 @@ module cor_ring_trig
   logic [NUM_INST-1:0] drop_pending_r;
   logic alive_r;
 
-  request_t last;
+  logic [INST_W-1:0] last_inst;
   logic decide;
   cor_trig_refuse_e verdict;
   logic accept;
   logic [NUM_INST-1:0] charge;
   logic [NUM_INST-1:0] decide_refuse;
+  logic [NUM_INST-1:0][SEG_CNT_W-1:0] depth_all;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -133,7 +134,7 @@ module cor_ring_trig
     entry.width_log2 = i_trig.cand.width_log2;
     entry.nt = i_inst_cfg[i_trig.inst].nt;
     entry.dm0 = i_inst_cfg[i_trig.inst].dm0;
-    entry.dmstep = i_inst_cfg[i_trig.inst].dmstep;
+    entry.dmstep = i_inst_cfg[i_trig.inst].dm_step;
     entry.pre = i_inst_cfg[i_trig.inst].dump_pre;
     entry.post = i_inst_cfg[i_trig.inst].dump_post;
     entry.start_frame = i_start_frame[i_trig.inst];
@@ -230,19 +231,19 @@ module cor_ring_trig
 
   // Check the request
   assign decide = valid_r[STAGES-1];
-  assign last = req_r[STAGES-1];
+  assign last_inst = req_r[STAGES-1].inst;
 
   always_comb begin
     verdict = TRIG_OK;
     if (!i_ring_accepting) begin
       verdict = TRIG_RING_OFF;
-    end else if (i_inst_state[last.inst] != INST_RUNNING) begin
+    end else if (i_inst_state[last_inst] != INST_RUNNING) begin
       verdict = TRIG_INST_OFF;
-    end else if (busy_r[last.inst]) begin
+    end else if (busy_r[last_inst]) begin
       verdict = TRIG_BUSY;
-    end else if (need_r > NEED_W'(i_inst_cfg[last.inst].pin_quota)) begin
+    end else if (need_r > NEED_W'(i_inst_cfg[last_inst].pin_quota)) begin
       verdict = TRIG_QUOTA;
-    end else if (need_r > NEED_W'(whole_r[last.inst])) begin
+    end else if (need_r > NEED_W'(whole_r[last_inst])) begin
       verdict = TRIG_TOKENS;
     end
   end
@@ -253,8 +254,8 @@ module cor_ring_trig
     charge = '0;
     decide_refuse = '0;
     if (decide) begin
-      charge[last.inst] = accept;
-      decide_refuse[last.inst] = !accept;
+      charge[last_inst] = accept;
+      decide_refuse[last_inst] = !accept;
     end
   end
 
@@ -269,11 +270,11 @@ module cor_ring_trig
 
   always_ff @(posedge clk) begin
     if (accept) begin
-      o_accept.inst <= last.inst;
+      o_accept.inst <= last_inst;
       o_accept.span_start <= span_start_r[8];
       o_accept.span_end <= span_end_r[8];
-      o_accept.quota <= i_inst_cfg[last.inst].pin_quota;
-      o_accept.trigger <= trigger_r[last.inst];
+      o_accept.quota <= i_inst_cfg[last_inst].pin_quota;
+      o_accept.trigger <= trigger_r[last_inst];
     end
   end
 
@@ -299,6 +300,7 @@ module cor_ring_trig
 
     // Refill the bucket, carrying into the whole tokens one clock later
     assign depth = i_inst_cfg[inst].token_depth;
+    assign depth_all[inst] = depth;
     assign frac_sum = (FRAC_W + 1)'(frac_r[inst]) + (FRAC_W + 1)'(i_inst_cfg[inst].token_rate);
     assign whole_sum = (SEG_CNT_W + 2)'(whole_r[inst]) + (SEG_CNT_W + 2)'(carry_r[inst]) -
         (charge[inst] ? (SEG_CNT_W + 2)'(need_r) : '0);
@@ -358,8 +360,7 @@ module cor_ring_trig
         charge[inst] |-> NEED_W'(whole_r[inst]) >= need_r);
     a_level_within_depth :
     assert property (@(posedge clk) disable iff (!rst_n)
-        $past(rst_n) && !$changed(i_inst_cfg[inst].token_depth) |->
-        whole_r[inst] <= i_inst_cfg[inst].token_depth);
+        whole_r[inst] <= depth_all[inst] || whole_r[inst] <= $past(depth_all[inst]));
 
     // A refusal waiting for its clock is never overwritten
     a_no_slot_kept :

@@ -10,13 +10,19 @@ module cor_ring_walk
 
     // Accepted spans, their ends and a ring stop
     input logic i_accept_valid,
+    // The trigger number is for the dump header only
+    /* verilator lint_off UNUSEDSIGNAL */
     input cor_span_t i_accept,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic [NUM_INST-1:0] i_span_end,
     input logic i_release,
 
     // Finished slots from the writer
     input logic i_close_valid,
+    // The slot table is indexed by the slot number modulo its depth
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic [SLOT_SEQ_W-1:0] i_close_slot,
+    /* verilator lint_on UNUSEDSIGNAL */
     input cor_slot_info_t i_close_info,
     input logic [SLOT_SEQ_W-1:0] i_closed_slots,
 
@@ -25,7 +31,10 @@ module cor_ring_walk
     input logic i_pin_ready,
     output cor_pin_op_t o_pin_op,
     input logic i_pin_done,
+    // The sequencer has checked the slot number already
+    /* verilator lint_off UNUSEDSIGNAL */
     input cor_pin_op_t i_pin_op,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic i_pin_holdable,
     output logic o_pin_set,
 
@@ -82,7 +91,10 @@ module cor_ring_walk
   logic w2_push;
   logic fifo_ready;
   logic fifo_take;
+  // The read count bounds the queue, so its level is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [FIFO_LEVEL_W-1:0] fifo_level;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [PIN_OP_W-1:0] fifo_data;
   cor_pin_op_t pin_in;
 

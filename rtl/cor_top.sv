@@ -25,10 +25,7 @@ module cor_top
 
     // Dump stream
     output logic o_dump_tvalid,
-    // The dump reader is not built in this release, so ready is unused
-    /* verilator lint_off UNUSEDSIGNAL */
     input logic i_dump_tready,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic [DUMP_TDATA_W-1:0] o_dump_tdata,
     output logic [DUMP_TKEEP_W-1:0] o_dump_tkeep,
     output logic o_dump_tlast,
@@ -196,10 +193,7 @@ module cor_top
   logic [NUM_INST-1:0] trig_drop_event;
   logic trig_valid;
   logic trig_ready;
-  // The candidate of a trigger request is for the dump reader, not built in this release
-  /* verilator lint_off UNUSEDSIGNAL */
   cor_trig_t trig;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_INST-1:0] trig_refused_event;
 
   // Trigger status, tokens, dumps and spectral kurtosis flags
@@ -404,30 +398,60 @@ module cor_top
       .o_frame_drop_event(frame_drop_event)
   );
 
-  // Voltage ring writer
+  // Voltage ring, triggers and dumps
   cor_ring u_ring (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .i_req_valid      (req_valid),
-      .i_req            (req_beat),
-      .i_ring_window    (ring_window),
-      .i_seg_log2       (ring_seg_log2),
-      .i_nseg           (ring_nseg),
-      .i_enable         (ring_enable),
-      .o_running        (ring_running),
-      .o_segment        (ring_segment),
-      .o_slot           (ring_slot),
-      .o_ring_drop_event(ring_drop_event),
-      .o_wr_req_valid   (wr_req_valid[WR_RING]),
-      .i_wr_req_ready   (wr_req_ready[WR_RING]),
-      .o_wr_req         (wr_req[WR_RING]),
-      .o_wr_data_valid  (wr_data_valid[WR_RING]),
-      .i_wr_data_ready  (wr_data_ready[WR_RING]),
-      .o_wr_data        (wr_data[WR_RING]),
-      .i_wr_resp_valid  (wr_resp_valid[WR_RING]),
-      .i_wr_resp_err    (wr_resp_err[WR_RING]),
-      .i_wr_req_fault   (wr_req_fault[WR_RING]),
-      .o_fault          (ring_writer_fault)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .i_req_valid         (req_valid),
+      .i_req               (req_beat),
+      .i_ring_window       (ring_window),
+      .i_seg_log2          (ring_seg_log2),
+      .i_nseg              (ring_nseg),
+      .i_enable            (ring_enable),
+      .i_mode              (chan_active.mode),
+      .i_inst_cfg          (inst_cfg),
+      .i_inst_state        (inst_state),
+      .i_start_frame       (start_frame),
+      .i_trig_valid        (trig_valid),
+      .o_trig_ready        (trig_ready),
+      .i_trig              (trig),
+      .i_trig_drop_event   (trig_drop_event),
+      .o_running           (ring_running),
+      .o_segment           (ring_segment),
+      .o_slot              (ring_slot),
+      .o_ring_drop_event   (ring_drop_event),
+      .o_fault             (ring_writer_fault),
+      .o_trig_refused_event(trig_refused_event),
+      .o_trig_refuse_reason(trig_refuse_reason),
+      .o_span_busy         (span_busy),
+      .o_token_level       (token_level),
+      .o_inst_pinned       (inst_pinned),
+      .o_dump_event        (dump_event),
+      .o_dump_done_event   (dump_done_event),
+      .o_wr_req_valid      (wr_req_valid[WR_RING]),
+      .i_wr_req_ready      (wr_req_ready[WR_RING]),
+      .o_wr_req            (wr_req[WR_RING]),
+      .o_wr_data_valid     (wr_data_valid[WR_RING]),
+      .i_wr_data_ready     (wr_data_ready[WR_RING]),
+      .o_wr_data           (wr_data[WR_RING]),
+      .i_wr_resp_valid     (wr_resp_valid[WR_RING]),
+      .i_wr_resp_err       (wr_resp_err[WR_RING]),
+      .i_wr_req_fault      (wr_req_fault[WR_RING]),
+      .o_rd_req_valid      (rd_req_valid[RD_DUMP]),
+      .i_rd_req_ready      (rd_req_ready[RD_DUMP]),
+      .o_rd_req            (rd_req[RD_DUMP]),
+      .i_rd_data_valid     (rd_data_valid[RD_DUMP]),
+      .i_rd_data           (rd_data),
+      .i_rd_last           (rd_last[RD_DUMP]),
+      .i_rd_err            (rd_err[RD_DUMP]),
+      .i_rd_req_fault      (rd_req_fault[RD_DUMP]),
+      .o_dump_tvalid       (o_dump_tvalid),
+      .i_dump_tready       (i_dump_tready),
+      .o_dump_tdata        (o_dump_tdata),
+      .o_dump_tkeep        (o_dump_tkeep),
+      .o_dump_tlast        (o_dump_tlast),
+      .o_dump_tuser        (o_dump_tuser),
+      .o_dump_tid          (o_dump_tid)
   );
 
   // Memory manager
@@ -616,38 +640,12 @@ module cor_top
     assign inst_fault[inst] = owner_fault[inst] || overrun[inst];
     assign inst_fault_cause[inst] = overrun[inst] ? FAULT_OVERRUN :
         (|{wr_req_fault, rd_req_fault}) ? FAULT_WINDOW : FAULT_AXI_RESP;
-    assign inst_pinned[inst] = '0;
   end
   assign window[OWNER_RING_IDX] = ring_window;
   assign window_en[OWNER_RING_IDX] = ring_enable;
   assign ring_fault = ring_writer_fault || owner_fault[OWNER_RING_IDX];
 
-  // Triggers and dumps are not built in this release
-  assign rd_req_valid[RD_DUMP] = 1'b0;
-  assign rd_req[RD_DUMP] = '0;
-  assign trig_ready = 1'b1;
-
-  // Count every trigger request as refused while dumps are not built
-  for (genvar inst = 0; inst < NUM_INST; inst++) begin : g_trigger
-    assign trig_refused_event[inst] = trig_drop_event[inst] ||
-        (trig_valid && (trig.inst == INST_W'(inst)));
-  end
-
-  // Tie off trigger status, token, dump and kurtosis inputs
-  for (genvar inst = 0; inst < NUM_INST; inst++) begin : g_trigger_status
-    assign trig_refuse_reason[inst] = TRIG_OK;
-    assign token_level[inst] = '0;
-  end
-  assign span_busy = '0;
-  assign dump_event = '0;
-  assign dump_done_event = '0;
+  // Spectral kurtosis flags are not counted yet
   assign sk_flag_event = '0;
-
-  assign o_dump_tvalid = 1'b0;
-  assign o_dump_tdata = '0;
-  assign o_dump_tkeep = '0;
-  assign o_dump_tlast = 1'b0;
-  assign o_dump_tuser = '0;
-  assign o_dump_tid = '0;
 
 endmodule
