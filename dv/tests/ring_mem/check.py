@@ -15,7 +15,8 @@ STALL_MARGIN_AFTER = 500
 
 # Segment table entry fields, lowest first
 FIELDS = [("pins", 4), ("dropped", 1), ("written", 1), ("epoch", 8), ("valid_bytes", 27),
-          ("frame_offset", 27), ("first_frame", 32), ("seq", 32)]
+          ("frame_offset", 27), ("first_frame", 32), ("tail_done", 1), ("tail_frame", 32),
+          ("head_frame", 32), ("seq", 32)]
 
 
 def decode_entry(value):
@@ -55,11 +56,15 @@ def pack(frames, dropped, admitted):
     operations = [("reserve", 0, 0)]
     slots = []
     errors = []
-    state = {"slot": 0, "segment": 0, "offset": 0, "epoch": None, "first": None, "dropped": False}
+    state = {"slot": 0, "segment": 0, "offset": 0, "epoch": None, "first": None, "dropped": False,
+             "head": None, "last": None}
 
-    def close(valid_bytes):
+    def close(valid_bytes, crossing=None):
+        head = state["head"] if state["head"] is not None else state["first"][0]
+        tail, tail_done = (crossing, 0) if crossing is not None else (state["last"], 1)
         slots.append({"slot": state["slot"], "segment": state["segment"], "valid_bytes": valid_bytes,
-                      "epoch": state["epoch"], "first": state["first"], "dropped": state["dropped"]})
+                      "epoch": state["epoch"], "first": state["first"], "dropped": state["dropped"],
+                      "head": head, "tail": tail, "tail_done": tail_done})
         operations.append(("close", state["segment"], len(slots) - 1))
 
     def move(epoch):
@@ -69,6 +74,7 @@ def pack(frames, dropped, admitted):
         state["epoch"] = epoch
         state["first"] = None
         state["dropped"] = False
+        state["head"] = None
         operations.append(("reserve", (state["segment"] + 1) % NSEG, state["slot"] + 1))
 
     for number, epoch, channels in frames:
@@ -113,8 +119,10 @@ def pack(frames, dropped, admitted):
         if state["first"] is None:
             state["first"] = (number, state["offset"])
         if crossed:
-            close(SEG_BYTES)
+            close(SEG_BYTES, crossing=number)
             move(epoch)
+            state["head"] = number
+        state["last"] = number
         state["offset"] = offset
     if state["offset"]:
         close(state["offset"])
@@ -204,6 +212,7 @@ def main():
         if kind == "reserve":
             expected.append((segment, {"pins": 0, "dropped": 0, "written": 0, "epoch": 0,
                                        "valid_bytes": 0, "frame_offset": 0, "first_frame": 0,
+                                       "tail_done": 0, "tail_frame": 0, "head_frame": 0,
                                        "seq": index}))
         else:
             slot = slots[index]
@@ -212,7 +221,8 @@ def main():
                 "pins": 0, "dropped": int(slot["dropped"]), "written": 1,
                 "epoch": slot["epoch"], "valid_bytes": slot["valid_bytes"],
                 "frame_offset": first[1] if first else slot["valid_bytes"],
-                "first_frame": first[0] if first else 0, "seq": slot["slot"]}))
+                "first_frame": first[0] if first else 0, "tail_done": slot["tail_done"],
+                "tail_frame": slot["tail"], "head_frame": slot["head"], "seq": slot["slot"]}))
     if len(writes) != len(expected):
         errors.append(f"table: {len(writes)} writes, model has {len(expected)}")
     for index, (got, want) in enumerate(zip(writes, expected)):

@@ -86,6 +86,16 @@ module tb_ring_mem;
   logic [AXI_DATA_W-1:0] wdata, rdata;
   logic [AXI_STRB_W-1:0] wstrb;
 
+  // The trigger side stays idle here, the dump read client is driven directly
+  cor_inst_cfg_t no_cfg[NUM_INST];
+  cor_inst_state_e no_state[NUM_INST];
+  logic [FRAME_W-1:0] no_start[NUM_INST];
+  for (genvar inst = 0; inst < NUM_INST; inst++) begin : g_no_inst
+    assign no_cfg[inst] = '0;
+    assign no_state[inst] = INST_IDLE;
+    assign no_start[inst] = '0;
+  end
+
   cor_ring u_ring (
       .clk(clk),
       .rst_n(rst_n),
@@ -95,10 +105,40 @@ module tb_ring_mem;
       .i_seg_log2(SEG_LOG2_W'(SEG_LOG2)),
       .i_nseg(SEG_CNT_W'(NSEG)),
       .i_enable(ring_enable),
+      .i_mode(MODE_256),
+      .i_inst_cfg(no_cfg),
+      .i_inst_state(no_state),
+      .i_start_frame(no_start),
+      .i_trig_valid(1'b0),
+      .o_trig_ready(),
+      .i_trig('0),
+      .i_trig_drop_event('0),
       .o_running(ring_running),
       .o_segment(ring_segment),
       .o_slot(ring_slot),
       .o_ring_drop_event(ring_drop_event),
+      .o_trig_refused_event(),
+      .o_trig_refuse_reason(),
+      .o_span_busy(),
+      .o_token_level(),
+      .o_inst_pinned(),
+      .o_dump_event(),
+      .o_dump_done_event(),
+      .o_rd_req_valid(),
+      .i_rd_req_ready(1'b0),
+      .o_rd_req(),
+      .i_rd_data_valid(1'b0),
+      .i_rd_data('0),
+      .i_rd_last(1'b0),
+      .i_rd_err(1'b0),
+      .i_rd_req_fault(1'b0),
+      .o_dump_tvalid(),
+      .i_dump_tready(1'b1),
+      .o_dump_tdata(),
+      .o_dump_tkeep(),
+      .o_dump_tlast(),
+      .o_dump_tuser(),
+      .o_dump_tid(),
       .o_wr_req_valid(ring_req_valid),
       .i_wr_req_ready(wr_req_ready[WR_RING]),
       .o_wr_req(ring_req),
@@ -176,10 +216,10 @@ module tb_ring_mem;
   logic table_wr_ok;
   logic table_pin_valid;
   logic table_pin_ready;
-  cor_ring_pkg::cor_seg_req_t table_pin_req;
+  cor_ring_pkg::cor_pin_op_t table_pin_op;
   logic table_pin_done;
-  logic table_pin_ok;
-  cor_seg_entry_t table_pin_entry;
+  logic table_pin_holdable;
+  logic [NUM_INST-1:0] table_unpin;
   logic [MAX_SEGMENTS-1:0] table_pinned;
   logic finder_start;
   logic finder_from_zero;
@@ -188,21 +228,31 @@ module tb_ring_mem;
   logic finder_found;
   logic [SEG_W-1:0] finder_segment;
 
+  // The writer's current segment lies outside the segments used here
   cor_ring_seq u_table (
       .clk(clk),
       .rst_n(rst_n),
       .i_clear(table_clear),
+      .o_clearing(),
       .i_wr_valid(table_wr_valid),
       .o_wr_ready(table_wr_ready),
       .i_wr_req(table_wr_req),
       .o_wr_done(table_wr_done),
       .o_wr_ok(table_wr_ok),
+      .i_cur_segment(SEG_W'(MAX_SEGMENTS - 1)),
+      .i_rd_valid(1'b0),
+      .o_rd_ready(),
+      .i_rd_segment('0),
+      .o_rd_done(),
       .i_pin_valid(table_pin_valid),
       .o_pin_ready(table_pin_ready),
-      .i_pin_req(table_pin_req),
+      .i_pin_op(table_pin_op),
       .o_pin_done(table_pin_done),
-      .o_pin_ok(table_pin_ok),
-      .o_pin_entry(table_pin_entry),
+      .o_pin_op(),
+      .o_pin_holdable(table_pin_holdable),
+      .i_pin_set(table_pin_done && table_pin_holdable),
+      .o_entry(),
+      .i_unpin(table_unpin),
       .o_pinned(table_pinned)
   );
 
@@ -305,11 +355,11 @@ module tb_ring_mem;
       if (u_ring.u_seq.ram_en && u_ring.u_seq.ram_we) begin
         $fdisplay(seg_file, "%0d %h", u_ring.u_seq.ram_addr, u_ring.u_seq.ram_wdata);
       end
-      if (u_ring.take && u_ring.admit) begin
-        $fdisplay(burst_file, "%0d %h", u_ring.i_req.frame, u_ring.addr_now);
+      if (u_ring.u_writer.take && u_ring.u_writer.admit) begin
+        $fdisplay(burst_file, "%0d %h", u_ring.u_writer.i_req.frame, u_ring.u_writer.addr_now);
       end
-      if (u_ring.move) begin
-        $fdisplay(slot_file, "%0d %0d", u_ring.res_seq_r, u_ring.res_seg_r);
+      if (u_ring.u_writer.move) begin
+        $fdisplay(slot_file, "%0d %0d", u_ring.u_writer.res_seq_r, u_ring.u_writer.res_seg_r);
       end
       if (ring_drop_event) $fdisplay(drop_file, "%0d", prev_frame);
     end
@@ -649,13 +699,13 @@ module tb_ring_mem;
     idle(1200);
 
     // Stall once an 8 KB frame has crossed a segment end
-    while (u_ring.offset_r < u_ring.seg_bytes - 3 * 1024 || u_ring.offset_r == u_ring.seg_bytes) begin
+    while (u_ring.u_writer.offset_r < u_ring.u_writer.seg_bytes - 3 * 1024 || u_ring.u_writer.offset_r == u_ring.u_writer.seg_bytes) begin
       send_frame(number, epoch, 768);
       number++;
     end
     fork
       begin
-        while (!u_ring.pending_r) @(posedge clk);
+        while (!u_ring.u_writer.pending_r) @(posedge clk);
         stall_memory(1500);
       end
     join_none
@@ -671,24 +721,28 @@ module tb_ring_mem;
     next_frame = number;
   endtask
 
-  // One segment table operation through the writer or the pin port
+  // One segment table operation through the writer or the pin port. A pin
+  // lands when the entry still holds the slot and the segment is not reserved.
   task automatic table_op(input bit pin_port, input cor_ring_pkg::cor_seg_op_e op,
                           input int segment, input int inst, input int seq, output bit ok);
     cor_ring_pkg::cor_seg_req_t request;
     request = '0;
     request.op = op;
     request.segment = SEG_W'(segment);
-    request.inst = INST_W'(inst);
     request.entry.seq = SLOT_SEQ_W'(seq);
     request.entry.written = op == cor_ring_pkg::SEG_OP_CLOSE;
     request.entry.valid_bytes = SEG_BYTES_W'(1 << SEG_LOG2);
     if (pin_port) begin
-      table_pin_req   <= request;
+      table_pin_op.inst <= INST_W'(inst);
+      table_pin_op.generation <= 1'b0;
+      table_pin_op.slot <= SLOT_SEQ_W'(seq);
+      table_pin_op.segment <= SEG_W'(segment);
       table_pin_valid <= 1'b1;
       do @(posedge clk); while (!table_pin_ready);
       table_pin_valid <= 1'b0;
-      do @(posedge clk); while (!table_pin_done);
-      ok = table_pin_ok;
+      while (!table_pin_done) @(posedge clk);
+      ok = table_pin_holdable;
+      @(posedge clk);
     end else begin
       table_wr_req   <= request;
       table_wr_valid <= 1'b1;
@@ -697,6 +751,14 @@ module tb_ring_mem;
       do @(posedge clk); while (!table_wr_done);
       ok = table_wr_ok;
     end
+  endtask
+
+  // Clear every pin of one instance
+  task automatic unpin(input int inst);
+    table_unpin[inst] <= 1'b1;
+    @(posedge clk);
+    table_unpin[inst] <= 1'b0;
+    @(posedge clk);
   endtask
 
   // Next unpinned segment after a start, by a plain search over the pins set here
@@ -722,8 +784,10 @@ module tb_ring_mem;
 
   // Phase 4, pins in the segment table and the unpinned segment finder
   task automatic pin_checks();
+    localparam int SPARE = PIN_NSEG + 8;
     bit ok;
-    bit pins[PIN_NSEG];
+    bit pins[NUM_INST][PIN_NSEG];
+    bit any[PIN_NSEG];
     int got;
     int want;
     int mismatches;
@@ -732,48 +796,59 @@ module tb_ring_mem;
     table_clear <= 1'b0;
     do @(posedge clk); while (!table_wr_ready);
 
-    // Pin rules
+    // Pin rules, the reservation moves to a spare segment as the next slot starts
     table_op(0, cor_ring_pkg::SEG_OP_RESERVE, 3, 0, 7, ok);
     expect_value("reserve of a free segment", int'(ok), 1);
     table_op(1, cor_ring_pkg::SEG_OP_PIN, 3, 1, 7, ok);
     expect_value("pin of a reserved segment", int'(ok), 0);
     table_op(0, cor_ring_pkg::SEG_OP_CLOSE, 3, 0, 7, ok);
+    table_op(1, cor_ring_pkg::SEG_OP_PIN, 3, 1, 7, ok);
+    expect_value("pin of a closed segment still reserved", int'(ok), 0);
+    table_op(0, cor_ring_pkg::SEG_OP_RESERVE, SPARE, 0, 8, ok);
     table_op(1, cor_ring_pkg::SEG_OP_PIN, 3, 1, 6, ok);
     expect_value("pin with a stale sequence number", int'(ok), 0);
     table_op(1, cor_ring_pkg::SEG_OP_PIN, 3, 1, 7, ok);
     expect_value("pin of a written segment", int'(ok), 1);
     expect_value("pinned bit", int'(table_pinned[3]), 1);
-    table_op(0, cor_ring_pkg::SEG_OP_RESERVE, 3, 0, 8, ok);
+    table_op(0, cor_ring_pkg::SEG_OP_RESERVE, 3, 0, 9, ok);
     expect_value("reserve of a pinned segment", int'(ok), 0);
     table_op(1, cor_ring_pkg::SEG_OP_PIN, 3, 2, 7, ok);
-    table_op(1, cor_ring_pkg::SEG_OP_UNPIN, 3, 1, 0, ok);
+    unpin(1);
     expect_value("pinned bit with one pin left", int'(table_pinned[3]), 1);
-    expect_value("pins read back", int'(table_pin_entry.pins), 6);
-    table_op(1, cor_ring_pkg::SEG_OP_UNPIN, 3, 2, 0, ok);
+    expect_value("pins left", int'({u_table.pins_r[2][3], u_table.pins_r[1][3]}), 2);
+    unpin(2);
     expect_value("pinned bit after the last unpin", int'(table_pinned[3]), 0);
 
-    // Random pins against a plain search
-    foreach (pins[index]) pins[index] = 0;
+    // Random pins of four instances against a plain search
+    foreach (pins[inst, index]) pins[inst][index] = 0;
     mismatches = 0;
-    for (int round = 0; round < 24; round++) begin
+    for (int round = 0; round < 32; round++) begin
       int segment;
+      int inst;
       segment = int'(rng.range(0, PIN_NSEG - 1));
-      if (pins[segment]) begin
-        table_op(1, cor_ring_pkg::SEG_OP_UNPIN, segment, 0, 0, ok);
-        pins[segment] = 0;
+      inst = int'(rng.range(0, NUM_INST - 1));
+      if (rng.range(0, 4) == 0) begin
+        unpin(inst);
+        foreach (pins[inst][index]) pins[inst][index] = 0;
       end else begin
-        table_op(0, cor_ring_pkg::SEG_OP_RESERVE, segment, 0, 100 + round, ok);
-        table_op(0, cor_ring_pkg::SEG_OP_CLOSE, segment, 0, 100 + round, ok);
-        table_op(1, cor_ring_pkg::SEG_OP_PIN, segment, 0, 100 + round, ok);
-        pins[segment] = 1;
+        bit reserved;
+        table_op(0, cor_ring_pkg::SEG_OP_RESERVE, segment, 0, 100 + round, reserved);
+        if (reserved) begin
+          table_op(0, cor_ring_pkg::SEG_OP_CLOSE, segment, 0, 100 + round, ok);
+          table_op(0, cor_ring_pkg::SEG_OP_RESERVE, SPARE, 0, 200 + round, ok);
+        end
+        table_op(1, cor_ring_pkg::SEG_OP_PIN, segment, inst, 100 + round, ok);
+        expect_value("pin after a reservation", int'(ok), int'(reserved));
+        if (ok) pins[inst][segment] = 1;
       end
+      foreach (any[index]) any[index] = pins[0][index] | pins[1][index] | pins[2][index] | pins[3][index];
       for (int probe = 0; probe < 4; probe++) begin
         int after;
         bit from_zero;
         after = int'(rng.range(0, PIN_NSEG - 1));
         from_zero = probe == 0;
         find(after, from_zero, got);
-        want = next_free(pins, after, from_zero);
+        want = next_free(any, after, from_zero);
         if (got != want) begin
           mismatches++;
           fail(
@@ -783,7 +858,7 @@ module tb_ring_mem;
         end
       end
     end
-    expect_value("finder mismatches over 96 searches", mismatches, 0);
+    expect_value("finder mismatches over 128 searches", mismatches, 0);
 
     // A clear drops every pin
     table_clear <= 1'b1;
@@ -829,7 +904,8 @@ module tb_ring_mem;
     table_wr_valid = 1'b0;
     table_wr_req = '0;
     table_pin_valid = 1'b0;
-    table_pin_req = '0;
+    table_pin_op = '0;
+    table_unpin = '0;
     finder_start = 1'b0;
     finder_from_zero = 1'b0;
     finder_after = '0;
