@@ -4,6 +4,7 @@ rtl/cor_requant.sv
 rtl/cor_ring_pick.sv
 rtl/cor_ring_seq.sv
 rtl/cor_ring_buffer.sv
+rtl/cor_ring_dump.sv
 rtl/cor_ring.sv
 rtl/cor_mem_port.sv
 rtl/cor_mem.sv
