@@ -185,7 +185,7 @@ module cor_ring
       .o_pin_holdable(pin_holdable),
       .i_pin_set     (pin_set),
       .o_entry       (entry),
-      .i_unpin       (span_end),
+      .i_unpin       (span_end | {NUM_INST{release_spans}}),
       .o_pinned      (pinned)
   );
 
@@ -315,9 +315,9 @@ module cor_ring
       o_wr_req_valid && i_wr_req_ready |->
       !pinned[SEG_W'((o_wr_req.addr - i_ring_window.base) >> i_seg_log2)]);
 
-  // Pins only while the ring accepts or a span is held
-  a_pins_held :
-  assert property (@(posedge clk) disable iff (!rst_n) pin_set |-> accepting || !release_spans);
+  // A release leaves no pin behind
+  a_release_unpins :
+  assert property (@(posedge clk) disable iff (!rst_n) release_spans |=> !(|pinned));
 `endif
 
 endmodule

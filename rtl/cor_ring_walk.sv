@@ -216,7 +216,7 @@ module cor_ring_walk
   end
 
   // Pin the slot if the segment still holds it and the quota has room
-  assign q2_live = i_pin_done && walking_r[i_pin_op.inst] && !cut_r[i_pin_op.inst] &&
+  assign q2_live = i_pin_done && !i_release && walking_r[i_pin_op.inst] && !cut_r[i_pin_op.inst] &&
       (i_pin_op.generation == generation_r[i_pin_op.inst]);
   assign pin_room = count_r[i_pin_op.inst] < quota_r[i_pin_op.inst];
   assign o_pin_set = q2_live && i_pin_holdable && pin_room;

@@ -642,7 +642,7 @@ module cor_top
         (|{wr_req_fault, rd_req_fault}) ? FAULT_WINDOW : FAULT_AXI_RESP;
   end
   assign window[OWNER_RING_IDX] = ring_window;
-  assign window_en[OWNER_RING_IDX] = ring_enable;
+  assign window_en[OWNER_RING_IDX] = ring_enable || ring_running;
   assign ring_fault = ring_writer_fault || owner_fault[OWNER_RING_IDX];
 
   // Spectral kurtosis flags are not counted yet
