@@ -295,10 +295,11 @@ accepted enable clears ``RING_STATUS[1]``, the segment table and every pin, and
 numbers slots from 0 again. Writing 1 while the ring runs has no effect.
 
 Writing 0 stops the ring. The writer completes the frame in progress and its
-bursts, the dump reader completes the packet in progress, every pinned span is
-released without being dumped further, and ``RING_STATUS[0]`` stays 1 until
-the writer's buffer is empty, no ring write is outstanding and the packet in
-progress has been sent. A window
+bursts, the dump reader completes the packets in progress (see Pins), every pinned
+span is released without being dumped further, and ``RING_STATUS[0]`` stays 1
+until the writer's buffer is empty, no ring write is outstanding and those
+packets have been sent. The ring window stays open for these accesses until
+``RING_STATUS[0]`` falls. A window
 violation (a refused ring write) or an error response on a ring write or a
 dump read is a ring fault. It sets
 ``RING_STATUS[2]`` and the ring fault interrupt, and stops the ring like a
@@ -959,8 +960,9 @@ Otherwise the slot is lost. If the oldest slot the walk reads starts after
 frame S (head_frame > S), the part of the span before it is older than the
 ring's contents and counts as a lost slot too. A lost slot is reported in
 bit 18 of the header of the next packet of the span. The walk pins at most
-``PIN_QUOTA`` segments, and a span that needs more, because a mode change
-closed a segment early inside it, is cut after its last pinned segment.
+``PIN_QUOTA`` segments (the quota when the request was accepted), and a span
+that needs more, because a mode change closed a segment early inside it, is
+cut after its last pinned segment.
 
 The walk and the writer's reservation pass through one sequencer on the
 segment table, one operation per clock, and the pin bits are kept beside the
@@ -978,9 +980,11 @@ restart or a fault of the instance does not affect a span it holds, because
 the ring's contents do not depend on the search. A mode change closes the
 writer's segment early, so a span across it has a shorter packet at the
 change, and the walk may reach the pin quota and cut the span. A ring stop
-or ring fault ends every walk, lets the packet in progress complete and then
-releases every span, whose remaining segments are not sent and which raise
-no dump done interrupt.
+or ring fault ends every walk and lets the packets in progress complete. The
+dump reader starts reading a packet while the one before it is being sent,
+so these are the packet being sent and at most one after it. Every span is
+then released, its remaining segments are not sent, and it raises no dump
+done interrupt unless its last packet was among those completed.
 
 Dump stream
 ~~~~~~~~~~~
@@ -1333,7 +1337,8 @@ token refill and token charge in one clock         both apply
 ring configuration write while the ring runs       ignored
 ring configuration write while a ring enable is    held without a response until the enable is
 being checked                                      decided
-ring stop while a dump packet is being sent        the packet completes, then every span is released
+ring stop while a dump packet is being sent        the packet and at most one read ahead behind it
+                                                   complete, then every span is released
 record prefetch and write-back of one record       the prefetch waits for the write response
 normalizer write into a tile that the engine       never happens, because the write faults the
 still has to read                                  instance with ``FAULT_OVERRUN`` instead
