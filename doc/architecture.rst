@@ -131,6 +131,40 @@ filterbank ring holds 64 blocks, which gives every admitted instance enough
 slack to wait for the others' jobs. The sifter never stalls the engine,
 so an instance flooded with interference loses only its own candidates.
 
+Voltage ring and dumps
+----------------------
+
+The ring writer (``cor_ring_writer``) fills one physical segment per time slot
+and reserves its next segment one slot ahead, taking the next unpinned one
+from a two-level priority encoder (``cor_ring_pick``) over the pinned bitmap.
+A slot is finished once its close has reached the segment table and every
+burst admitted before the close has been answered by memory, so a dump never
+reads a segment ahead of its ring writes.
+
+The segment table sequencer (``cor_ring_seq``) is the single port of the
+1,024-entry table. It takes one operation per clock. Reservations and closes
+of the writer are writes and go first, dump entry reads come next, and pin
+reads of the walks take the remaining clocks. The pin bits of the four
+instances are kept in flops beside the table, so a pin needs one table read
+and no write. A pin is decided two clocks after its read, on the registered
+entry, against the writer's current and reserved segments. A reservation
+waits while a pin read of the same segment is still undecided, which takes at
+most three clocks, so whichever reached the table first is seen by the other
+and the writer's reservation is never held longer than that.
+
+The trigger unit (``cor_ring_trig``) computes a request's span and segment
+count in a nine-stage pipeline that takes one request per clock, then makes
+the checks in one stage and charges the token bucket. Each bucket keeps 28
+fraction bits, and the carry into the whole tokens is registered to keep the
+28-bit add in one clock. The walk (``cor_ring_walk``) reads one slot per clock
+from a slot table written at every close, holding each slot's segment and its
+first and last frames. Slots of the span go through a four-entry queue to the
+sequencer, and the walks of different instances take turns. The dump
+scheduler (``cor_ring_sched``) keeps each instance's pinned segments in slot
+order in a list memory, builds the header of the next packet from the
+segment's entry and hands the command to the dump mover (``cor_ring_dump``),
+which reads the segment and sends the packet.
+
 Modes and restarts
 ------------------
 
@@ -150,7 +184,6 @@ specification.
 This release
 ------------
 
-Triggers, pins, token buckets and the dump reader are not built, so every
-trigger request is refused and the dump stream stays idle. Spectral kurtosis
+Spectral kurtosis
 and zero-DM subtraction are not built either, and the normalizer passes its
 samples on without them. The known issues list the remaining shortfalls.

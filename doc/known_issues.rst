@@ -8,10 +8,6 @@ test run reads.
 Not built yet
 -------------
 
-* Triggers, pins, token buckets and the dump reader. They build on the ring
-  writer and the sifter, which came first, so every trigger request is counted
-  as refused, the first review's quota-cut sequence (finding 6) cannot be
-  shown at the top level, and ``top_search_pins`` fails.
 * Spectral kurtosis and zero-DM subtraction. A bypassed stage stands in their
   place, so the SK and zero-DM enable bits have no effect.
 * Formal proofs. They need the pins and the trigger path that several of them
@@ -41,9 +37,12 @@ Design shortfalls
 * The FFT stores about 1.03 Mbit at M = 4,096 for both polarizations, against
   0.75 Mbit estimated when it was planned. No requirement sets this figure, so
   only the area estimate is exceeded.
-* The pin walk as designed would run one segment table operation per 3 clocks
-  instead of the planned one slot per clock, because each operation is a read,
-  a modify and a write through one sequencer.
+* A pin walk reads every slot from the oldest one the ring can hold, so a
+  walk over a full 1,024-segment ring takes about 1,024 clocks before it
+  reaches a recent span. The walks of the four instances share one slot per
+  clock.
+* The dump reader reads ahead into the next packet while one is being sent,
+  so a ring stop completes up to two packets rather than one.
 
 Mutants
 -------
@@ -54,9 +53,10 @@ marks, which are always clear, was removed.
 
 * Mutant 13, because the requantizer's frame flag reset value is overwritten by
   the first beat after reset, which always starts a frame.
-* Mutant 15, because pins are not built yet, so a segment reservation never
-  fails and the ring writer leaves its waiting state in the same clock with or
-  without the fault. It has to be run again once pins are built.
+* Mutant 15, because the segment table sequencer answers every operation one
+  clock after taking it and the writer's reservation reaches the table at
+  least five clocks after its close, so the ring writer leaves its waiting
+  state in the same clock with or without the fault.
 
 Verification
 ------------
