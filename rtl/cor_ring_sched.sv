@@ -25,7 +25,7 @@ module cor_ring_sched
     input logic [NUM_INST-1:0] i_cut,
 
     // Ring stop and release
-    input logic i_stop,
+    input  logic i_stop,
     output logic o_idle,
     output logic o_release,
 
@@ -134,13 +134,13 @@ module cor_ring_sched
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         written_r[inst] <= '0;
-        taken_r[inst] <= '0;
-        fresh_r[inst] <= 1'b0;
+        taken_r[inst]   <= '0;
+        fresh_r[inst]   <= 1'b0;
       end else if (o_release || o_span_end[inst] ||
                    (i_accept_valid && (i_accept.inst == INST_W'(inst)))) begin
         written_r[inst] <= '0;
-        taken_r[inst] <= '0;
-        fresh_r[inst] <= 1'b1;
+        taken_r[inst]   <= '0;
+        fresh_r[inst]   <= 1'b1;
       end else begin
         if (i_push_valid && (i_push_inst == INST_W'(inst))) begin
           written_r[inst] <= written_r[inst] + 1'b1;
@@ -204,9 +204,9 @@ module cor_ring_sched
   // Capture the slot, its entry and its address
   always_ff @(posedge clk) begin
     if (pick) begin
-      inst_r <= pick_inst;
+      inst_r  <= pick_inst;
       first_r <= fresh_r[pick_inst];
-      last_r <= (written_r[pick_inst] - taken_r[pick_inst] == SEG_W'(1)) && i_walk_done[pick_inst];
+      last_r  <= (written_r[pick_inst] - taken_r[pick_inst] == SEG_W'(1)) && i_walk_done[pick_inst];
     end
     if (state_r == SCHED_LIST) begin
       slot_r <= list_rdata;
@@ -274,7 +274,9 @@ module cor_ring_sched
   // The command holds until the mover takes it
   a_cmd_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      o_cmd_valid && !i_cmd_ready |=> o_cmd_valid && $stable(o_cmd));
+      o_cmd_valid && !i_cmd_ready |=> o_cmd_valid && $stable(
+      o_cmd
+  ));
   a_no_push_clash :
   assert property (@(posedge clk) disable iff (!rst_n) !(pick && i_push_valid));
 `endif

@@ -4,9 +4,9 @@ module cor_ring_seq
   import cor_pkg::*;
   import cor_ring_pkg::*;
 (
-    input logic clk,
-    input logic rst_n,
-    input logic i_clear,
+    input  logic clk,
+    input  logic rst_n,
+    input  logic i_clear,
     output logic o_clearing,
 
     // Ring writer reservations and closes, served first
@@ -116,8 +116,8 @@ module cor_ring_seq
       ram_addr = init_addr_r;
       ram_wdata = '0;
     end else if (take_writer) begin
-      ram_en = (i_wr_req.op != SEG_OP_RESERVE) || reserve_ok;
-      ram_we = 1'b1;
+      ram_en   = (i_wr_req.op != SEG_OP_RESERVE) || reserve_ok;
+      ram_we   = 1'b1;
       ram_addr = i_wr_req.segment;
     end else if (take_dump) begin
       ram_en   = 1'b1;
@@ -239,7 +239,9 @@ module cor_ring_seq
 `ifndef SYNTHESIS
   // One grant per clock
   a_one_grant :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({take_writer, take_dump, take_pin}));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {take_writer, take_dump, take_pin}
+  ));
 
   // The writer never clears while it has an operation waiting
   a_clear_alone :

@@ -226,7 +226,7 @@ module cor_ring_trig
   always_comb begin
     logic [BYTES_W-1:0] segments;
     segments = rounded_r >> req_r[8].shift;
-    need_r = (segments >= BYTES_W'(2 ** NEED_W - 1)) ? '1 : NEED_W'(segments) + 1'b1;
+    need_r   = (segments >= BYTES_W'(2 ** NEED_W - 1)) ? '1 : NEED_W'(segments) + 1'b1;
   end
 
   // Check the request
@@ -307,15 +307,15 @@ module cor_ring_trig
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        frac_r[inst] <= '0;
+        frac_r[inst]  <= '0;
         carry_r[inst] <= 1'b0;
         whole_r[inst] <= '0;
       end else if (whole_sum >= (SEG_CNT_W + 2)'(depth)) begin
-        frac_r[inst] <= '0;
+        frac_r[inst]  <= '0;
         carry_r[inst] <= 1'b0;
         whole_r[inst] <= depth;
       end else begin
-        frac_r[inst] <= frac_sum[FRAC_W-1:0];
+        frac_r[inst]  <= frac_sum[FRAC_W-1:0];
         carry_r[inst] <= frac_sum[FRAC_W];
         whole_r[inst] <= SEG_CNT_W'(whole_sum);
       end
@@ -338,13 +338,13 @@ module cor_ring_trig
           o_refused_event[inst] <= 1'b1;
           o_refuse_reason[inst] <= verdict;
         end else if (no_slot_pending_r[inst] || i_no_slot[inst]) begin
-          o_refused_event[inst] <= 1'b1;
-          o_refuse_reason[inst] <= TRIG_NO_SLOT;
+          o_refused_event[inst]   <= 1'b1;
+          o_refuse_reason[inst]   <= TRIG_NO_SLOT;
           no_slot_pending_r[inst] <= 1'b0;
         end else if (drop_pending_r[inst] || i_trig_drop_event[inst]) begin
           o_refused_event[inst] <= 1'b1;
           o_refuse_reason[inst] <= TRIG_FIFO_FULL;
-          drop_pending_r[inst] <= 1'b0;
+          drop_pending_r[inst]  <= 1'b0;
         end
       end
     end
@@ -360,7 +360,9 @@ module cor_ring_trig
         charge[inst] |-> NEED_W'(whole_r[inst]) >= need_r);
     a_level_within_depth :
     assert property (@(posedge clk) disable iff (!rst_n)
-        whole_r[inst] <= depth_all[inst] || whole_r[inst] <= $past(depth_all[inst]));
+        whole_r[inst] <= depth_all[inst] || whole_r[inst] <= $past(
+        depth_all[inst]
+    ));
 
     // A refusal waiting for its clock is never overwritten
     a_no_slot_kept :

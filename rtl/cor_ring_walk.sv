@@ -177,8 +177,9 @@ module cor_ring_walk
       (w2_op_r.generation == generation_r[w2_op_r.inst]);
   assign w2_beyond = frame_after(w2_info_r.head_frame, span_last_r[w2_op_r.inst]);
   assign w2_before = frame_after(span_start_r[w2_op_r.inst], w2_info_r.tail_frame);
-  assign w2_last = frame_after(w2_info_r.tail_frame, span_last_r[w2_op_r.inst]) ||
-      ((w2_info_r.tail_frame == span_last_r[w2_op_r.inst]) && w2_info_r.tail_done);
+  assign w2_last = frame_after(
+      w2_info_r.tail_frame, span_last_r[w2_op_r.inst]
+  ) || ((w2_info_r.tail_frame == span_last_r[w2_op_r.inst]) && w2_info_r.tail_done);
   assign w2_push = w2_live && !w2_beyond && !w2_before;
 
   // Queue the span's slots for the sequencer
@@ -202,7 +203,7 @@ module cor_ring_walk
       .o_level(fifo_level)
   );
 
-  assign o_pin_op = cor_pin_op_t'(fifo_data);
+  assign o_pin_op  = cor_pin_op_t'(fifo_data);
   assign fifo_take = o_pin_valid && i_pin_ready;
 
   // Count reads between the slot table and the sequencer

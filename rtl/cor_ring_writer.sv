@@ -550,10 +550,10 @@ module cor_ring_writer
 
   assign o_seq_clear = clear_now;
   assign o_seq_valid = seq_valid;
-  assign o_seq_req = seq_req;
+  assign o_seq_req   = seq_req;
 
   // Count finished slots as the table takes their closes
-  assign close_take = close_pending_r && seq_ready;
+  assign close_take  = close_pending_r && seq_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -91,7 +91,7 @@ module tb_ring_mem;
   cor_inst_state_e no_state[NUM_INST];
   logic [FRAME_W-1:0] no_start[NUM_INST];
   for (genvar inst = 0; inst < NUM_INST; inst++) begin : g_no_inst
-    assign no_cfg[inst] = '0;
+    assign no_cfg[inst]   = '0;
     assign no_state[inst] = INST_IDLE;
     assign no_start[inst] = '0;
   end
@@ -841,7 +841,8 @@ module tb_ring_mem;
         expect_value("pin after a reservation", int'(ok), int'(reserved));
         if (ok) pins[inst][segment] = 1;
       end
-      foreach (any[index]) any[index] = pins[0][index] | pins[1][index] | pins[2][index] | pins[3][index];
+      foreach (any[index])
+      any[index] = pins[0][index] | pins[1][index] | pins[2][index] | pins[3][index];
       for (int probe = 0; probe < 4; probe++) begin
         int after;
         bit from_zero;

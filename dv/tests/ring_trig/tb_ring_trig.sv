@@ -101,7 +101,10 @@ module tb_ring_trig;
     end
   end
   for (genvar owner = 0; owner < NUM_INST; owner++) begin : g_windows
-    assign window[owner] = '{base: 40'h02_0000_0000 + 40'(owner) * 40'h10_0000, size: 40'h10_0000};
+    assign window[owner] = '{
+            base: 40'h02_0000_0000 + 40'(owner) * 40'h10_0000,
+            size: 40'h10_0000
+        };
     assign window_en[owner] = 1'b0;
   end
   assign window[OWNER_RING_IDX] = ring_window;
@@ -301,8 +304,9 @@ module tb_ring_trig;
   endfunction
 
   // Span of a candidate and the segments it needs, written from the formulas
-  function automatic void span_of(input int inst, input longint sample, input int dm, input int width_log2,
-                                  output longint first, output longint last, output int need);
+  function automatic void span_of(input int inst, input longint sample, input int dm,
+                                  input int width_log2, output longint first, output longint last,
+                                  output int need);
     longint nt;
     longint delay;
     longint four_m;
@@ -397,29 +401,55 @@ module tb_ring_trig;
         if (int'(header[1:0]) != inst) fail("header instance differs from tid");
         if (!span_open[inst]) fail($sformatf("packet of instance %0d without an open span", inst));
         if (header[32+:32] != 32'(span_trigger[inst])) begin
-          fail($sformatf("instance %0d trigger number %0d, expected %0d", inst, header[32+:32],
-                         span_trigger[inst]));
+          fail($sformatf(
+               "instance %0d trigger number %0d, expected %0d",
+               inst,
+               header[32+:32],
+               span_trigger[inst]
+               ));
         end
-        if (header[192+:32] != 32'(wrap(span_start[inst])) ||
-            header[224+:32] != 32'(wrap(span_end[inst]))) begin
-          fail($sformatf("instance %0d span [%0d, %0d), expected [%0d, %0d)", inst,
-                         $signed(header[192+:32]), header[224+:32], span_start[inst], span_end[inst]));
+        if (header[192+:32] != 32'(wrap(
+                span_start[inst]
+            )) || header[224+:32] != 32'(wrap(
+                span_end[inst]
+            ))) begin
+          fail($sformatf(
+               "instance %0d span [%0d, %0d), expected [%0d, %0d)",
+               inst,
+               $signed(
+                   header[192+:32]
+               ),
+               header[224+:32],
+               span_start[inst],
+               span_end[inst]
+               ));
         end
         if (header[16] != span_first[inst]) fail("first packet flag wrong");
         span_first[inst] = 1'b0;
         if (seq < span_next_seq[inst]) fail($sformatf("slot %0d sent out of order", seq));
         if (longint'(header[18]) != longint'(seq > span_next_seq[inst] && span_next_seq[inst] >= 0)) begin
-          fail($sformatf("lost flag %0d on slot %0d after slot %0d", header[18], seq, span_next_seq[inst] - 1));
+          fail($sformatf(
+               "lost flag %0d on slot %0d after slot %0d", header[18], seq, span_next_seq[inst] - 1
+               ));
         end
         span_next_seq[inst] = int'(seq) + 1;
-        if (first_frame != slot_head(seq) || header[128+:27] != 0 ||
-            header[160+:27] != 27'(1 << SEG_LOG2) || header[15:8] != 0 || header[21:20] != 0) begin
+        if (first_frame != slot_head(
+                seq
+            ) || header[128+:27] != 0 || header[160+:27] != 27'(1 << SEG_LOG2) ||
+                header[15:8] != 0 || header[21:20] != 0) begin
           fail($sformatf("slot %0d header fields %h", seq, header[255:0]));
         end
-        if (wrap(slot_head(seq)) > wrap(span_end[inst] - 1) ||
-            wrap(slot_head(seq + 1) - 1) < wrap(span_start[inst])) begin
-          fail($sformatf("slot %0d lies outside the span [%0d, %0d)", seq, span_start[inst],
-                         span_end[inst]));
+        if (wrap(
+                slot_head(seq)
+            ) > wrap(
+                span_end[inst] - 1
+            ) || wrap(
+                slot_head(seq + 1) - 1
+            ) < wrap(
+                span_start[inst]
+            )) begin
+          fail($sformatf(
+               "slot %0d lies outside the span [%0d, %0d)", seq, span_start[inst], span_end[inst]));
         end
       end else begin
         int frame;
@@ -427,8 +457,15 @@ module tb_ring_trig;
         frame = int'(first_frame) + (beat_index - 1) / 16;
         stream_beat = ((beat_index - 1) % 16) * 4;
         if (dump_tuser[0] || dump_tuser[2]) fail("data beat flags");
-        if (dump_tdata != {beat_data(frame, stream_beat + 3), beat_data(frame, stream_beat + 2),
-                           beat_data(frame, stream_beat + 1), beat_data(frame, stream_beat)}) begin
+        if (dump_tdata != {beat_data(
+                frame, stream_beat + 3
+            ), beat_data(
+                frame, stream_beat + 2
+            ), beat_data(
+                frame, stream_beat + 1
+            ), beat_data(
+                frame, stream_beat
+            )}) begin
           packet_bad = 1'b1;
         end
       end
@@ -441,8 +478,12 @@ module tb_ring_trig;
         packets_seen[inst]++;
         if (header[17]) begin
           if (wrap(slot_head(seq + 1) - 1) < wrap(span_end[inst] - 1)) begin
-            fail($sformatf("span of instance %0d ends at slot %0d before frame %0d", inst, seq,
-                           span_end[inst] - 1));
+            fail($sformatf(
+                 "span of instance %0d ends at slot %0d before frame %0d",
+                 inst,
+                 seq,
+                 span_end[inst] - 1
+                 ));
           end
           spans_done[inst]++;
           span_open[inst] = 1'b0;
@@ -461,8 +502,8 @@ module tb_ring_trig;
 
   // Token bucket model, checked every clock
   longint token_model[NUM_INST];
-  longint token_lag1[NUM_INST];
-  longint token_lag2[NUM_INST];
+  longint token_lag1 [NUM_INST];
+  longint token_lag2 [NUM_INST];
   always @(posedge clk) begin
     if (!rst_n) begin
       foreach (token_model[inst]) begin
@@ -477,15 +518,16 @@ module tb_ring_trig;
         depth = longint'(inst_cfg[inst].token_depth) << 28;
         whole = longint'(token_level[inst]);
         if (whole > (token_model[inst] >> 28) || whole < (token_lag2[inst] >> 28) - 1) begin
-          fail($sformatf("instance %0d holds %0d tokens, model %0d", inst, whole, token_model[inst] >> 28));
+          fail($sformatf(
+               "instance %0d holds %0d tokens, model %0d", inst, whole, token_model[inst] >> 28));
         end
-        token_lag2[inst] = token_lag1[inst];
-        token_lag1[inst] = token_model[inst];
+        token_lag2[inst]  = token_lag1[inst];
+        token_lag1[inst]  = token_model[inst];
         token_model[inst] = token_model[inst] + longint'(inst_cfg[inst].token_rate);
         if (u_ring.u_trig.charge[inst]) begin
           token_model[inst] -= longint'(u_ring.u_trig.need_r) << 28;
-          token_lag1[inst]  -= longint'(u_ring.u_trig.need_r) << 28;
-          token_lag2[inst]  -= longint'(u_ring.u_trig.need_r) << 28;
+          token_lag1[inst] -= longint'(u_ring.u_trig.need_r) << 28;
+          token_lag2[inst] -= longint'(u_ring.u_trig.need_r) << 28;
         end
         if (token_model[inst] >= depth) token_model[inst] = depth;
       end
@@ -505,7 +547,7 @@ module tb_ring_trig;
       while (int'(token_level[inst]) < need) @(posedge clk);
     end
     refusals_before = refusals[inst];
-    no_slot_before = no_slot_seen[inst];
+    no_slot_before  = no_slot_seen[inst];
     trig_valid <= 1'b1;
     trig <= '0;
     trig.inst <= INST_W'(inst);
@@ -516,7 +558,8 @@ module tb_ring_trig;
     trig_valid <= 1'b0;
     repeat (16) @(posedge clk);
     if (refusals[inst] != refusals_before && last_reason[inst] != TRIG_NO_SLOT) begin
-      expect_value({what, ", refusal reason"}, longint'(last_reason[inst]), longint'(expect_reason));
+      expect_value({what, ", refusal reason"}, longint'(last_reason[inst]),
+                   longint'(expect_reason));
     end else begin
       expect_value({what, ", accepted"}, 0, longint'(expect_reason));
       span_start[inst] = first;
@@ -527,7 +570,8 @@ module tb_ring_trig;
       span_open[inst] = 1'b1;
       trigger_count[inst]++;
       if (no_slot_seen[inst] != no_slot_before) span_open[inst] = 1'b0;
-      $display("tb: instance %0d span [%0d, %0d) of %0d segments accepted", inst, first, last, need);
+      $display("tb: instance %0d span [%0d, %0d) of %0d segments accepted", inst, first, last,
+               need);
     end
   endtask
 
@@ -539,7 +583,8 @@ module tb_ring_trig;
       @(posedge clk);
       waited++;
     end
-    if (waited >= limit) fail($sformatf("span of instance %0d still held after %0d clocks", inst, limit));
+    if (waited >= limit)
+      fail($sformatf("span of instance %0d still held after %0d clocks", inst, limit));
     repeat (4) @(posedge clk);
     expect_value($sformatf("segments pinned by instance %0d after its span", inst),
                  longint'(inst_pinned[inst]), 0);
@@ -551,8 +596,8 @@ module tb_ring_trig;
   endtask
 
   task automatic configure(input int inst, input int quota, input int rate, input int depth);
-    inst_cfg[inst].pin_quota <= SEG_CNT_W'(quota);
-    inst_cfg[inst].token_rate <= 16'(rate);
+    inst_cfg[inst].pin_quota   <= SEG_CNT_W'(quota);
+    inst_cfg[inst].token_rate  <= 16'(rate);
     inst_cfg[inst].token_depth <= SEG_CNT_W'(depth);
   endtask
 
@@ -639,7 +684,7 @@ module tb_ring_trig;
     expect_value("second walk refused with no slot", no_slot_seen[0], 2);
 
     // Span from the last finished slot into two slots that are not written yet
-    inst_cfg[0].dump_pre <= 2;
+    inst_cfg[0].dump_pre  <= 2;
     inst_cfg[0].dump_post <= 16'(FRAMES_PER_SLOT + 20);
     @(posedge clk);
     request(0, longint'(stream_frame - 4), 0, 0, 0, "span that ends beyond the writer");
@@ -650,7 +695,7 @@ module tb_ring_trig;
                  (span_end[0] - 1) / FRAMES_PER_SLOT - span_start[0] / FRAMES_PER_SLOT + 1);
 
     $display("tb: phase 4, overlapping spans of two instances and a scaled span");
-    inst_cfg[0].dump_pre <= 0;
+    inst_cfg[0].dump_pre  <= 0;
     inst_cfg[0].dump_post <= 0;
     inst_cfg[2].pin_quota <= 2;
     wait_frame(stream_frame + 2 * FRAMES_PER_SLOT);
@@ -673,8 +718,8 @@ module tb_ring_trig;
 
     $display("tb: phase 5, the walk against the reservation at every clock offset");
     pinned_outcomes = 0;
-    lost_outcomes = 0;
-    inst_cfg[0].dump_pre <= 0;
+    lost_outcomes   = 0;
+    inst_cfg[0].dump_pre  <= 0;
     inst_cfg[0].dump_post <= 0;
     for (int offset = SWEEP_FIRST; offset <= SWEEP_LAST; offset++) begin
       int boundary;
@@ -702,9 +747,9 @@ module tb_ring_trig;
 
     $display("tb: phase 6, ring stop in mid-span");
     inst_cfg[0].pin_quota <= 4;
-    inst_cfg[0].dump_pre <= 16'(2 * FRAMES_PER_SLOT + 12);
+    inst_cfg[0].dump_pre  <= 16'(2 * FRAMES_PER_SLOT + 12);
     @(posedge clk);
-    packets_before = packets_seen[0];
+    packets_before   = packets_seen[0];
     done_before_stop = spans_done[0];
     request(0, longint'(stream_frame - 4), 0, 0, 0, "span of at least three slots");
     while (!(dump_tvalid && dump_tready && dump_tuser[0])) @(posedge clk);
@@ -724,8 +769,8 @@ module tb_ring_trig;
 
     streaming <= 1'b0;
     repeat (400) @(posedge clk);
-    $display("tb: %0d packets and %0d spans of instance 0, %0d refusals", packets_seen[0], spans_done[0],
-             refusals[0]);
+    $display("tb: %0d packets and %0d spans of instance 0, %0d refusals", packets_seen[0],
+             spans_done[0], refusals[0]);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED %0d errors", errors);
     $finish;
