@@ -77,8 +77,11 @@ fix that the design meets only in part is listed in the known issues.
      - The writer reserves its next segment one slot ahead, the reservation and
        every pin pass through one read-modify-write sequencer, and a reserved
        or current segment counts as overwritten for pinning.
-     - Not built yet. Pins are planned with ``ring_pins`` and
-       ``formal_pins``.
+     - ``ring_trig`` triggers on the slot that the next reservation takes at
+       each clock offset from 40 before to 4 after the segment end, sees both
+       outcomes and checks every dumped byte. The sequencer and the writer
+       assert that no pin lands on the current or reserved segment and that
+       no pinned segment is written. ``formal_pins`` is not built yet.
    * - 6
      - With 16 segments and quotas 7, 0 and 7, instance C pinned 7, then C's
        quota was cut to 0 and B's raised to 7, both accepted. A pinned 7 and B

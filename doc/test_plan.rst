@@ -62,6 +62,18 @@ Unit tests
        rule, error response, reset in mid-traffic.
      - ring writer, memory manager
      - 1, 2
+   * - ``ring_trig``
+     - The ring with the memory manager and a trigger driver. Every refusal
+       reason in order, the segment count at M = 768 and 4,096 on both sides
+       of the quota, token levels against a bucket model every clock, spans
+       older than the ring, a span that follows the writer, two instances on
+       one segment, a scaled span with a trial delay, a ring stop in mid-span,
+       and a trigger whose slot the writer reserves next at each clock offset
+       from 40 before to 4 after the segment end, with both outcomes required.
+       Every packet's header and bytes are checked against the stream, and no
+       frame may be dropped.
+     - review finding 5, triggers, pins, tokens, dumps
+     - 1, 2
    * - ``regs``
      - Reset values, read and write, W1C, counters, held load-port write,
        every refusal reason with loads from the test's own formula, the
@@ -270,11 +282,10 @@ These tests and proofs are planned and have no folder yet.
      - Spectral kurtosis flags and zero-DM subtraction in the normalizer, and
        flagged samples read as 0 by the engine.
      - SK and zero-DM
-   * - ``ring_pins``
-     - A trigger whose oldest slot is the writer's next segment, at every clock
-       offset around the segment end, two instances on one segment, a span
-       waiting for the writer, a span cut at its quota, token bucket refusals.
-     - review finding 5
+   * - ``ring_cut``
+     - A span across a mode change that closes a segment early, so that the
+       walk reaches the pin quota and cuts the span.
+     - pin quota cut
    * - ``ring_dump``
      - Packet format, header fields, a segment closed early, tkeep, tid,
        round-robin between instances, stalls on ``tready``.
