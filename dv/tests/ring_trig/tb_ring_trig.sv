@@ -274,6 +274,7 @@ module tb_ring_trig;
   int span_next_seq[NUM_INST];
   bit span_first[NUM_INST];
   bit span_open[NUM_INST];
+  bit span_cut[NUM_INST];
 
   task automatic fail(input string message);
     errors++;
@@ -298,9 +299,13 @@ module tb_ring_trig;
     return data;
   endfunction
 
-  // Frames in a slot, with 1 KB frames and no drops
+  // First frame of a slot, with 1 KB frames, no drops and at most one early close
+  longint break_frame = 64'h7FFF_FFFF;
   function automatic longint slot_head(longint slot);
-    return slot * FRAMES_PER_SLOT;
+    longint break_slot;
+    break_slot = break_frame / FRAMES_PER_SLOT;
+    if (slot <= break_slot) return slot * FRAMES_PER_SLOT;
+    return break_frame + (slot - break_slot - 1) * FRAMES_PER_SLOT;
   endfunction
 
   // Span of a candidate and the segments it needs, written from the formulas
@@ -350,6 +355,7 @@ module tb_ring_trig;
       req.sof <= beat == 0;
       req.eof <= beat == FRAME_BEATS - 1;
       req.frame <= FRAME_W'(stream_frame);
+      req.epoch <= EPOCH_W'(stream_frame >= break_frame);
       if (beat == FRAME_BEATS - 1) begin
         beat = 0;
         stream_frame <= stream_frame + 1;
@@ -390,6 +396,7 @@ module tb_ring_trig;
     static int inst;
     static longint seq;
     static longint first_frame;
+    static int slot_frames;
     if (rst_n && dump_tvalid && dump_tready) begin
       if (beat_index == 0) begin
         header = dump_tdata;
@@ -433,10 +440,14 @@ module tb_ring_trig;
                ));
         end
         span_next_seq[inst] = int'(seq) + 1;
+        slot_frames = int'(slot_head(seq + 1) - slot_head(seq));
         if (first_frame != slot_head(
                 seq
-            ) || header[128+:27] != 0 || header[160+:27] != 27'(1 << SEG_LOG2) ||
-                header[15:8] != 0 || header[21:20] != 0) begin
+            ) || header[128+:27] != 0 || header[160+:27] !=
+                27'(slot_frames * FRAME_BEATS * CHAN_TDATA_W / 8) || header[15:8] != 8'(slot_head(
+                seq
+            ) >= break_frame) || header[21:20] != 0 ||
+                header[19] != (header[17] && span_cut[inst])) begin
           fail($sformatf("slot %0d header fields %h", seq, header[255:0]));
         end
         if (wrap(
@@ -473,11 +484,13 @@ module tb_ring_trig;
       if (int'(dump_tid) != inst) fail("tid changed inside a packet");
       if (dump_tuser[1] != header[17]) fail("tuser[1] differs from the header's last flag");
       if (dump_tlast) begin
-        if (beat_index != DATA_BEATS) fail($sformatf("packet of %0d data beats", beat_index));
+        if (beat_index != slot_frames * FRAME_BEATS * CHAN_TDATA_W / AXI_DATA_W) begin
+          fail($sformatf("packet of %0d data beats", beat_index));
+        end
         if (packet_bad) fail($sformatf("slot %0d data differs from the stream", seq));
         packets_seen[inst]++;
         if (header[17]) begin
-          if (wrap(slot_head(seq + 1) - 1) < wrap(span_end[inst] - 1)) begin
+          if (!span_cut[inst] && wrap(slot_head(seq + 1) - 1) < wrap(span_end[inst] - 1)) begin
             fail($sformatf(
                  "span of instance %0d ends at slot %0d before frame %0d",
                  inst,
@@ -568,6 +581,7 @@ module tb_ring_trig;
       span_next_seq[inst] = -1;
       span_first[inst] = 1'b1;
       span_open[inst] = 1'b1;
+      span_cut[inst] = 1'b0;
       trigger_count[inst]++;
       if (no_slot_seen[inst] != no_slot_before) span_open[inst] = 1'b0;
       $display("tb: instance %0d span [%0d, %0d) of %0d segments accepted", inst, first, last,
@@ -745,7 +759,22 @@ module tb_ring_trig;
     $display("tb: race outcomes, %0d pinned and %0d lost", pinned_outcomes, lost_outcomes);
     if (pinned_outcomes == 0 || lost_outcomes == 0) fail("the sweep missed one side of the race");
 
-    $display("tb: phase 6, ring stop in mid-span");
+    $display("tb: phase 6, a span cut at its quota by an early close");
+    begin
+      int boundary;
+      boundary = ((stream_frame / FRAMES_PER_SLOT) + 2) * FRAMES_PER_SLOT;
+      break_frame = boundary + 20;
+      inst_cfg[0].pin_quota <= 2;
+      inst_cfg[0].dump_pre  <= 39;
+      @(posedge clk);
+      packets_before = packets_seen[0];
+      request(0, boundary + 29, 0, 0, 0, "span across a segment end and an early close");
+      span_cut[0] = 1'b1;
+      wait_span(0, 40000);
+      expect_value("packets of the cut span", packets_seen[0] - packets_before, 2);
+    end
+
+    $display("tb: phase 7, ring stop in mid-span");
     inst_cfg[0].pin_quota <= 4;
     inst_cfg[0].dump_pre  <= 16'(2 * FRAMES_PER_SLOT + 12);
     @(posedge clk);
