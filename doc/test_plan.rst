@@ -67,7 +67,8 @@ Unit tests
        reason in order, the segment count at M = 768 and 4,096 on both sides
        of the quota, token levels against a bucket model every clock, spans
        older than the ring, a span that follows the writer, two instances on
-       one segment, a scaled span with a trial delay, a ring stop in mid-span,
+       one segment, a scaled span with a trial delay, a span cut at its quota
+       by an early close at an epoch change, a ring stop in mid-span,
        and a trigger whose slot the writer reserves next at each clock offset
        from 40 before to 4 after the segment end, with both outcomes required.
        Every packet's header and bytes are checked against the stream, and no
@@ -282,10 +283,6 @@ These tests and proofs are planned and have no folder yet.
      - Spectral kurtosis flags and zero-DM subtraction in the normalizer, and
        flagged samples read as 0 by the engine.
      - SK and zero-DM
-   * - ``ring_cut``
-     - A span across a mode change that closes a segment early, so that the
-       walk reaches the pin quota and cuts the span.
-     - pin quota cut
    * - ``ring_dump``
      - Packet format, header fields, a segment closed early, tkeep, tid,
        round-robin between instances, stalls on ``tready``.
