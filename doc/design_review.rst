@@ -90,8 +90,8 @@ fix that the design meets only in part is listed in the known issues.
      - In the quota sum each instance counts the larger of its quota and the
        segments it holds pinned now.
      - ``regs`` refuses the second commit with the pinned counts driven by
-       the test. The sequence cannot be shown at the top level until pins
-       are built (``top_pins``).
+       the test, and ``top_search_pins`` refuses it at the top level while a
+       real span is pinned and accepts it once the span has been dumped.
    * - 7
      - At M = 256 a count jump at the 10th beat of a hop put samples from both
        sides into 16 frames, and only 15 were flagged.

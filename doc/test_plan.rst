@@ -227,8 +227,6 @@ Top-level tests
      - reset rules
      - 1, 2
 
-``top_search_pins`` fails until pins and dumps are built.
-
 Other checks
 ------------
 
