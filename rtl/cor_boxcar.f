@@ -1,5 +1,6 @@
 rtl/cor_boxcar_pkg.sv
 rtl/cor_boxcar_snr.sv
+rtl/cor_boxcar_core_stats.sv
 rtl/cor_boxcar_core.sv
 rtl/cor_boxcar_fetch.sv
 rtl/cor_boxcar_writer.sv

@@ -36,7 +36,6 @@ module cor_boxcar_core
     output cor_peak_t o_event
 );
 
-  localparam int WB_BITS = $bits(cor_box_wb_t);
   localparam int WB_DEPTH = 16;
   localparam int WB_LEVEL_W = $clog2(WB_DEPTH + 1);
   localparam logic [WB_LEVEL_W-1:0] WB_START_LEVEL = WB_LEVEL_W'(WB_DEPTH - 2 * RECORD_BEATS);
@@ -140,37 +139,6 @@ module cor_boxcar_core
   cor_box_tag_t s8_tag_r;
   logic signed [PREFIX_W-1:0] s8_max_r[NUM_WIDTHS];
   logic [ROW_IDX_W-1:0] s8_idx_r[NUM_WIDTHS];
-  // Statistics update
-  logic u0_valid_r;
-  logic u0_fresh_r;
-  logic signed [SUM_W-1:0] u0_sum_r;
-  logic [SQ_SUM_W-1:0] u0_sq_r;
-  logic signed [MEAN_W-1:0] u0_mean_r;
-  logic [VAR_W-1:0] u0_var_r;
-  logic u1_valid_r;
-  logic u1b_valid_r;
-  logic [SUM_W+SUM_W/2-1:0] square_low_r;
-  logic [SUM_W+SUM_W/2-1:0] square_high_r;
-  logic [VAR_W-1:0] u1_block_var_r;
-  logic u2_valid_r;
-  logic signed [MEAN_W-1:0] u2_mean_r;
-  logic [VAR_W-1:0] u2_var_r;
-  logic u3_valid_r;
-  logic signed [MEAN_W-1:0] u3_mean_r;
-  logic [VAR_W-1:0] u3_var_r;
-  logic [RSQRT_INDEX_W-1:0] u3_index_r;
-  logic [RSQRT_EXP_W-1:0] u3_exp_r;
-  logic stats_valid_r;
-  cor_box_stats_t stats_r;
-  logic [INST_W-1:0] wb_inst_r;
-  logic [DM_W-1:0] wb_dm_r;
-  logic wb_drop_r;
-  logic [Y_W-1:0] wb_hist_r[HIST_SAMPLES];
-  logic [2:0] wb_count_r;
-  logic wb_push;
-  cor_box_wb_t wb_in;
-  logic wb_ready;
-  logic [WB_BITS-1:0] wb_fifo_data;
 
   assign drain_sums = i_drain.sum;
 
@@ -538,184 +506,30 @@ module cor_boxcar_core
     end
   end
 
-  // Statistics update, started by the DM's last beat
-  always_ff @(posedge clk) begin
-    if (s4_valid_r && s4_tag_r.last) begin
-      u0_fresh_r <= s4_tag_r.fresh;
-      u0_sum_r <= sum_nxt;
-      u0_sq_r <= sq_sum_nxt;
-      u0_mean_r <= dm_mean_r;
-      u0_var_r <= dm_var_r;
-    end
-  end
-
-  // Block variance x 2^16 = 256 S2 - S1^2, never negative, with the square in two halves
-  always_ff @(posedge clk) begin
-    logic [SUM_W-1:0] magnitude;
-    magnitude = (u0_sum_r < 0) ? SUM_W'(-u0_sum_r) : SUM_W'(u0_sum_r);
-    square_low_r <= (SUM_W + SUM_W / 2)'(magnitude) * (SUM_W + SUM_W / 2)'(magnitude[SUM_W/2-1:0]);
-    square_high_r <= (SUM_W + SUM_W / 2)'(magnitude) * (SUM_W + SUM_W / 2)'(magnitude[SUM_W-1:SUM_W/2]);
-    u1_block_var_r <= (VAR_W'(u0_sq_r) << 8) - (VAR_W'(square_high_r) << (SUM_W / 2)) - VAR_W'(square_low_r);
-  end
-
-  // Exponential update with time constant 2^STAT_LOG2 blocks
-  always_ff @(posedge clk) begin
-    logic signed [MEAN_W:0] mean_step;
-    logic signed [ VAR_W:0] var_step;
-    mean_step = ((MEAN_W + 1)'(u0_sum_r) - (MEAN_W + 1)'(u0_mean_r)) >>> STAT_LOG2;
-    var_step  = ($signed({1'b0, u1_block_var_r}) - $signed({1'b0, u0_var_r})) >>> STAT_LOG2;
-    if (u0_fresh_r) begin
-      u2_mean_r <= MEAN_W'(u0_sum_r);
-      u2_var_r  <= u1_block_var_r;
-    end else begin
-      u2_mean_r <= MEAN_W'((MEAN_W + 1)'(u0_mean_r) + mean_step);
-      u2_var_r  <= VAR_W'($signed({1'b0, u0_var_r}) + var_step);
-    end
-  end
-
-  // Normalize the variance for the table
-  always_ff @(posedge clk) begin
-    logic [5:0] msb;
-    // Only the seven bits below the leading one index the table
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [VAR_W-1:0] aligned;
-    /* verilator lint_on UNUSEDSIGNAL */
-    msb = '0;
-    for (int index = 0; index < VAR_W; index++) begin
-      if (u2_var_r[index]) msb = 6'(index);
-    end
-    aligned = u2_var_r << (6'(VAR_W - 1) - msb);
-    u3_mean_r  <= u2_mean_r;
-    u3_var_r   <= u2_var_r;
-    u3_index_r <= {msb[0], aligned[VAR_W-2-:RSQRT_INDEX_W-1]};
-    u3_exp_r   <= RSQRT_EXP_W'(8) + RSQRT_EXP_W'(msb >> 1);
-  end
-
-  always_ff @(posedge clk) begin
-    if (u3_valid_r) begin
-      stats_r.mean <= u3_mean_r;
-      stats_r.variance <= u3_var_r;
-      stats_r.rsqrt <= (u3_var_r == '0) ? '0 : RSQRT_TABLE[u3_index_r];
-      stats_r.rsqrt_exp <= (u3_var_r == '0) ? '0 : u3_exp_r;
-    end
-  end
-
-  // Capture the DM's last 128 samples as the new history
-  always_ff @(posedge clk) begin
-    if (s4_valid_r && s4_tag_r.last) begin
-      wb_inst_r <= s4_tag_r.inst;
-      wb_dm_r   <= s4_tag_r.dm;
-      wb_drop_r <= s4_tag_r.drop || i_inst_restart[s4_tag_r.inst];
-      for (int index = 0; index < HIST_SAMPLES; index++) begin
-        logic [PREFIX_W-1:0] current;
-        logic [PREFIX_W-1:0] previous;
-        current = (index >= HIST_SAMPLES - DRAIN_LANES) ?
-            prefix_r[index-(HIST_SAMPLES-DRAIN_LANES)] : window_r[index+DRAIN_LANES];
-        previous = (index >= HIST_SAMPLES - DRAIN_LANES + 1) ?
-            prefix_r[index-(HIST_SAMPLES-DRAIN_LANES)-1] : window_r[index+DRAIN_LANES-1];
-        wb_hist_r[index] <= Y_W'(current - previous);
-      end
-    end else if (i_inst_restart[wb_inst_r]) begin
-      // A restart while the record waits also drops it
-      wb_drop_r <= 1'b1;
-    end
-  end
-
-  // Push four history beats, then the statistics beat
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      u0_valid_r <= 1'b0;
-      u1_valid_r <= 1'b0;
-      u1b_valid_r <= 1'b0;
-      u2_valid_r <= 1'b0;
-      u3_valid_r <= 1'b0;
-      stats_valid_r <= 1'b0;
-      wb_count_r <= '0;
-    end else begin
-      u0_valid_r  <= s4_valid_r && s4_tag_r.last;
-      u1_valid_r  <= u0_valid_r;
-      u1b_valid_r <= u1_valid_r;
-      u2_valid_r  <= u1b_valid_r;
-      u3_valid_r  <= u2_valid_r;
-      if (u3_valid_r) begin
-        stats_valid_r <= 1'b1;
-      end else if (wb_push && wb_count_r == 3'(HIST_BEATS)) begin
-        stats_valid_r <= 1'b0;
-      end
-      if (s4_valid_r && s4_tag_r.last) begin
-        wb_count_r <= '0;
-      end else if (wb_push) begin
-        wb_count_r <= wb_count_r + 1'b1;
-      end
-    end
-  end
-
-  // The first push waits a clock for the captured history
-  logic wb_active_r;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      wb_active_r <= 1'b0;
-    end else if (s4_valid_r && s4_tag_r.last) begin
-      wb_active_r <= 1'b1;
-    end else if (wb_push && wb_count_r == 3'(HIST_BEATS)) begin
-      wb_active_r <= 1'b0;
-    end
-  end
-
-  assign wb_push = wb_active_r && ((wb_count_r < 3'(HIST_BEATS)) || stats_valid_r);
-
-  always_comb begin
-    wb_in.inst = wb_inst_r;
-    wb_in.dm   = wb_dm_r;
-    wb_in.drop = wb_drop_r;
-    wb_in.last = (wb_count_r == 3'(HIST_BEATS));
-    wb_in.data = '0;
-    if (wb_count_r == 3'(HIST_BEATS)) begin
-      wb_in.data[STATS_W-1:0] = stats_r;
-    end else begin
-      for (int lane = 0; lane < HIST_BEAT_SAMPLES; lane++) begin
-        wb_in.data[lane*Y_W+:Y_W] = wb_hist_r[32'(wb_count_r[1:0])*HIST_BEAT_SAMPLES+lane];
-      end
-    end
-  end
-
-  cor_fifo #(
-      .WIDTH(WB_BITS),
-      .DEPTH(WB_DEPTH)
-  ) u_wb_fifo (
+  // Statistics update and record write-back
+  cor_boxcar_core_stats #(
+      .WB_DEPTH  (WB_DEPTH),
+      .WB_LEVEL_W(WB_LEVEL_W)
+  ) u_stats (
       .clk(clk),
       .rst_n(rst_n),
-      .i_valid(wb_push),
-      .o_ready(wb_ready),
-      .i_data(wb_in),
-      .o_valid(o_wb_valid),
-      .i_ready(i_wb_ready),
-      .o_data(wb_fifo_data),
-      .o_level(wb_level)
+      .i_inst_restart(i_inst_restart),
+      .i_last_valid(s4_valid_r && s4_tag_r.last),
+      .i_tag(s4_tag_r),
+      .i_sum(sum_nxt),
+      .i_sq_sum(sq_sum_nxt),
+      .i_mean(dm_mean_r),
+      .i_var(dm_var_r),
+      .i_prefix(prefix_r),
+      .i_window(window_r),
+      .o_wb_valid(o_wb_valid),
+      .i_wb_ready(i_wb_ready),
+      .o_wb(o_wb),
+      .o_wb_records(o_wb_records),
+      .o_wb_level(wb_level)
   );
 
-  assign o_wb = cor_box_wb_t'(wb_fifo_data);
-
-  // Count whole records in the write-back buffer
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      o_wb_records <= '0;
-    end else begin
-      o_wb_records <= o_wb_records + WB_RECORDS_W'(wb_push && wb_in.last) -
-          WB_RECORDS_W'(o_wb_valid && i_wb_ready && o_wb.last);
-    end
-  end
-
 `ifndef SYNTHESIS
-  // Write-back never overflows, because a DM starts only with room for two
-  a_wb_room :
-  assert property (@(posedge clk) disable iff (!rst_n) wb_push |-> wb_ready);
-
-  // The statistics of a DM are written back before the next DM's are ready
-  a_stats_order :
-  assert property (@(posedge clk) disable iff (!rst_n) u3_valid_r |-> !stats_valid_r);
-
   // Stale beats make no record demand
   a_stale_no_start :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> !i_drain.stale);
