@@ -131,6 +131,23 @@ filterbank ring holds 64 blocks, which gives every admitted instance enough
 slack to wait for the others' jobs. The sifter never stalls the engine,
 so an instance flooded with interference loses only its own candidates.
 
+Voltage ring
+------------
+
+The dump mover (``cor_ring_dump``) sends one packet for each command of the
+ring control, which chooses the segment and builds the header. It reads the
+segment in bursts of up to 64 beats that end at 4 KB boundaries, keeps at most
+two reads outstanding, and issues a read only when its 128-beat buffer has room
+for the whole burst. It takes the next command while the current packet
+drains, and packets leave in command order. A beat whose read had an error
+response is sent as zero with ``tuser[2]`` set, and so is every beat of a
+refused read. The memory manager does not say which read a refusal belongs to,
+so a refusal that arrives while neither of two outstanding reads has returned a
+beat marks both reads that way. Because each read holds its slot until its last
+beat, two reads of 64 beats give at most 128 beats per memory latency plus 64
+clocks. The ``ring_dump`` test measures 0.75 beats per clock at 100 clocks of
+memory latency with ``tready`` held high.
+
 Modes and restarts
 ------------------
 
