@@ -106,6 +106,8 @@ module tb_ring_dump;
   int decide_extra_max;
   int refuse_percent;
   int refuse_all;
+  int window_flip_per_mille;
+  bit window_closed;
   int error_per_mille;
   int gap_percent;
   int req_ready_percent;
@@ -147,17 +149,19 @@ module tb_ring_dump;
   logic [DUMP_TID_W-1:0] prev_tid;
 
   // Event counts
-  int count_packets;
-  int count_beats;
-  int count_refused;
-  int count_error_beats;
-  int count_taint;
-  int count_second_fault;
-  int count_resets;
-  int count_mid_packet_resets;
-  int count_long_stalls;
-  int count_partial_tail;
-  int count_first_clock_tries;
+  int count_packets = 0;
+  int count_beats = 0;
+  int count_refused = 0;
+  int count_error_beats = 0;
+  int count_taint = 0;
+  int count_taint_head_ok = 0;
+  int count_window_flips = 0;
+  int count_second_fault = 0;
+  int count_resets = 0;
+  int count_mid_packet_resets = 0;
+  int count_long_stalls = 0;
+  int count_partial_tail = 0;
+  int count_first_clock_tries = 0;
   longint throughput_beats;
   longint throughput_first;
   longint throughput_last;
@@ -338,6 +342,7 @@ module tb_ring_dump;
         mark_bad(mover_q[1]);
         pair_tainted = 1'b1;
         count_taint++;
+        if (mover_q[0] != fault_read) count_taint_head_ok++;
       end else begin
         if (mover_q.size() == 2) begin
           count_second_fault++;
@@ -388,12 +393,12 @@ module tb_ring_dump;
         end else if (run_left > 0) begin
           run_left--;
           tready = percent(90);
-        end else if (percent(2)) begin
+        end else if (percent(40)) begin
           stall_left = $urandom_range(50, 700);
           count_long_stalls++;
           tready = 1'b0;
         end else begin
-          run_left = $urandom_range(20, 400);
+          run_left = $urandom_range(20, 300);
           tready   = 1'b1;
         end
       end
@@ -428,7 +433,7 @@ module tb_ring_dump;
     read.first_beat = read_beat;
     read.beats = int'(rd_req.len) + 1;
     read.addr = rd_req.addr;
-    read.refuse = (refuse_all != 0) || percent(refuse_percent);
+    read.refuse = (refuse_all != 0) || window_closed || percent(refuse_percent);
     read.decide_at = cycle + 3 + longint'($urandom_range(decide_extra_max));
     if (read.decide_at <= last_decide) begin
       read.decide_at = last_decide + 1;
@@ -551,6 +556,10 @@ module tb_ring_dump;
       drive_command(!prev_rst_n);
       if (!prev_rst_n) count_first_clock_tries++;
       drive_ready();
+      if ($urandom_range(999) < window_flip_per_mille) begin
+        window_closed = !window_closed;
+        count_window_flips++;
+      end
     end
 
     #200ps;
@@ -641,6 +650,8 @@ module tb_ring_dump;
     decide_extra_max = 4;
     refuse_percent = 0;
     refuse_all = 0;
+    window_flip_per_mille = 0;
+    window_closed = 1'b0;
     error_per_mille = 0;
     gap_percent = 10;
     req_ready_percent = 80;
@@ -737,6 +748,15 @@ module tb_ring_dump;
     decide_extra_max = 20;
     phase("refusals under stalls", 30, 300000);
 
+    // Window closing and opening in the middle of packets
+    defaults();
+    size_mode = 1;
+    window_flip_per_mille = 3;
+    latency_min = 20;
+    latency_max = 60;
+    phase("window flips", 40, 300000);
+    window_closed = 1'b0;
+
     // Resets in the middle of packets
     defaults();
     size_mode = 1;
@@ -764,8 +784,10 @@ module tb_ring_dump;
     // Report and judge
     $display("packets %0d, beats %0d, partial tails %0d", count_packets, count_beats,
              count_partial_tail);
-    $display("refused reads %0d (unresolved pairs %0d, second of two %0d), error beats %0d",
-             count_refused, count_taint, count_second_fault, count_error_beats);
+    $display(
+        "refused reads %0d (unresolved pairs %0d, %0d of them with the older read accepted, second of two %0d)",
+        count_refused, count_taint, count_taint_head_ok, count_second_fault);
+    $display("error beats %0d, window flips %0d", count_error_beats, count_window_flips);
     $display("resets %0d (%0d in mid-packet), first-clock commands %0d, long stalls %0d",
              count_resets, count_mid_packet_resets, count_first_clock_tries, count_long_stalls);
     if (throughput_beats > 1) begin
@@ -782,7 +804,9 @@ module tb_ring_dump;
     end else begin
       fail("throughput phase sent no beats");
     end
-    if (count_refused == 0 || count_taint == 0 || count_second_fault == 0 || count_error_beats == 0 ||
+    if (count_refused == 0 || count_taint == 0 || count_taint_head_ok == 0 ||
+        count_taint_head_ok == count_taint || count_second_fault == 0 || count_error_beats == 0 ||
+        count_window_flips == 0 ||
         count_mid_packet_resets == 0 || count_long_stalls == 0 || count_partial_tail == 0 ||
         count_first_clock_tries == 0) begin
       fail("a scenario was not reached");
