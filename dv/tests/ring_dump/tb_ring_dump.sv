@@ -132,13 +132,17 @@ module tb_ring_dump;
   int stall_left;
   int run_left;
 
-  // Previous handshake state for the hold checks
+  // Command and reset state
   packet_c pending_packet;
   bit cmd_accepted;
   bit prev_rst_n;
   int reset_left;
+
+  // Outputs expected in the next clock
   bit expect_rd_error_prev;
   bit idle_prev;
+
+  // Previous handshake state for the hold checks
   bit prev_req_wait;
   cor_mem_req_t prev_req;
   bit prev_stream_wait;
@@ -170,7 +174,7 @@ module tb_ring_dump;
   // Memory contents, a hash of each 4-byte word address
   function automatic logic [31:0] word_at(logic [AXI_ADDR_W-1:0] addr);
     logic [31:0] x;
-    x = addr[31:0] ^ {addr[39:32], addr[39:32], addr[39:32], addr[39:32]} * 32'h0101_0101;
+    x = addr[31:0] ^ (32'(addr[AXI_ADDR_W-1:32]) * 32'h9E37_79B9);
     x = x ^ (x >> 16);
     x = x * 32'h7FEB_352D;
     x = x ^ (x >> 15);
