@@ -49,6 +49,7 @@ module cor_ring_dump
   localparam int ROOM_W = $clog2(BUF_BEATS + 1);
   localparam int READS_MAX = 2;
   localparam int READS_W = $clog2(READS_MAX + 1);
+  // Slots for a full buffer of 1 KB bursts, shorter bursts wait for a slot
   localparam int KB_BEATS = 1024 / BEAT_BYTES;
   localparam int BURST_SLOTS = BUF_BEATS / KB_BEATS;
   localparam int BQ_W = $clog2(BURST_SLOTS);
@@ -517,7 +518,8 @@ module cor_ring_dump
     end
   end
 
-  // Report packets, errors and idle
+  // Report packets, errors and idle. o_done_valid comes from the stream
+  // handshake in the same clock, so it depends on i_dump_tready.
   assign o_done_valid = out_pop && o_dump_tlast;
   assign o_done_inst = o_dump_tid;
   assign o_done_last_of_span = out_tag_r[0].last_of_span;
@@ -632,7 +634,7 @@ module cor_ring_dump
   a_packet_bound :
   assert property (@(posedge clk) disable iff (!rst_n) pq_count_r <= PQ_COUNT_W'(PACKETS));
 
-  // Sizes the pointers wrap on
+  // Check the sizes the pointers wrap on
   initial begin
     if ((BUF_BEATS & (BUF_BEATS - 1)) != 0 || (PACKETS & (PACKETS - 1)) != 0 ||
         BUF_BEATS < 2 * PAGE_BEATS || DUMP_TDATA_W != AXI_DATA_W) begin
