@@ -162,8 +162,21 @@ first and last frames. Slots of the span go through a four-entry queue to the
 sequencer, and the walks of different instances take turns. The dump
 scheduler (``cor_ring_sched``) keeps each instance's pinned segments in slot
 order in a list memory, builds the header of the next packet from the
-segment's entry and hands the command to the dump mover (``cor_ring_dump``),
-which reads the segment and sends the packet.
+segment's entry and hands the command to the dump mover.
+
+The dump mover (``cor_ring_dump``) sends one packet for each command of the
+ring control, which chooses the segment and builds the header. It reads the
+segment in bursts of up to 64 beats that end at 4 KB boundaries, keeps at most
+two reads outstanding, and issues a read only when its 128-beat buffer has room
+for the whole burst. It takes the next command while the current packet
+drains, and packets leave in command order. A beat whose read had an error
+response is sent as zero with ``tuser[2]`` set, and so is every beat of a
+refused read. The memory manager does not say which read a refusal belongs to,
+so a refusal that arrives while neither of two outstanding reads has returned a
+beat marks both reads that way. Because each read holds its slot until its last
+beat, two reads of 64 beats give at most 128 beats per memory latency plus 64
+clocks. The ``ring_dump`` test measures 0.75 beats per clock at 100 clocks of
+memory latency with ``tready`` held high.
 
 Modes and restarts
 ------------------
