@@ -30,7 +30,9 @@ AXI4-Lite <-> regs      engine <- rings <----- memory manager (AXI4 512b) <--+
 - Per-channel gain and 8-bit requantization, frame-atomic output FIFO of
   2,048 beats.
 - Voltage ring writer with segment and slot tables and a reserved next
-  segment.
+  segment, trigger spans from the candidate's DM delay, a token bucket and a
+  pin quota per instance, pin walks through a one-operation-per-clock segment
+  table sequencer, and round-robin dumps on a 512-bit AXI4-Stream port.
 - Detector with truncated squarers and four integration contexts, normalizer
   with running statistics and filterbank ring writes.
 - Dedispersion engine with 64 lanes, up to 2,048 DM trials and delays up to
@@ -40,8 +42,8 @@ AXI4-Lite <-> regs      engine <- rings <----- memory manager (AXI4 512b) <--+
 - AXI4 memory manager with window checks, AXI4-Lite registers with admission
   control and per-instance interrupts.
 
-Not built yet: spectral kurtosis and zero-DM subtraction, triggers, pins and
-the dump stream. See `doc/known_issues.rst`.
+Not built yet: spectral kurtosis and zero-DM subtraction. See
+`doc/known_issues.rst`.
 
 ## Documents
 
