@@ -68,7 +68,8 @@ Unit tests
        of the quota, token levels against a bucket model every clock, spans
        older than the ring, a span that follows the writer, two instances on
        one segment, a scaled span with a trial delay, a span cut at its quota
-       by an early close at an epoch change, a ring stop in mid-span,
+       by an early close at an epoch change, a ring stop in mid-span, a dump
+       read error that faults the ring and releases the span,
        and a trigger whose slot the writer reserves next at each clock offset
        from 40 before to 4 after the segment end, with both outcomes required.
        Every packet's header and bytes are checked against the stream, and no

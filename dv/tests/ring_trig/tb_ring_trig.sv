@@ -301,12 +301,17 @@ module tb_ring_trig;
 
   // First frame of a slot, with 1 KB frames, no drops and at most one early close
   longint break_frame = 64'h7FFF_FFFF;
+  longint slot_base = 0;
   function automatic longint slot_head(longint slot);
     longint break_slot;
-    break_slot = break_frame / FRAMES_PER_SLOT;
-    if (slot <= break_slot) return slot * FRAMES_PER_SLOT;
+    break_slot = (break_frame - slot_base) / FRAMES_PER_SLOT;
+    if (slot <= break_slot) return slot_base + slot * FRAMES_PER_SLOT;
     return break_frame + (slot - break_slot - 1) * FRAMES_PER_SLOT;
   endfunction
+
+  // Dump read errors expected after a ring fault is provoked
+  bit read_error_expected = 1'b0;
+  int error_beats = 0;
 
   // Span of a candidate and the segments it needs, written from the formulas
   function automatic void span_of(input int inst, input longint sample, input int dm,
@@ -467,8 +472,12 @@ module tb_ring_trig;
         int stream_beat;
         frame = int'(first_frame) + (beat_index - 1) / 16;
         stream_beat = ((beat_index - 1) % 16) * 4;
-        if (dump_tuser[0] || dump_tuser[2]) fail("data beat flags");
-        if (dump_tdata != {beat_data(
+        if (dump_tuser[0]) fail("header flag on a data beat");
+        if (dump_tuser[2]) begin
+          if (!read_error_expected) fail("read error flag without an error response");
+          if (dump_tdata != '0) fail("beat of a failed read is not zero");
+          error_beats++;
+        end else if (dump_tdata != {beat_data(
                 frame, stream_beat + 3
             ), beat_data(
                 frame, stream_beat + 2
@@ -795,6 +804,38 @@ module tb_ring_trig;
     request(0, longint'(stream_frame - 4), 0, 0, int'(TRIG_RING_OFF), "trigger after the stop");
     expect_value("ring fault", ring_fault, 0);
     expect_value("frames dropped by the writer", ring_drops, 0);
+
+    $display("tb: phase 8, a dump read error after the ring is enabled again");
+    streaming <= 1'b0;
+    while (ring_running) @(posedge clk);
+    ring_enable <= 1'b1;
+    repeat (1200) @(posedge clk);
+    break_frame = 64'h7FFF_FFFF;
+    slot_base   = stream_frame;
+    streaming <= 1'b1;
+    wait_frame(int'(slot_base) + 3 * FRAMES_PER_SLOT + 10);
+    packets_before   = packets_seen[0];
+    done_before_stop = spans_done[0];
+    request(0, longint'(stream_frame - 4), 0, 0, 0, "span of at least three slots");
+    while (!(dump_tvalid && dump_tready && dump_tuser[0])) @(posedge clk);
+    begin
+      logic [AXI_ADDR_W-1:0] low;
+      low = RING_BASE + (AXI_ADDR_W'(dump_tdata[256+:SEG_W]) << SEG_LOG2);
+      read_error_expected = 1'b1;
+      u_memory.add_error_range(low, low + AXI_ADDR_W'((1 << SEG_LOG2) - 1), 2'b10);
+    end
+    repeat (4 * DATA_BEATS) @(posedge clk);
+    expect_value("ring fault after a dump read error", ring_fault, 1);
+    if (error_beats == 0) fail("no beat carried the read error flag");
+    if (packets_seen[0] - packets_before < 1 || packets_seen[0] - packets_before > 2) begin
+      fail($sformatf("%0d packets sent after the read error", packets_seen[0] - packets_before));
+    end
+    expect_value("spans ended after the read error", spans_done[0] - done_before_stop, 0);
+    expect_value("span held after the read error", span_busy[0], 0);
+    expect_value("pinned segments after the read error", $countones(u_ring.pinned), 0);
+    span_open[0] = 1'b0;
+    request(0, longint'(stream_frame - 4), 0, 0, int'(TRIG_RING_OFF), "trigger after the fault");
+    $display("tb: %0d beats flagged with the read error", error_beats);
 
     streaming <= 1'b0;
     repeat (400) @(posedge clk);
