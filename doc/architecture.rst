@@ -153,7 +153,7 @@ most three clocks, so whichever reached the table first is seen by the other
 and the writer's reservation is never held longer than that.
 
 The trigger unit (``cor_ring_trig``) computes a request's span and segment
-count in a nine-stage pipeline that takes one request per clock, then makes
+count in a ten-stage pipeline that takes one request per clock, then makes
 the checks in one stage and charges the token bucket. Each bucket keeps 28
 fraction bits, and the carry into the whole tokens is registered to keep the
 28-bit add in one clock. The walk (``cor_ring_walk``) reads one slot per clock

@@ -47,7 +47,7 @@ module cor_ring_trig
   localparam int BYTES_W = LENGTH_W + 2;
   localparam int NEED_W = SEG_CNT_W + 1;
   localparam int SHIFT_W = 5;
-  localparam int STAGES = 9;
+  localparam int STAGES = 10;
 
   // Request carried down the pipeline
   typedef struct packed {
@@ -78,13 +78,14 @@ module cor_ring_trig
   logic [BACK_W-1:0] back_r[2:5];
   logic [FRAME_W-1:0] peak_frame_r[3:5];
   logic [DELAY_FRAMES_W-1:0] delay_frames_r;
-  logic [FRAME_W-1:0] span_start_r[4:8];
+  logic [FRAME_W-1:0] span_start_r[4:9];
   logic [FORWARD_W-1:0] forward_prod_r;
   logic [FORWARD_W-1:0] forward_r;
-  logic [FRAME_W-1:0] span_end_r[6:8];
+  logic [FRAME_W-1:0] span_end_r[6:9];
   logic [LENGTH_W-1:0] length_r;
   logic [BYTES_W-1:0] bytes_r;
   logic [BYTES_W-1:0] rounded_r;
+  logic [BYTES_W-1:0] segments;
   logic [NEED_W-1:0] need_r;
 
   // Decision state
@@ -223,10 +224,15 @@ module cor_ring_trig
     end
   end
 
-  always_comb begin
-    logic [BYTES_W-1:0] segments;
-    segments = rounded_r >> req_r[8].shift;
-    need_r   = (segments >= BYTES_W'(2 ** NEED_W - 1)) ? '1 : NEED_W'(segments) + 1'b1;
+  // Count the segments, one more for a span that starts inside a segment
+  assign segments = rounded_r >> req_r[8].shift;
+
+  always_ff @(posedge clk) begin
+    if (valid_r[8]) begin
+      need_r <= (segments >= BYTES_W'(2 ** NEED_W - 1)) ? '1 : NEED_W'(segments) + 1'b1;
+      span_end_r[9] <= span_end_r[8];
+      span_start_r[9] <= span_start_r[8];
+    end
   end
 
   // Check the request
@@ -271,8 +277,8 @@ module cor_ring_trig
   always_ff @(posedge clk) begin
     if (accept) begin
       o_accept.inst <= last_inst;
-      o_accept.span_start <= span_start_r[8];
-      o_accept.span_end <= span_end_r[8];
+      o_accept.span_start <= span_start_r[9];
+      o_accept.span_end <= span_end_r[9];
       o_accept.quota <= i_inst_cfg[last_inst].pin_quota;
       o_accept.trigger <= trigger_r[last_inst];
     end
