@@ -950,7 +950,9 @@ the slot that holds the last byte of frame E - 1 (tail_frame > E - 1, or
 tail_frame = E - 1 with tail_done set), or at a slot that starts after frame
 E - 1 (head_frame > E - 1), which is then not part of the span. The walk
 waits until the writer has finished a slot before it reads it, so a span that
-ends beyond the writer follows it. Walks of different instances run at the
+ends beyond the writer follows it. A slot is finished once the writer has
+moved on from it and every ring write of the slot has been answered, so a
+dump never reads a segment ahead of its ring writes. Walks of different instances run at the
 same time and share the clock cycles in turn.
 
 For every slot of the span the walk reads the entry of the slot's physical
