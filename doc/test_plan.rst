@@ -66,7 +66,8 @@ Unit tests
      - The ring with the memory manager and a trigger driver. Every refusal
        reason in order, the segment count at M = 768 and 4,096 on both sides
        of the quota, token levels against a bucket model every clock, spans
-       older than the ring, a span that follows the writer, two instances on
+       older than the ring, a span that follows the writer, a span that wraps
+       the ring end, two instances on
        one segment, a scaled span with a trial delay, a span cut at its quota
        by an early close at an epoch change, a ring stop in mid-span, a dump
        read error that faults the ring and releases the span,

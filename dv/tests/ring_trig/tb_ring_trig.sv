@@ -311,6 +311,8 @@ module tb_ring_trig;
 
   // Dump read errors expected after a ring fault is provoked
   bit read_error_expected = 1'b0;
+  int wraps_seen = 0;
+  int last_segment[NUM_INST];
   int error_beats = 0;
 
   // Span of a candidate and the segments it needs, written from the formulas
@@ -437,7 +439,9 @@ module tb_ring_trig;
                ));
         end
         if (header[16] != span_first[inst]) fail("first packet flag wrong");
-        span_first[inst] = 1'b0;
+        if (!span_first[inst] && int'(header[256+:SEG_W]) < last_segment[inst]) wraps_seen++;
+        last_segment[inst] = int'(header[256+:SEG_W]);
+        span_first[inst]   = 1'b0;
         if (seq < span_next_seq[inst]) fail($sformatf("slot %0d sent out of order", seq));
         if (longint'(header[18]) != longint'(seq > span_next_seq[inst] && span_next_seq[inst] >= 0)) begin
           fail($sformatf(
@@ -717,6 +721,15 @@ module tb_ring_trig;
     expect_value("packets of the span that follows the writer", packets_seen[0] - packets_before,
                  (span_end[0] - 1) / FRAMES_PER_SLOT - span_start[0] / FRAMES_PER_SLOT + 1);
 
+    // Span from the ring's last segment into its first
+    inst_cfg[0].dump_pre  <= 0;
+    inst_cfg[0].dump_post <= 16'(FRAMES_PER_SLOT + 6);
+    while (token_level[0] < 3) @(posedge clk);
+    while (ring_segment == SEG_W'(NSEG - 1)) @(posedge clk);
+    while (ring_segment != SEG_W'(NSEG - 1)) @(posedge clk);
+    request(0, longint'(stream_frame), 0, 0, 0, "span that wraps the ring end");
+    wait_span(0, 20 * FRAMES_PER_SLOT * FRAME_BEATS);
+
     $display("tb: phase 4, overlapping spans of two instances and a scaled span");
     inst_cfg[0].dump_pre  <= 0;
     inst_cfg[0].dump_post <= 0;
@@ -836,6 +849,8 @@ module tb_ring_trig;
     span_open[0] = 1'b0;
     request(0, longint'(stream_frame - 4), 0, 0, int'(TRIG_RING_OFF), "trigger after the fault");
     $display("tb: %0d beats flagged with the read error", error_beats);
+    $display("tb: %0d spans wrapped the ring end", wraps_seen);
+    if (wraps_seen == 0) fail("no span wrapped the ring end");
 
     streaming <= 1'b0;
     repeat (400) @(posedge clk);
