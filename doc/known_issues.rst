@@ -10,8 +10,9 @@ Not built yet
 
 * Spectral kurtosis and zero-DM subtraction. A bypassed stage stands in their
   place, so the SK and zero-DM enable bits have no effect.
-* Formal proofs. They need the pins and the trigger path that several of them
-  prove.
+* Formal proofs. No proof has been set up yet. The pin properties (no pin on
+  the writer's current or reserved segment, no write to a pinned segment, pins
+  within quota) run only as concurrent assertions in simulation.
 * Coverage run. It needs the units above to reach its cover points.
 * Layout, equivalence of the routed netlists and the gate-level test. They run
   for a release only.
