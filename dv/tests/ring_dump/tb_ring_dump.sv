@@ -107,6 +107,8 @@ module tb_ring_dump;
   int refuse_percent;
   int refuse_all;
   int window_flip_per_mille;
+  bit refuse_after_first;
+  int align_percent;
   bit window_closed;
   int error_per_mille;
   int gap_percent;
@@ -160,6 +162,8 @@ module tb_ring_dump;
   int count_taint = 0;
   int count_taint_head_ok = 0;
   int count_window_flips = 0;
+  int count_idle_wait = 0;
+  int count_fault_with_beat = 0;
   int count_second_fault = 0;
   int count_resets = 0;
   int count_mid_packet_resets = 0;
@@ -230,9 +234,10 @@ module tb_ring_dump;
     case (size_mode)
       0: kilobytes = $urandom_range(1, 6);
       1: kilobytes = percent(20) ? $urandom_range(16, 80) : $urandom_range(1, 12);
-      default: kilobytes = 256;
+      2: kilobytes = 256;
+      default: kilobytes = 8;
     endcase
-    page_offset  = (size_mode == 2) ? 0 : $urandom_range(3);
+    page_offset  = (size_mode >= 2) ? 0 : $urandom_range(3);
     packet.addr  = {8'($urandom_range(8'h7F)), 32'($urandom())};
     packet.addr  = {packet.addr[AXI_ADDR_W-1:12], 12'h000} + AXI_ADDR_W'(1024 * page_offset);
     packet.bytes = 1024 * kilobytes;
@@ -307,7 +312,6 @@ module tb_ring_dump;
         fault_read = read;
         mem_outstanding--;
       end else begin
-        read.data_at = cycle + 2 + longint'($urandom_range(latency_min, latency_max));
         data_q.push_back(read);
       end
     end
@@ -350,6 +354,7 @@ module tb_ring_dump;
       end else begin
         if (mover_q.size() == 2) begin
           count_second_fault++;
+          if (beat_read == mover_q[0] && beat_read.delivered == 1) count_fault_with_beat++;
         end
         mover_remove(fault_read);
       end
@@ -382,6 +387,13 @@ module tb_ring_dump;
       cmd.last_of_span = packet.last_of_span;
       cmd.header = packet.header;
       pending_packet = packet;
+    end else begin
+      // Fill an idle command with noise, which must not be taken
+      cmd.inst = INST_W'($urandom());
+      cmd.addr = {8'($urandom()), 32'($urandom())};
+      cmd.bytes = SEG_BYTES_W'($urandom());
+      cmd.last_of_span = 1'($urandom());
+      cmd.header = {DUMP_TDATA_W / 32{$urandom()}};
     end
   endtask
 
@@ -437,12 +449,21 @@ module tb_ring_dump;
     read.first_beat = read_beat;
     read.beats = int'(rd_req.len) + 1;
     read.addr = rd_req.addr;
-    read.refuse = (refuse_all != 0) || window_closed || percent(refuse_percent);
+    read.refuse = (refuse_all != 0) || window_closed || percent(refuse_percent) ||
+        (refuse_after_first && read_beat != 0);
     read.decide_at = cycle + 3 + longint'($urandom_range(decide_extra_max));
     if (read.decide_at <= last_decide) begin
       read.decide_at = last_decide + 1;
     end
-    last_decide = read.decide_at;
+    // Refuse some reads in the clock of the older read's first beat
+    if (mover_q.size() == 1 && mover_q[0].data_at > read.decide_at && !mover_q[0].refuse && percent(
+            align_percent
+        )) begin
+      read.refuse = 1'b1;
+      read.decide_at = mover_q[0].data_at;
+    end
+    last_decide  = read.decide_at;
+    read.data_at = read.decide_at + 2 + longint'($urandom_range(latency_min, latency_max));
     decide_q.push_back(read);
     mover_q.push_back(read);
     mem_outstanding++;
@@ -519,6 +540,7 @@ module tb_ring_dump;
     end
     stream_beat++;
     if (expect_last) begin
+      if (stream_q.size() == 1 && mover_q.size() != 0) count_idle_wait++;
       void'(stream_q.pop_front());
       stream_beat = 0;
       count_packets++;
@@ -655,6 +677,8 @@ module tb_ring_dump;
     refuse_percent = 0;
     refuse_all = 0;
     window_flip_per_mille = 0;
+    refuse_after_first = 1'b0;
+    align_percent = 0;
     window_closed = 1'b0;
     error_per_mille = 0;
     gap_percent = 10;
@@ -733,6 +757,7 @@ module tb_ring_dump;
     error_per_mille = 20;
     refuse_percent = 15;
     decide_extra_max = 12;
+    req_ready_percent = 25;
     phase("errors and refusals", 60, 300000);
 
     // Every read refused, as with the ring window closed
@@ -760,6 +785,29 @@ module tb_ring_dump;
     latency_max = 60;
     phase("window flips", 40, 300000);
     window_closed = 1'b0;
+
+    // Refusals that meet the older read's first beat
+    defaults();
+    size_mode = 1;
+    align_percent = 50;
+    gap_percent = 0;
+    latency_min = 10;
+    latency_max = 60;
+    phase("refusal with first beat", 30, 200000);
+
+    // A packet that ends while a read of a settled pair is still unanswered,
+    // so the mover must not report idle
+    defaults();
+    size_mode = 3;
+    refuse_after_first = 1'b1;
+    latency_min = 200;
+    latency_max = 300;
+    decide_extra_max = 0;
+    ready_mode = READY_ALWAYS;
+    req_ready_percent = 100;
+    for (int index = 0; index < 4; index++) begin
+      phase("late answer", 1, 20000);
+    end
 
     // Resets in the middle of packets
     defaults();
@@ -791,7 +839,9 @@ module tb_ring_dump;
     $display(
         "refused reads %0d (unresolved pairs %0d, %0d of them with the older read accepted, second of two %0d)",
         count_refused, count_taint, count_taint_head_ok, count_second_fault);
-    $display("error beats %0d, window flips %0d", count_error_beats, count_window_flips);
+    $display("error beats %0d, window flips %0d, packets ended before a read was answered %0d",
+             count_error_beats, count_window_flips, count_idle_wait);
+    $display("refusals in the clock of the older read's first beat %0d", count_fault_with_beat);
     $display("resets %0d (%0d in mid-packet), first-clock commands %0d, long stalls %0d",
              count_resets, count_mid_packet_resets, count_first_clock_tries, count_long_stalls);
     if (throughput_beats > 1) begin
@@ -810,7 +860,8 @@ module tb_ring_dump;
     end
     if (count_refused == 0 || count_taint == 0 || count_taint_head_ok == 0 ||
         count_taint_head_ok == count_taint || count_second_fault == 0 || count_error_beats == 0 ||
-        count_window_flips == 0 ||
+        count_window_flips == 0 || count_idle_wait == 0 ||
+        count_fault_with_beat == 0 ||
         count_mid_packet_resets == 0 || count_long_stalls == 0 || count_partial_tail == 0 ||
         count_first_clock_tries == 0) begin
       fail("a scenario was not reached");
