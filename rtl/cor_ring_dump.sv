@@ -54,7 +54,7 @@ module cor_ring_dump
   localparam int BURST_SLOTS = BUF_BEATS / KB_BEATS;
   localparam int BQ_W = $clog2(BURST_SLOTS);
   localparam int BQ_COUNT_W = BQ_W + 1;
-  localparam int PQ_W = (PACKETS > 1) ? $clog2(PACKETS) : 1;
+  localparam int PQ_W = $clog2(PACKETS);
   localparam int PQ_COUNT_W = $clog2(PACKETS + 1);
   localparam int OUT_DEPTH = 4;
   localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
@@ -636,7 +636,7 @@ module cor_ring_dump
 
   // Check the sizes the pointers wrap on
   initial begin
-    if ((BUF_BEATS & (BUF_BEATS - 1)) != 0 || (PACKETS & (PACKETS - 1)) != 0 ||
+    if ((BUF_BEATS & (BUF_BEATS - 1)) != 0 || (PACKETS & (PACKETS - 1)) != 0 || PACKETS < 2 ||
         BUF_BEATS < 2 * PAGE_BEATS || DUMP_TDATA_W != AXI_DATA_W) begin
       $fatal(1, "cor_ring_dump: unsupported sizes");
     end
