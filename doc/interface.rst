@@ -556,7 +556,10 @@ Faults
 ==  ==================  ==========================================================
 
 A fault moves a running instance to faulted and sets ``STATE[6:4]`` to the
-cause (the first one if several arrive) and the fault interrupt. The stream
+cause (the first one if several arrive) and the fault interrupt. Causes that
+arrive in the same clock are ranked overrun, then window, then error
+response. The cause is taken from the instance's own transactions, so a fault
+of another instance in that clock never changes it. The stream
 and its pending jobs stop at once, and the job in progress is discarded as at
 a restart, its drained rows marked stale. Transactions already issued complete, and their data is discarded.
 Queued candidates stay readable, and a pinned span is still dumped. The other

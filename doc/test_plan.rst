@@ -62,6 +62,13 @@ Unit tests
        rule, error response, reset in mid-traffic.
      - ring writer, memory manager
      - 1, 2
+   * - ``mem_fault``
+     - Fault cause per owner. A window refusal of one instance and an error
+       response of another (on a read and on a write), and both for one
+       instance, are swept across each other's clock, and each owner's causes
+       are checked, with at least one trial in which they meet.
+     - memory manager faults
+     - 1
    * - ``regs``
      - Reset values, read and write, W1C, counters, held load-port write,
        every refusal reason with loads from the test's own formula, the

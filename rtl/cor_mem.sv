@@ -26,11 +26,13 @@ module cor_mem
     output logic [NUM_RD_CLIENTS-1:0] o_rd_last,
     output logic [NUM_RD_CLIENTS-1:0] o_rd_err,
     output logic [NUM_RD_CLIENTS-1:0] o_rd_req_fault,
+    output logic [NUM_RD_CLIENTS-1:0] o_rd_req_pass,
 
     // Windows
     input cor_window_t i_window[NUM_OWNERS],
     input logic [NUM_OWNERS-1:0] i_window_en,
     output logic [NUM_OWNERS-1:0] o_owner_fault,
+    output cor_fault_e o_owner_fault_cause[NUM_OWNERS],
 
     // Write address
     output logic o_m_axi_awvalid,
@@ -167,6 +169,7 @@ module cor_mem
   logic [NUM_RD_CLIENTS-1:0] rd_data_valid_r;
   logic r_take;
   logic b_take;
+  logic [NUM_OWNERS-1:0] resp_fault;
 
   // Hold every ready low in the first clock after reset
   always_ff @(posedge clk) begin
@@ -192,6 +195,10 @@ module cor_mem
       .o_req_ready(o_wr_req_ready),
       .i_req(i_wr_req),
       .o_req_fault(o_wr_req_fault),
+      // Write clients learn of a refusal only
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_req_pass(),
+      /* verilator lint_on PINCONNECTEMPTY */
       .i_window(i_window),
       .i_window_en(i_window_en),
       .o_owner_fault(wr_window_fault),
@@ -338,6 +345,7 @@ module cor_mem
       .o_req_ready(o_rd_req_ready),
       .i_req(i_rd_req),
       .o_req_fault(o_rd_req_fault),
+      .o_req_pass(o_rd_req_pass),
       .i_window(i_window),
       .i_window_en(i_window_en),
       .o_owner_fault(rd_window_fault),
@@ -397,16 +405,30 @@ module cor_mem
   assign o_rd_data_valid = rst_n ? rd_data_valid_r : '0;
 
   // Fault the owner of a refused request or an error response
+  always_comb begin
+    for (int o = 0; o < NUM_OWNERS; o++) begin
+      resp_fault[o] = (b_take && i_m_axi_bresp[1] && (int'(wr_done_owner) == o)) ||
+          (r_take && i_m_axi_rresp[1] && (int'(rd_done_owner) == o));
+    end
+  end
+
+  // Report a window fault ahead of an error response in the same clock
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       o_owner_fault <= '0;
-    end else begin
-      o_owner_fault <= wr_window_fault | rd_window_fault;
-      if (b_take && i_m_axi_bresp[1] && (int'(wr_done_owner) < NUM_OWNERS)) begin
-        o_owner_fault[wr_done_owner] <= 1'b1;
+      for (int o = 0; o < NUM_OWNERS; o++) begin
+        o_owner_fault_cause[o] <= FAULT_NONE;
       end
-      if (r_take && i_m_axi_rresp[1] && (int'(rd_done_owner) < NUM_OWNERS)) begin
-        o_owner_fault[rd_done_owner] <= 1'b1;
+    end else begin
+      o_owner_fault <= wr_window_fault | rd_window_fault | resp_fault;
+      for (int o = 0; o < NUM_OWNERS; o++) begin
+        if (wr_window_fault[o] || rd_window_fault[o]) begin
+          o_owner_fault_cause[o] <= FAULT_WINDOW;
+        end else if (resp_fault[o]) begin
+          o_owner_fault_cause[o] <= FAULT_AXI_RESP;
+        end else begin
+          o_owner_fault_cause[o] <= FAULT_NONE;
+        end
       end
     end
   end
@@ -431,6 +453,13 @@ module cor_mem
   a_client_burst :
   assert property (@(posedge clk) disable iff (!rst_n)
       wq_head_valid && (w_beat_r != '0) |-> data_valid_pad[wq_head.client]);
+
+  // A cause exactly with each owner fault
+  for (genvar o = 0; o < NUM_OWNERS; o++) begin : g_cause
+    a_fault_cause :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        o_owner_fault[o] == (o_owner_fault_cause[o] inside {FAULT_WINDOW, FAULT_AXI_RESP}));
+  end
 
   // Responses only for known IDs
   a_bid_known :

@@ -22,6 +22,7 @@ module cor_mem_port
     output logic [NUM_CLIENTS-1:0] o_req_ready,
     input cor_mem_req_t i_req[NUM_CLIENTS],
     output logic [NUM_CLIENTS-1:0] o_req_fault,
+    output logic [NUM_CLIENTS-1:0] o_req_pass,
 
     // Windows
     input cor_window_t i_window[NUM_OWNERS],
@@ -247,14 +248,19 @@ module cor_mem_port
     end
   end
 
-  // Refusals fault the client and its owner
+  // Report each decision, a refusal faults the client and its owner
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       o_req_fault   <= '0;
+      o_req_pass    <= '0;
       o_owner_fault <= '0;
     end else begin
       o_req_fault   <= '0;
+      o_req_pass    <= '0;
       o_owner_fault <= '0;
+      if (s2_go && s2_ok) begin
+        o_req_pass[s2_client_r] <= 1'b1;
+      end
       if (s2_go && !s2_ok) begin
         o_req_fault[s2_client_r] <= 1'b1;
         if (int'(s2_req_r.owner) < NUM_OWNERS) begin

@@ -220,9 +220,17 @@ module cor_top
   logic [NUM_RD_CLIENTS-1:0] rd_last;
   logic [NUM_RD_CLIENTS-1:0] rd_err;
   logic [NUM_RD_CLIENTS-1:0] rd_req_fault;
+  // Only the window fetch follows each decision on its reads
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_RD_CLIENTS-1:0] rd_req_pass;
+  /* verilator lint_on UNUSEDSIGNAL */
   cor_window_t window[NUM_OWNERS];
   logic [NUM_OWNERS-1:0] window_en;
   logic [NUM_OWNERS-1:0] owner_fault;
+  // The ring's fault cause is not reported
+  /* verilator lint_off UNUSEDSIGNAL */
+  cor_fault_e owner_fault_cause[NUM_OWNERS];
+  /* verilator lint_on UNUSEDSIGNAL */
   // Control registers
   cor_regs u_regs (
       .clk                 (clk),
@@ -418,57 +426,59 @@ module cor_top
 
   // Memory manager
   cor_mem u_mem (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .i_wr_req_valid (wr_req_valid),
-      .o_wr_req_ready (wr_req_ready),
-      .i_wr_req       (wr_req),
-      .i_wr_data_valid(wr_data_valid),
-      .o_wr_data_ready(wr_data_ready),
-      .i_wr_data      (wr_data),
-      .o_wr_resp_valid(wr_resp_valid),
-      .o_wr_resp_err  (wr_resp_err),
-      .o_wr_req_fault (wr_req_fault),
-      .i_rd_req_valid (rd_req_valid),
-      .o_rd_req_ready (rd_req_ready),
-      .i_rd_req       (rd_req),
-      .o_rd_data_valid(rd_data_valid),
-      .o_rd_data      (rd_data),
-      .o_rd_last      (rd_last),
-      .o_rd_err       (rd_err),
-      .o_rd_req_fault (rd_req_fault),
-      .i_window       (window),
-      .i_window_en    (window_en),
-      .o_owner_fault  (owner_fault),
-      .o_m_axi_awvalid(o_m_axi_awvalid),
-      .i_m_axi_awready(i_m_axi_awready),
-      .o_m_axi_awid   (o_m_axi_awid),
-      .o_m_axi_awaddr (o_m_axi_awaddr),
-      .o_m_axi_awlen  (o_m_axi_awlen),
-      .o_m_axi_awsize (o_m_axi_awsize),
-      .o_m_axi_awburst(o_m_axi_awburst),
-      .o_m_axi_wvalid (o_m_axi_wvalid),
-      .i_m_axi_wready (i_m_axi_wready),
-      .o_m_axi_wdata  (o_m_axi_wdata),
-      .o_m_axi_wstrb  (o_m_axi_wstrb),
-      .o_m_axi_wlast  (o_m_axi_wlast),
-      .i_m_axi_bvalid (i_m_axi_bvalid),
-      .o_m_axi_bready (o_m_axi_bready),
-      .i_m_axi_bid    (i_m_axi_bid),
-      .i_m_axi_bresp  (i_m_axi_bresp),
-      .o_m_axi_arvalid(o_m_axi_arvalid),
-      .i_m_axi_arready(i_m_axi_arready),
-      .o_m_axi_arid   (o_m_axi_arid),
-      .o_m_axi_araddr (o_m_axi_araddr),
-      .o_m_axi_arlen  (o_m_axi_arlen),
-      .o_m_axi_arsize (o_m_axi_arsize),
-      .o_m_axi_arburst(o_m_axi_arburst),
-      .i_m_axi_rvalid (i_m_axi_rvalid),
-      .o_m_axi_rready (o_m_axi_rready),
-      .i_m_axi_rid    (i_m_axi_rid),
-      .i_m_axi_rdata  (i_m_axi_rdata),
-      .i_m_axi_rresp  (i_m_axi_rresp),
-      .i_m_axi_rlast  (i_m_axi_rlast)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .i_wr_req_valid     (wr_req_valid),
+      .o_wr_req_ready     (wr_req_ready),
+      .i_wr_req           (wr_req),
+      .i_wr_data_valid    (wr_data_valid),
+      .o_wr_data_ready    (wr_data_ready),
+      .i_wr_data          (wr_data),
+      .o_wr_resp_valid    (wr_resp_valid),
+      .o_wr_resp_err      (wr_resp_err),
+      .o_wr_req_fault     (wr_req_fault),
+      .i_rd_req_valid     (rd_req_valid),
+      .o_rd_req_ready     (rd_req_ready),
+      .i_rd_req           (rd_req),
+      .o_rd_data_valid    (rd_data_valid),
+      .o_rd_data          (rd_data),
+      .o_rd_last          (rd_last),
+      .o_rd_err           (rd_err),
+      .o_rd_req_fault     (rd_req_fault),
+      .o_rd_req_pass      (rd_req_pass),
+      .i_window           (window),
+      .i_window_en        (window_en),
+      .o_owner_fault      (owner_fault),
+      .o_owner_fault_cause(owner_fault_cause),
+      .o_m_axi_awvalid    (o_m_axi_awvalid),
+      .i_m_axi_awready    (i_m_axi_awready),
+      .o_m_axi_awid       (o_m_axi_awid),
+      .o_m_axi_awaddr     (o_m_axi_awaddr),
+      .o_m_axi_awlen      (o_m_axi_awlen),
+      .o_m_axi_awsize     (o_m_axi_awsize),
+      .o_m_axi_awburst    (o_m_axi_awburst),
+      .o_m_axi_wvalid     (o_m_axi_wvalid),
+      .i_m_axi_wready     (i_m_axi_wready),
+      .o_m_axi_wdata      (o_m_axi_wdata),
+      .o_m_axi_wstrb      (o_m_axi_wstrb),
+      .o_m_axi_wlast      (o_m_axi_wlast),
+      .i_m_axi_bvalid     (i_m_axi_bvalid),
+      .o_m_axi_bready     (o_m_axi_bready),
+      .i_m_axi_bid        (i_m_axi_bid),
+      .i_m_axi_bresp      (i_m_axi_bresp),
+      .o_m_axi_arvalid    (o_m_axi_arvalid),
+      .i_m_axi_arready    (i_m_axi_arready),
+      .o_m_axi_arid       (o_m_axi_arid),
+      .o_m_axi_araddr     (o_m_axi_araddr),
+      .o_m_axi_arlen      (o_m_axi_arlen),
+      .o_m_axi_arsize     (o_m_axi_arsize),
+      .o_m_axi_arburst    (o_m_axi_arburst),
+      .i_m_axi_rvalid     (i_m_axi_rvalid),
+      .o_m_axi_rready     (o_m_axi_rready),
+      .i_m_axi_rid        (i_m_axi_rid),
+      .i_m_axi_rdata      (i_m_axi_rdata),
+      .i_m_axi_rresp      (i_m_axi_rresp),
+      .i_m_axi_rlast      (i_m_axi_rlast)
   );
 
   // Detector and integrator
@@ -600,8 +610,7 @@ module cor_top
     assign window[inst] = inst_cfg[inst].window;
     assign window_en[inst] = (inst_state[inst] != INST_IDLE);
     assign inst_fault[inst] = owner_fault[inst] || overrun[inst];
-    assign inst_fault_cause[inst] = overrun[inst] ? FAULT_OVERRUN :
-        (|{wr_req_fault, rd_req_fault}) ? FAULT_WINDOW : FAULT_AXI_RESP;
+    assign inst_fault_cause[inst] = overrun[inst] ? FAULT_OVERRUN : owner_fault_cause[inst];
     assign inst_pinned[inst] = '0;
   end
   assign window[OWNER_RING_IDX] = ring_window;
