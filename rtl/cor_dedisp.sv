@@ -35,6 +35,12 @@ module cor_dedisp
     input logic i_rd_last,
     input logic i_rd_err,
     input logic i_rd_req_fault,
+    input logic i_rd_req_pass,
+
+    // Spectral kurtosis flags
+    output logic o_sk_req_valid,
+    output cor_sk_req_t o_sk_req,
+    input logic [SK_WORD_CHANNELS-1:0] i_sk_flags,
 
     // Drained rows
     output logic o_drain_valid,
@@ -49,11 +55,16 @@ module cor_dedisp
   logic job_valid;
   logic job_ready;
   cor_dedisp_job_t job;
-  logic reading_valid;
-  logic [INST_W-1:0] reading_inst;
-  logic [BLOCK_W-1:0] reading_block;
-  logic reading_stale;
+  logic [NUM_INST-1:0] reading_valid;
+  logic [BLOCK_W-1:0] reading_block[NUM_INST];
 
+  logic beat_en;
+  logic beat_half;
+  logic [WIN_BANK_W-1:0] beat_bank;
+  logic [WIN_DEPTH_W-1:0] beat_addr;
+  logic [FFT_LANES-1:0] beat_lane_en;
+  logic [GROUP_W-1:0] beat_group;
+  logic [AXI_DATA_W-1:0] beat_data;
   logic win_wr_en;
   logic win_wr_half;
   logic [WIN_BANK_W-1:0] win_wr_bank;
@@ -98,9 +109,7 @@ module cor_dedisp
       .o_job_valid(job_valid),
       .o_job(job),
       .i_reading_valid(reading_valid),
-      .i_reading_inst(reading_inst),
       .i_reading_block(reading_block),
-      .i_reading_stale(reading_stale),
       .o_oldest_sample(o_oldest_sample)
   );
 
@@ -124,22 +133,45 @@ module cor_dedisp
       .i_rd_last(i_rd_last),
       .i_rd_err(i_rd_err),
       .i_rd_req_fault(i_rd_req_fault),
-      .o_win_wr_en(win_wr_en),
-      .o_win_wr_half(win_wr_half),
-      .o_win_wr_bank(win_wr_bank),
-      .o_win_wr_addr(win_wr_addr),
-      .o_win_wr_lane_en(win_wr_lane_en),
-      .o_win_wr_data(win_wr_data),
+      .i_rd_req_pass(i_rd_req_pass),
+      .o_win_wr_en(beat_en),
+      .o_win_wr_half(beat_half),
+      .o_win_wr_bank(beat_bank),
+      .o_win_wr_addr(beat_addr),
+      .o_win_wr_lane_en(beat_lane_en),
+      .o_win_wr_group(beat_group),
+      .o_win_wr_data(beat_data),
+      .o_sk_req_valid(o_sk_req_valid),
+      .o_sk_req(o_sk_req),
       .o_task_valid(task_valid),
       .o_task(tasks),
       .o_task_stale(task_stale),
       .o_task_ufrac(task_ufrac),
       .i_half_release(half_release),
       .o_reading_valid(reading_valid),
-      .o_reading_inst(reading_inst),
       .o_reading_block(reading_block),
-      .o_reading_stale(reading_stale),
+      .o_reading_stale(o_fetch_busy),
       .o_fault(fault)
+  );
+
+  // SK zeroing
+  cor_dedisp_sk u_sk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .i_wr_en(beat_en),
+      .i_wr_half(beat_half),
+      .i_wr_bank(beat_bank),
+      .i_wr_addr(beat_addr),
+      .i_wr_lane_en(beat_lane_en),
+      .i_wr_group(beat_group),
+      .i_wr_data(beat_data),
+      .i_sk_flags(i_sk_flags),
+      .o_win_wr_en(win_wr_en),
+      .o_win_wr_half(win_wr_half),
+      .o_win_wr_bank(win_wr_bank),
+      .o_win_wr_addr(win_wr_addr),
+      .o_win_wr_lane_en(win_wr_lane_en),
+      .o_win_wr_data(win_wr_data)
   );
 
   // Window buffer
@@ -205,18 +237,11 @@ module cor_dedisp
       .o_block_done(o_block_done)
   );
 
-  // A killed job still reading its ring holds off the instance's writer
-  always_comb begin
-    for (int i = 0; i < NUM_INST; i++) begin
-      o_fetch_busy[i] = reading_valid && reading_stale && (reading_inst == INST_W'(i));
-    end
-  end
-
 `ifndef SYNTHESIS
-  // Reads go to the owner of the job
+  // Reads go to an instance window, never the ring's
   a_read_owner :
   assert property (@(posedge clk) disable iff (!rst_n)
-      o_rd_req_valid |-> o_rd_req.owner == cor_owner_e'({1'b0, reading_inst}));
+      o_rd_req_valid |-> int'(o_rd_req.owner) < NUM_INST);
 `endif
 
 endmodule

@@ -28,6 +28,7 @@ module cor_dedisp_fetch
     input logic i_rd_last,
     input logic i_rd_err,
     input logic i_rd_req_fault,
+    input logic i_rd_req_pass,
 
     // Window buffer writes
     output logic o_win_wr_en,
@@ -35,7 +36,12 @@ module cor_dedisp_fetch
     output logic [WIN_BANK_W-1:0] o_win_wr_bank,
     output logic [WIN_DEPTH_W-1:0] o_win_wr_addr,
     output logic [FFT_LANES-1:0] o_win_wr_lane_en,
+    output logic [GROUP_W-1:0] o_win_wr_group,
     output logic [AXI_DATA_W-1:0] o_win_wr_data,
+
+    // Flag lookup for each beat
+    output logic o_sk_req_valid,
+    output cor_sk_req_t o_sk_req,
 
     // Loaded halves for the accumulator
     output logic [1:0] o_task_valid,
@@ -44,16 +50,18 @@ module cor_dedisp_fetch
     output logic [1:0][BLOCK_CHANS-1:0][UFRAC_W-1:0] o_task_ufrac,
     input logic [1:0] i_half_release,
 
-    // Job whose reads are not complete
-    output logic o_reading_valid,
-    output logic [INST_W-1:0] o_reading_inst,
-    output logic [BLOCK_W-1:0] o_reading_block,
-    output logic o_reading_stale,
+    // Oldest block of each instance whose reads are not complete
+    output logic [NUM_INST-1:0] o_reading_valid,
+    output logic [ BLOCK_W-1:0] o_reading_block[NUM_INST],
+    output logic [NUM_INST-1:0] o_reading_stale,
     output logic [NUM_INST-1:0] o_fault
 );
 
   localparam int TAG_DEPTH = 16;
   localparam int TAG_PTR_W = $clog2(TAG_DEPTH);
+  localparam int DECIDE_DEPTH = 8;
+  localparam int DECIDE_PTR_W = $clog2(DECIDE_DEPTH);
+  localparam int READ_SLOTS = 3;
   localparam int OUT_W = $clog2(FETCH_MAX_READS + 1);
   localparam int PREP_STAGES = 4;
   localparam int ROW_BYTES_W = CHAN_CNT_W + 4;
@@ -148,9 +156,16 @@ module cor_dedisp_fetch
   cor_mem_req_t req_r;
   logic [OUT_W-1:0] outstanding_r;
   logic [OUT_W-1:0] outstanding_nxt;
-  logic fault_mode_r;
 
-  // Read tags
+  // Tags of reads waiting for the window check
+  tag_t decide_mem_r[DECIDE_DEPTH];
+  logic [DECIDE_PTR_W-1:0] decide_wr_r;
+  logic [DECIDE_PTR_W-1:0] decide_rd_r;
+  logic [DECIDE_PTR_W:0] decide_level_r;
+  tag_t decide_head;
+  logic decide_pop;
+
+  // Tags of issued reads, in data order
   tag_t tag_mem_r[TAG_DEPTH];
   tag_t tag_new;
   tag_t tag_head;
@@ -159,6 +174,20 @@ module cor_dedisp_fetch
   logic [TAG_PTR_W:0] tag_level_r;
   logic [GROUP_W-1:0] beat_group_r;
   logic burst_done;
+  logic read_error;
+  logic [INST_W-1:0] error_inst;
+  logic [INST_W-1:0] refuse_inst;
+  logic [1:0] pend_up;
+  logic [1:0] pend_down_done;
+  logic [SK_LOOKUP_LATENCY-1:0] done_delay_r;
+  logic [SK_LOOKUP_LATENCY-1:0] done_half_r;
+  logic [1:0] pend_down_refuse;
+
+  // Jobs with reads not complete, one per half and the job being issued
+  logic [READ_SLOTS-1:0] slot_valid;
+  logic [READ_SLOTS-1:0] slot_stale;
+  logic [INST_W-1:0] slot_inst[READ_SLOTS];
+  logic [BLOCK_W-1:0] slot_block[READ_SLOTS];
 
   // Beat write stage
   logic [UNIT_W-1:0] beat_unit;
@@ -167,6 +196,10 @@ module cor_dedisp_fetch
   logic [GROUP_W-1:0] beat_pos;
   logic beat_wide;
   logic [REL_TILE_W-1:0] beat_tile;
+  logic [INST_W-1:0] beat_inst;
+  logic [BLOCK_W-1:0] beat_block;
+  logic [1:0] beat_sk_code;
+  logic [BLOCK_W+3:0] beat_stream_tile;
 
   // Job geometry
   assign cblock_count = CBLOCK_W'((32'(job_r.chans) + BLOCK_CHANS - 1) >> BLOCK_CHAN_W);
@@ -176,10 +209,10 @@ module cor_dedisp_fetch
   assign block_groups = (GROUP_W + 1)'(nchan >> 2);
   assign row_bytes = ROW_BYTES_W'(job_r.chans) << 4;
 
-  // Take a new job only when the last one has no read in flight, so every read
-  // in flight belongs to one job and a fault names its instance.
-  assign o_job_ready = (state_r == ST_IDLE) && !job_active_r && (outstanding_r == '0) &&
-      !req_valid_r && !fault_mode_r && (half_state_r[fill_half_r] == HALF_FREE);
+  // Take a new job as soon as the last one has issued its reads and a half is
+  // free, so the new job's first window loads while the last one computes
+  assign o_job_ready = (state_r == ST_IDLE) && !job_active_r &&
+      (half_state_r[fill_half_r] == HALF_FREE);
   assign job_take = i_job_valid && o_job_ready;
 
   // Delay table, active and shadow banks
@@ -237,11 +270,39 @@ module cor_dedisp_fetch
   assign issue_last = req_load && (burst_tiles != 2'd0) &&
       (tile_r + REL_TILE_W'(burst_tiles) - 1'b1 == union_hi_r);
   assign req_load = (state_r == ST_ISSUE) && !job_stale_r && (!req_valid_r || i_rd_req_ready) &&
-      (outstanding_r < OUT_W'(FETCH_MAX_READS)) && (32'(tag_level_r) < TAG_DEPTH);
+      (outstanding_r < OUT_W'(FETCH_MAX_READS)) && (32'(decide_level_r) < DECIDE_DEPTH);
 
   assign tag_new = '{half: fill_half_r, tile: tile_r, group: GROUP_W'(group_r)};
   assign tag_head = tag_mem_r[tag_rd_r];
+  assign decide_head = decide_mem_r[decide_rd_r];
+  assign decide_pop = i_rd_req_pass || i_rd_req_fault;
   assign burst_done = i_rd_data_valid && i_rd_last;
+  assign read_error = i_rd_data_valid && i_rd_err;
+  assign error_inst = task_r[tag_head.half].job.inst;
+  assign refuse_inst = task_r[decide_head.half].job.inst;
+
+  // Count a burst done only once its last beat is written after the flag lookup
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      done_delay_r <= '0;
+    end else begin
+      done_delay_r <= {done_delay_r[SK_LOOKUP_LATENCY-2:0], burst_done};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    done_half_r <= {done_half_r[SK_LOOKUP_LATENCY-2:0], tag_head.half};
+  end
+
+  // Reads of each half, counted from the load into the request register
+  always_comb begin
+    for (int h = 0; h < 2; h++) begin
+      pend_up[h] = req_load && (fill_half_r == 1'(h));
+      pend_down_done[h] = done_delay_r[SK_LOOKUP_LATENCY-1] &&
+          (done_half_r[SK_LOOKUP_LATENCY-1] == 1'(h));
+      pend_down_refuse[h] = i_rd_req_fault && (decide_head.half == 1'(h));
+    end
+  end
 
   // Reads in flight, counted from the burst's load into the request register
   always_comb begin
@@ -276,7 +337,9 @@ module cor_dedisp_fetch
       prep_valid_r <= '0;
       req_valid_r <= 1'b0;
       outstanding_r <= '0;
-      fault_mode_r <= 1'b0;
+      decide_wr_r <= '0;
+      decide_rd_r <= '0;
+      decide_level_r <= '0;
       tag_wr_r <= '0;
       tag_rd_r <= '0;
       tag_level_r <= '0;
@@ -400,45 +463,54 @@ module cor_dedisp_fetch
         req_r.addr <= burst_addr;
         req_r.len <= AXI_LEN_W'(burst_beats - 1'b1);
         req_r.owner <= cor_owner_e'({1'b0, job_r.inst});
-        tag_mem_r[tag_wr_r] <= tag_new;
-        tag_wr_r <= tag_wr_r + 1'b1;
-        pend_r[fill_half_r] <= pend_r[fill_half_r] + 1'b1;
+        decide_mem_r[decide_wr_r] <= tag_new;
+        decide_wr_r <= decide_wr_r + 1'b1;
       end else if (i_rd_req_ready) begin
         req_valid_r <= 1'b0;
+      end
+
+      // Move a checked read to the data order, drop a refused one
+      if (decide_pop) begin
+        decide_rd_r <= decide_rd_r + 1'b1;
+      end
+      if (i_rd_req_pass) begin
+        tag_mem_r[tag_wr_r] <= decide_head;
+        tag_wr_r <= tag_wr_r + 1'b1;
+      end
+      decide_level_r <= decide_level_r + (DECIDE_PTR_W + 1)'(req_load) -
+          (DECIDE_PTR_W + 1)'(decide_pop);
+      for (int h = 0; h < 2; h++) begin
+        pend_r[h] <= pend_r[h] + OUT_W'(pend_up[h]) - OUT_W'(pend_down_done[h]) -
+            OUT_W'(pend_down_refuse[h]);
       end
 
       // Follow the beats of the burst at the tag head
       if (i_rd_data_valid) begin
         beat_group_r <= i_rd_last ? '0 : beat_group_r + 1'b1;
       end
-      if (burst_done && !fault_mode_r) begin
+      if (burst_done) begin
         tag_rd_r <= tag_rd_r + 1'b1;
-        pend_r[tag_head.half] <= pend_r[tag_head.half] - 1'b1 +
-            OUT_W'(req_load && fill_half_r == tag_head.half);
       end
-      tag_level_r <= tag_level_r + (TAG_PTR_W + 1)'(req_load) - (TAG_PTR_W + 1)'(burst_done && !fault_mode_r);
+      tag_level_r <= tag_level_r + (TAG_PTR_W + 1)'(i_rd_req_pass) - (TAG_PTR_W + 1)'(burst_done);
 
-      // A refused burst or an error response ends the job. The refused burst
-      // returns no data and the tags lose track of the beats, so every later
-      // beat is dropped until the count of reads in flight reaches zero.
-      if ((i_rd_data_valid && i_rd_err) || i_rd_req_fault) begin
-        fault_mode_r <= 1'b1;
-        job_stale_r <= 1'b1;
-        o_fault[job_r.inst] <= 1'b1;
+      // Fault the instance of a refused burst or an error response. The
+      // instance's work is then killed, and a job still issuing stops at once.
+      if (read_error) begin
+        o_fault[error_inst] <= 1'b1;
+        if (job_active_r && error_inst == job_r.inst) begin
+          job_stale_r <= 1'b1;
+        end
       end
-      if (fault_mode_r && outstanding_nxt == '0 && !(i_rd_req_fault || (i_rd_data_valid && i_rd_err))) begin
-        fault_mode_r <= 1'b0;
-        tag_rd_r <= '0;
-        tag_wr_r <= '0;
-        tag_level_r <= '0;
-        beat_group_r <= '0;
-        pend_r[0] <= '0;
-        pend_r[1] <= '0;
+      if (i_rd_req_fault) begin
+        o_fault[refuse_inst] <= 1'b1;
+        if (job_active_r && refuse_inst == job_r.inst) begin
+          job_stale_r <= 1'b1;
+        end
       end
 
       // Mark halves loaded and free them on release
       for (int h = 0; h < 2; h++) begin
-        if (half_state_r[h] == HALF_BUSY && issue_done_r[h] && pend_r[h] == '0 && !fault_mode_r) begin
+        if (half_state_r[h] == HALF_BUSY && issue_done_r[h] && pend_r[h] == '0) begin
           half_state_r[h] <= HALF_LOADED;
         end
         if (i_half_release[h]) begin
@@ -466,17 +538,23 @@ module cor_dedisp_fetch
   end
 
   // Write each beat into its unit of every channel whose window holds the tile
-  assign beat_pos   = tag_head.group + beat_group_r;
-  assign beat_wide  = (task_r[tag_head.half].nchan == (BLOCK_CHAN_W + 1)'(BLOCK_CHANS));
+  assign beat_pos = tag_head.group + beat_group_r;
+  assign beat_wide = (task_r[tag_head.half].nchan == (BLOCK_CHAN_W + 1)'(BLOCK_CHANS));
   assign beat_group = beat_wide ? beat_pos : {1'b0, beat_pos[GROUP_W-2:0]};
-  assign beat_tile  = tag_head.tile + ((beat_wide || !beat_pos[GROUP_W-1]) ? '0 : REL_TILE_W'(1));
-  assign beat_unit  = UNIT_W'({job_r.block[1:0], 4'd0} + beat_tile);
+  assign beat_tile = tag_head.tile + ((beat_wide || !beat_pos[GROUP_W-1]) ? '0 : REL_TILE_W'(1));
+  assign beat_inst = task_r[tag_head.half].job.inst;
+  assign beat_block = task_r[tag_head.half].job.block;
+  assign beat_sk_code = task_r[tag_head.half].job.sk_code;
+  assign beat_unit = UNIT_W'({beat_block[1:0], 4'd0} + beat_tile);
+  assign beat_stream_tile = {beat_block, 4'd0} + (BLOCK_W + 4)'(beat_tile);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       o_win_wr_en <= 1'b0;
+      o_sk_req_valid <= 1'b0;
     end else begin
-      o_win_wr_en <= i_rd_data_valid && !fault_mode_r && !i_rd_err;
+      o_win_wr_en <= i_rd_data_valid && !i_rd_err;
+      o_sk_req_valid <= i_rd_data_valid;
     end
   end
 
@@ -484,8 +562,17 @@ module cor_dedisp_fetch
     o_win_wr_half <= tag_head.half;
     o_win_wr_bank <= beat_unit[WIN_BANK_W-1:0];
     o_win_wr_addr <= {beat_group, beat_unit[UNIT_W-1:WIN_BANK_W]};
+    o_win_wr_group <= beat_group;
     o_win_wr_data <= i_rd_data;
     o_win_wr_lane_en <= beat_lane_en;
+  end
+
+  // Look up the flags of the beat's tile, which lies in one SK window of
+  // 16 << sk_code tiles
+  always_ff @(posedge clk) begin
+    o_sk_req.inst   <= beat_inst;
+    o_sk_req.window <= SK_WINDOW_W'(beat_stream_tile >> (4 + 32'(beat_sk_code)));
+    o_sk_req.word   <= SK_WORD_W'(task_r[tag_head.half].cblock);
   end
 
   always_comb begin
@@ -502,10 +589,38 @@ module cor_dedisp_fetch
   assign o_rd_req = req_r;
   assign o_task_stale = task_stale_r;
   assign o_task_ufrac = ufrac_r;
-  assign o_reading_valid = job_active_r || (outstanding_r != '0) || req_valid_r;
-  assign o_reading_inst = job_r.inst;
-  assign o_reading_block = job_r.block;
-  assign o_reading_stale = job_stale_r;
+
+  // Report the oldest live block and any killed job of each instance
+  always_comb begin
+    for (int h = 0; h < 2; h++) begin
+      slot_valid[h] = (half_state_r[h] == HALF_BUSY);
+      slot_stale[h] = task_stale_r[h];
+      slot_inst[h]  = task_r[h].job.inst;
+      slot_block[h] = task_r[h].job.block;
+    end
+    slot_valid[2] = job_active_r;
+    slot_stale[2] = job_stale_r;
+    slot_inst[2]  = job_r.inst;
+    slot_block[2] = job_r.block;
+  end
+
+  always_comb begin
+    for (int i = 0; i < NUM_INST; i++) begin
+      o_reading_valid[i] = 1'b0;
+      o_reading_block[i] = '0;
+      o_reading_stale[i] = 1'b0;
+      for (int k = 0; k < READ_SLOTS; k++) begin
+        if (slot_valid[k] && slot_inst[k] == INST_W'(i)) begin
+          if (slot_stale[k]) begin
+            o_reading_stale[i] = 1'b1;
+          end else if (!o_reading_valid[i] || slot_block[k] < o_reading_block[i]) begin
+            o_reading_valid[i] = 1'b1;
+            o_reading_block[i] = slot_block[k];
+          end
+        end
+      end
+    end
+  end
 
   always_comb begin
     for (int h = 0; h < 2; h++) begin
@@ -526,10 +641,20 @@ module cor_dedisp_fetch
       o_rd_req
   ));
 
-  // Every beat has a tag
+  // Every beat has a tag and every decision a waiting read
   a_beat_tagged :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      i_rd_data_valid && !fault_mode_r |-> tag_level_r != '0);
+  assert property (@(posedge clk) disable iff (!rst_n) i_rd_data_valid |-> tag_level_r != '0);
+  a_decision_tagged :
+  assert property (@(posedge clk) disable iff (!rst_n) decide_pop |-> decide_level_r != '0);
+  a_one_decision :
+  assert property (@(posedge clk) disable iff (!rst_n) !(i_rd_req_pass && i_rd_req_fault));
+
+  // A half's read count never wraps
+  for (genvar h = 0; h < 2; h++) begin : g_pend
+    a_pend_floor :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (pend_down_done[h] || pend_down_refuse[h]) |-> pend_r[h] != '0);
+  end
 
   // Bursts never cross 4 KB
   a_no_page_cross :

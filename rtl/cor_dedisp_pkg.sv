@@ -52,6 +52,7 @@ package cor_dedisp_pkg;
     logic [DMSTEP_W-1:0] dm_step;
     logic [CHAN_CNT_W-1:0] chans;
     logic [NF_W-1:0] nf;
+    logic [1:0] sk_code;
     logic [AXI_ADDR_W-1:0] base;
   } cor_dedisp_job_t;
 

@@ -22,12 +22,10 @@ module cor_dedisp_sched
     output logic o_job_valid,
     output cor_dedisp_job_t o_job,
 
-    // Job whose reads are not complete
-    input logic i_reading_valid,
-    input logic [INST_W-1:0] i_reading_inst,
-    input logic [BLOCK_W-1:0] i_reading_block,
-    input logic i_reading_stale,
-    output logic [TIME_W-1:0] o_oldest_sample[NUM_INST]
+    // Oldest block of each instance whose reads are not complete
+    input  logic [NUM_INST-1:0] i_reading_valid,
+    input  logic [ BLOCK_W-1:0] i_reading_block[NUM_INST],
+    output logic [  TIME_W-1:0] o_oldest_sample[NUM_INST]
 );
 
   localparam int J_W = 6;
@@ -52,6 +50,7 @@ module cor_dedisp_sched
   logic [DM0_W-1:0] dm0_r[NUM_INST];
   logic [DMSTEP_W-1:0] step_r[NUM_INST];
   logic [NF_W-1:0] nf_r[NUM_INST];
+  logic [1:0] sk_code_r[NUM_INST];
   logic [AXI_ADDR_W-1:0] base_r[NUM_INST];
   logic [CHAN_CNT_W-1:0] chans_r[NUM_INST];
   logic [SPAN_W-1:0] span_r[NUM_INST];
@@ -146,6 +145,7 @@ module cor_dedisp_sched
     assign work_small = (WORK_W'(quot_r[i]) << 7) > work_fetch ? (WORK_W'(quot_r[i]) << 7) : work_fetch;
     assign config_moved = (ndm_r[i] != i_inst_cfg[i].ndm) || (dm0_r[i] != i_inst_cfg[i].dm0) ||
         (step_r[i] != i_inst_cfg[i].dm_step) || (nf_r[i] != i_inst_cfg[i].nf) ||
+        (sk_code_r[i] != i_inst_cfg[i].sk_code) ||
         (base_r[i] != i_inst_cfg[i].window.base) || (chans_r[i] != inst_chans(
         i_mode, i_inst_cfg[i].nf
     ));
@@ -168,6 +168,7 @@ module cor_dedisp_sched
             dm0_r[i] <= i_inst_cfg[i].dm0;
             step_r[i] <= i_inst_cfg[i].dm_step;
             nf_r[i] <= i_inst_cfg[i].nf;
+            sk_code_r[i] <= i_inst_cfg[i].sk_code;
             base_r[i] <= i_inst_cfg[i].window.base;
             chans_r[i] <= inst_chans(i_mode, i_inst_cfg[i].nf);
             prep_r[i] <= PREP_SPAN;
@@ -393,6 +394,7 @@ module cor_dedisp_sched
       job_r.dm_step <= step_r[grant_inst];
       job_r.chans <= chans_r[grant_inst];
       job_r.nf <= nf_r[grant_inst];
+      job_r.sk_code <= sk_code_r[grant_inst];
       job_r.base <= base_r[grant_inst];
     end
   end
@@ -403,8 +405,8 @@ module cor_dedisp_sched
   // Oldest block whose reads have not completed
   always_ff @(posedge clk) begin
     for (int i = 0; i < NUM_INST; i++) begin
-      if (i_reading_valid && !i_reading_stale && i_reading_inst == INST_W'(i)) begin
-        o_oldest_sample[i] <= {i_reading_block, 8'd0};
+      if (i_reading_valid[i]) begin
+        o_oldest_sample[i] <= {i_reading_block[i], 8'd0};
       end else if (job_valid_r && job_r.inst == INST_W'(i)) begin
         o_oldest_sample[i] <= {job_r.block, 8'd0};
       end else begin

@@ -539,6 +539,16 @@ module cor_top
     );
   end
 
+  // SK flag lookup, waiting for the normalizer. Flags read 0 until the
+  // normalizers drive them, and the requests have no reader yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic sk_req_valid;
+  cor_sk_req_t sk_req;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [SK_WORD_CHANNELS-1:0] sk_flags;
+
+  assign sk_flags = '0;
+
   // Dedispersion engine
   cor_dedisp u_dedisp (
       .clk             (clk),
@@ -561,6 +571,10 @@ module cor_top
       .i_rd_last       (rd_last[RD_FETCH]),
       .i_rd_err        (rd_err[RD_FETCH]),
       .i_rd_req_fault  (rd_req_fault[RD_FETCH]),
+      .i_rd_req_pass   (rd_req_pass[RD_FETCH]),
+      .o_sk_req_valid  (sk_req_valid),
+      .o_sk_req        (sk_req),
+      .i_sk_flags      (sk_flags),
       .o_drain_valid   (drain_valid),
       .i_drain_ready   (drain_ready),
       .o_drain         (drain),

@@ -37,13 +37,18 @@ def delays(inst, table):
     return (bottom[:, None] * fraction[None, :] + (1 << 23)) >> 24
 
 
-def dedispersed(ring, delay, block):
-    """S(d, t) for the 256 samples of a block, summed channel by channel."""
+def dedispersed(ring, delay, block, flags, nsk):
+    """S(d, t) for the 256 samples of a block, summed channel by channel.
+
+    A sample reads as 0 where its channel is flagged in its SK window of nsk
+    samples, the flags being kept for the last 64 windows.
+    """
     times = 256 * block + np.arange(256)
     total = np.zeros((delay.shape[0], 256), dtype=np.int64)
     for channel in range(ring.shape[0]):
         index = times[None, :] + delay[:, channel][:, None]
-        total += ring[channel][index % RING_SAMPLES]
+        kept = ~flags[(index // nsk) % flags.shape[0], channel]
+        total += ring[channel][index % RING_SAMPLES] * kept
     return total
 
 
@@ -128,7 +133,17 @@ def main():
                   f"{inst['delay_exact']}")
             failures += 1
         jobs = expected_jobs(inst)
-        sums = {block: dedispersed(ring, delay, block) for block in range(inst["blocks"])}
+        flags = np.load(outdir / f"sk{index}.npy")
+        nsk = 256 << inst["sk_code"]
+        sums = {block: dedispersed(ring, delay, block, flags, nsk) for block in range(inst["blocks"])}
+        unflagged = np.zeros_like(flags)
+        zeroed = sum(int((sums[block] != dedispersed(ring, delay, block, unflagged, nsk)).sum())
+                     for block in range(min(inst["blocks"], 2)))
+        print(f"check: instance {index}: SK window {nsk}, {int(flags.sum())} window channels "
+              f"flagged, {zeroed} sums of the first blocks changed by the flags")
+        if flags.any() and zeroed == 0:
+            print(f"check: instance {index}: the flags change no sum, so the zeroing is not tested")
+            failures += 1
         inst_grants = grants.get(index, [[]])
         inst_drains = drains.get(index, [[]])
         print(f"check: instance {index}: {len(jobs)} jobs expected per stream, "

@@ -37,6 +37,12 @@ def engine_load(inst, channels):
 # Largest bottom delay the admission accepts, just below 4,096 samples
 DM_TOP = (1 << 20) - 1
 
+# SK flags: windows kept, channels per lookup word, share of flagged entries
+SK_WINDOWS = 64
+SK_WORD_CHANNELS = 32
+SK_WORDS = MAX_CHANNELS // SK_WORD_CHANNELS
+SK_FLAG_SHARE = 0.15
+
 # Drain ready percentage of each seed, 70 unless listed
 DRAIN_PERCENT = {15: 15, 16: 8, 18: 8}
 
@@ -160,6 +166,26 @@ def delay_table(channels, random_table, rng, full_scale=()):
     return table
 
 
+def sk_flags(rng, channels):
+    """SK window code and flags of one instance, indexed by window mod 64 and channel."""
+    if rng.random() < 0.3:
+        return 0, np.zeros((SK_WINDOWS, channels), dtype=bool)
+    code = int(rng.integers(0, 3))
+    flags = rng.random((SK_WINDOWS, channels)) < SK_FLAG_SHARE
+    # Flag one channel in each of the first windows, so the first blocks always meet a flag
+    flags[np.arange(4), rng.integers(0, channels, size=4)] = True
+    return code, flags
+
+
+def sk_words(flags):
+    """Lookup words of one instance, 32 channels each, window by window."""
+    words = np.zeros((SK_WINDOWS, SK_WORDS), dtype=np.int64)
+    for channel in range(flags.shape[1]):
+        words[:, channel // SK_WORD_CHANNELS] |= flags[:, channel].astype(np.int64) << (
+            channel % SK_WORD_CHANNELS)
+    return words
+
+
 def ring_beats(samples):
     """Ring beats of one instance: tile row r, group q holds channels 4q..4q+3."""
     channels = samples.shape[0]
@@ -186,9 +212,13 @@ def main():
     lines = [f"{MODES[mode]} 100 80 {DRAIN_PERCENT.get(seed, 70)} {reset_grant}"]
     hex_lines = []
     rings = {}
+    # A separate generator keeps the other draws of each seed as they were
+    sk_rng = np.random.default_rng(7000 + seed)
+    sk_lines = []
     for index in range(NUM_INST):
         if index not in instances:
-            lines.append("0 1 0 0 1 0 0 0 0 0 0 0 0")
+            lines.append("0 1 0 0 1 0 0 0 0 0 0 0 0 0")
+            sk_lines += ["00000000"] * (SK_WINDOWS * SK_WORDS)
             continue
         inst = instances[index]
         channels = mode // inst["nf"]
@@ -198,10 +228,13 @@ def main():
         bottom = inst["dm0"] + np.arange(inst["ndm"], dtype=np.int64) * inst["step"]
         fraction = table[np.arange(channels) * inst["nf"] + inst["nf"] // 2]
         inst["delay_exact"] = int(((bottom.max() * fraction.max()) + (1 << 23)) >> 24)
+        inst["sk_code"], flags = sk_flags(sk_rng, channels)
+        np.save(outdir / f"sk{index}.npy", flags)
+        sk_lines += [f"{word:08x}" for word in sk_words(flags).reshape(-1)]
         lines.append(" ".join(str(value) for value in (
             1, inst["ndm"], inst["dm0"], inst["step"], inst["nf"], inst["blocks"], inst["dmax"],
             inst["load"], inst["period"], inst["restart"], inst["fault"], inst["delay_exact"],
-            inst["queued"])))
+            inst["queued"], inst["sk_code"])))
         samples = rng.integers(-128, 128, size=(channels, RING_SAMPLES), dtype=np.int64)
         rings[index] = samples
         np.save(outdir / f"ring{index}.npy", samples.astype(np.int8))
@@ -210,11 +243,13 @@ def main():
             hex_lines.append(bytes(beat[::-1]).hex())
         print(f"gen: instance {index}: C {channels}, N_DM {inst['ndm']}, DM0 {inst['dm0']}, "
               f"step {inst['step']}, D_max {inst['dmax']} (largest delay {inst['delay_exact']}), "
-              f"load {inst['load']}")
+              f"load {inst['load']}, SK window {256 << inst['sk_code']}, "
+              f"{int(flags.sum())} of {flags.size} window channels flagged")
 
     (outdir / "config.txt").write_text("\n".join(lines) + "\n")
     (outdir / "delay.hex").write_text("\n".join(f"{value:04x}" for value in table) + "\n")
     (outdir / "ring.hex").write_text("\n".join(hex_lines) + "\n")
+    (outdir / "sk.hex").write_text("\n".join(sk_lines) + "\n")
     np.save(outdir / "delay.npy", table)
     (outdir / "scenario.json").write_text(json.dumps({"mode": mode, "instances": instances,
                                                       "reset_grant": reset_grant}))

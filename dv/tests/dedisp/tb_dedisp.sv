@@ -30,11 +30,16 @@ module tb_dedisp;
   logic rd_last;
   logic rd_err;
   logic rd_req_fault;
+  logic rd_req_pass;
   logic drain_valid;
   logic drain_ready;
   cor_drain_beat_t drain;
   logic [NUM_INST-1:0] block_done;
   logic [NUM_INST-1:0] fetch_busy;
+  logic sk_req_valid;
+  cor_sk_req_t sk_req;
+  logic [SK_WORD_CHANNELS-1:0] sk_flags;
+  logic [SK_WORD_CHANNELS-1:0] sk_lookup_r;
   logic [DRAIN_LANES-1:0][ACC_W-1:0] drain_sums;
 
   cor_dedisp dut (
@@ -58,6 +63,10 @@ module tb_dedisp;
       .i_rd_last(rd_last),
       .i_rd_err(rd_err),
       .i_rd_req_fault(rd_req_fault),
+      .i_rd_req_pass(rd_req_pass),
+      .o_sk_req_valid(sk_req_valid),
+      .o_sk_req(sk_req),
+      .i_sk_flags(sk_flags),
       .o_drain_valid(drain_valid),
       .i_drain_ready(drain_ready),
       .o_drain(drain),
@@ -93,6 +102,8 @@ module tb_dedisp;
   int fault_grant[NUM_INST];
   int delay_exact[NUM_INST];
   int queued_job[NUM_INST];
+  int sk_code[NUM_INST];
+  int sk_requests;
   longint fault_at[NUM_INST];
   int faulted[NUM_INST];
   int busy_clocks[NUM_INST];
@@ -100,6 +111,7 @@ module tb_dedisp;
   int grants_total;
   logic [UFRAC_W-1:0] delay_table[MAX_CHANNELS];
   logic [AXI_DATA_W-1:0] mem[NUM_INST*BEATS_PER_INST];
+  logic [SK_WORD_CHANNELS-1:0] sk_table[NUM_INST*SK_WINDOWS*(MAX_CHANNELS/SK_WORD_CHANNELS)];
 
   // Run state
   cor_tb_rng rng;
@@ -120,6 +132,8 @@ module tb_dedisp;
   int ring_tick[NUM_INST];
   longint first_grant;
   longint last_done;
+  longint inst_first_grant[NUM_INST];
+  longint inst_last_done[NUM_INST];
   int errors = 0;
   // Read responder: bursts wait out the latency, then return one beat a clock
   longint pend_due[$];
@@ -129,7 +143,11 @@ module tb_dedisp;
   int beat_index;
   int err_owner;
   int refuse_owner;
-  longint refuse_due;
+  bit refuse_taken;
+  longint decide_due[$];
+  bit decide_refuse[$];
+  int decide_owner[$];
+  longint decide_last;
   function automatic void read_config();
     int file;
     int fields;
@@ -143,7 +161,7 @@ module tb_dedisp;
     for (int i = 0; i < NUM_INST; i++) begin
       fields = $fscanf(
           file,
-          "%d %d %d %d %d %d %d %d %d %d %d %d %d",
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d",
           active[i],
           ndm[i],
           dm0[i],
@@ -156,9 +174,10 @@ module tb_dedisp;
           restart_grant[i],
           fault_grant[i],
           delay_exact[i],
-          queued_job[i]
+          queued_job[i],
+          sk_code[i]
       );
-      if (fields != 13) $fatal(1, "bad config line for instance %0d", i);
+      if (fields != 14) $fatal(1, "bad config line for instance %0d", i);
     end
     $fclose(file);
   endfunction
@@ -170,6 +189,7 @@ module tb_dedisp;
     read_config();
     $readmemh({outdir, "/delay.hex"}, delay_table);
     $readmemh({outdir, "/ring.hex"}, mem);
+    $readmemh({outdir, "/sk.hex"}, sk_table);
     drain_file = $fopen({outdir, "/drain.txt"}, "w");
     grant_file = $fopen({outdir, "/grants.txt"}, "w");
     $display("tb_dedisp: mode %0d, latency %0d, ready %0d%%, drain ready %0d%%", mode_code,
@@ -220,6 +240,7 @@ module tb_dedisp;
         inst_cfg[i].dm_step <= DMSTEP_W'(dm_step[i]);
         inst_cfg[i].nf <= NF_W'(nf[i]);
         inst_cfg[i].nt <= NT_W'(1);
+        inst_cfg[i].sk_code <= 2'(sk_code[i]);
         inst_cfg[i].window.base <= AXI_ADDR_W'(i) << INST_ADDR_SHIFT;
         inst_cfg[i].window.size <= AXI_ADDR_W'(1) << INST_ADDR_SHIFT;
         inst_load[i] <= LOAD_W'(load[i]);
@@ -323,9 +344,14 @@ module tb_dedisp;
       rd_last <= 1'b0;
       rd_err <= 1'b0;
       rd_req_fault <= 1'b0;
+      rd_req_pass <= 1'b0;
       err_owner <= 0;
       refuse_owner <= 0;
-      refuse_due <= -1;
+      refuse_taken = 0;
+      decide_last  = 0;
+      decide_due.delete();
+      decide_refuse.delete();
+      decide_owner.delete();
       beat_index = 0;
       pend_due.delete();
       pend_beat.delete();
@@ -336,6 +362,7 @@ module tb_dedisp;
       if (rd_req_valid && rd_req_ready) begin
         int unsigned inst;
         int unsigned beat;
+        longint due;
         inst = 32'(rd_req.addr >> INST_ADDR_SHIFT);
         beat = 32'(rd_req.addr[INST_ADDR_SHIFT-1:6]);
         if (inst >= NUM_INST || rd_req.owner != cor_owner_e'(inst)) begin
@@ -351,12 +378,19 @@ module tb_dedisp;
           errors <= errors + 1;
         end
 
-        // A refused burst is taken and answered by a fault pulse, with no data
+        // Decide each burst 1 to 3 clocks after it is taken, in order. A
+        // refused burst is answered by a fault pulse, with no data.
+        due = cycle + longint'(rng.range(1, 3));
+        if (due <= decide_last) due = decide_last + 1;
+        decide_last = due;
+        decide_due.push_back(due);
+        decide_owner.push_back(int'(inst));
         if (fault_grant[inst] < 0 && fault_at[inst] >= 0 && cycle >= fault_at[inst] &&
-            faulted[inst] == 0 && refuse_due < 0) begin
-          refuse_due   <= cycle + 2;
-          refuse_owner <= int'(inst);
+            faulted[inst] == 0 && !refuse_taken) begin
+          refuse_taken = 1;
+          decide_refuse.push_back(1'b1);
         end else begin
+          decide_refuse.push_back(1'b0);
           pend_due.push_back(cycle + latency + rng.range(0, 8));
           pend_beat.push_back(int'(inst) * BEATS_PER_INST + int'(beat));
           pend_len.push_back(int'(rd_req.len) + 1);
@@ -366,7 +400,16 @@ module tb_dedisp;
       rd_data_valid <= 1'b0;
       rd_last <= 1'b0;
       rd_err <= 1'b0;
-      rd_req_fault <= (cycle == refuse_due);
+      rd_req_fault <= 1'b0;
+      rd_req_pass <= 1'b0;
+      if (decide_due.size() > 0 && decide_due[0] == cycle) begin
+        rd_req_fault <= decide_refuse[0];
+        rd_req_pass  <= !decide_refuse[0];
+        refuse_owner <= decide_owner[0];
+        void'(decide_due.pop_front());
+        void'(decide_refuse.pop_front());
+        void'(decide_owner.pop_front());
+      end
       if (pend_due.size() > 0 && pend_due[0] <= cycle) begin
         rd_data_valid <= 1'b1;
         err_owner <= pend_owner[0];
@@ -389,6 +432,30 @@ module tb_dedisp;
     end
   end
 
+  // SK flag source: the table entry of each request, two clocks later
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sk_lookup_r <= '0;
+      sk_flags <= '0;
+      sk_requests <= 0;
+    end else begin
+      sk_lookup_r <= '0;
+      if (sk_req_valid) begin
+        if (active[sk_req.inst] == 0 || 32'(sk_req.word) * SK_WORD_CHANNELS >= int'(mode_channels(
+                chan_active.mode
+            )) / nf[sk_req.inst]) begin
+          $error("flag lookup for instance %0d word %0d, which has no such channels", sk_req.inst,
+                 sk_req.word);
+          errors <= errors + 1;
+        end
+        sk_lookup_r <= sk_table[(int'(sk_req.inst)*SK_WINDOWS+int'(sk_req.window))*
+            (MAX_CHANNELS/SK_WORD_CHANNELS)+int'(sk_req.word)];
+        sk_requests <= sk_requests + 1;
+      end
+      sk_flags <= sk_lookup_r;
+    end
+  end
+
   // Record drained rows, grants and block ends
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -406,6 +473,8 @@ module tb_dedisp;
         jobs_queued[i] <= 0;
         job_beats[i] <= 0;
         fault_marked[i] <= 0;
+        inst_first_grant[i] <= -1;
+        inst_last_done[i] <= -1;
       end
     end else begin
       // Mark restarts and faults in the clock the engine sees them, ahead of
@@ -480,6 +549,7 @@ module tb_dedisp;
                   dut.u_fetch.i_job.last_of_block, dut.u_sched.credit_r[inst]);
         grant_count[inst]++;
         if (first_grant < 0) first_grant <= cycle;
+        if (inst_first_grant[inst] < 0) inst_first_grant[inst] <= cycle;
         if (restart_grant[inst] > 0 && grant_count[inst] == restart_grant[inst] && restarted[inst] == 0) begin
           restart_at[inst] <= cycle + 40;
         end
@@ -499,6 +569,7 @@ module tb_dedisp;
         end else if (block_done[i]) begin
           done_count[i] <= done_count[i] + 1;
           last_done <= cycle;
+          inst_last_done[i] <= cycle;
           $display("tb_dedisp: instance %0d block done (%0d) at cycle %0d", i, done_count[i] + 1,
                    cycle);
         end
@@ -538,8 +609,17 @@ module tb_dedisp;
     end
     $display("tb_dedisp: engine clocks from first grant to last block %0d",
              last_done - first_grant);
+    for (int i = 0; i < NUM_INST; i++) begin
+      if (done_count[i] > 0 && inst_first_grant[i] >= 0) begin
+        $display(
+            "tb_dedisp: instance %0d, %0d blocks, %0.1f engine clocks per block from its first grant",
+            i, done_count[i],
+            real'(inst_last_done[i] - inst_first_grant[i]) / real'(done_count[i]));
+      end
+    end
     $display("tb_dedisp: %0d grants, %0d with more than one ready instance", grants_total,
              contended_grants);
+    $display("tb_dedisp: %0d flag lookups", sk_requests);
     $display("tb_dedisp: %0d stale beats drained, %0d queued jobs dropped", stale_beats,
              queue_drops);
     for (int i = 0; i < NUM_INST; i++) begin
@@ -558,9 +638,12 @@ module tb_dedisp;
     $finish;
   end
 
-  // Fetch busy only after a restart while a killed job reads
-  a_fetch_busy_restarted :
-  assert property (@(posedge clk) disable iff (!rst_n) fetch_busy != '0 |-> dut.reading_stale);
+  // Fetch busy only for an instance that was restarted, faulted or stopped
+  for (genvar i = 0; i < NUM_INST; i++) begin : g_busy
+    a_fetch_busy_restarted :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fetch_busy[i] |-> restarted[i] != 0 || faulted[i] != 0 || inst_state[i] != INST_RUNNING);
+  end
 
   // Outputs stay quiet in reset and in the first clock after it
   a_quiet_after_reset :
