@@ -62,12 +62,12 @@ fix that the design meets only in part is listed in the known issues.
        of nearly equal size, channel blocks are 32 channels fetched in 8-beat
        bursts, and the next job is chosen one channel block early so that its
        first window loads during the current job.
-     - Partly fixed. ``top_search_rate`` runs the review's N_DM = 14 case at
-       97% load and N_DM = 1 at C = 16, and ``dedisp`` seed 4 runs the
-       fetch-heavy case (N_DM = 1, a delay of 4,095, C = 16). That case takes
-       1,381 engine clocks per block against 1,228 charged by admission,
-       because a new job waits one memory latency for the previous job's reads
-       (known issue).
+     - Fixed for C of 16 and 32. ``top_search_rate`` runs the review's
+       N_DM = 14 case at 97% load and N_DM = 1 at C = 16, and ``dedisp``
+       seeds 4 and 13 check the fetch-heavy case (N_DM = 1, a delay of
+       4,095, C = 16) at 1,063 and 1,028 engine clocks per block against
+       1,228 charged by admission. ``dedisp`` seed 19 shows a fetch-bound
+       job of 128 channels 0.6% over its charge (known issue).
    * - 5
      - The pin walk read segment P's sequence number, the writer chose P as its
        next segment in the following clock from a bitmap where P was still

@@ -727,9 +727,10 @@ ever read and written in one clock.
 Scheduler
 ~~~~~~~~~
 
-The engine runs one job at a time and decides the next job one channel block
-before the current job ends. It serves the running instances by deficit
-round-robin on credits.
+The engine computes one job at a time. It decides the next job as soon as the
+current job has issued the reads of its last channel block, so the next job's
+first window loads while the current job computes. The engine serves the
+running instances by deficit round-robin on credits.
 
 * Every running instance has a signed credit in engine clocks, which is 0 when
   its stream starts or restarts. It gains ``LOAD`` x 2^-24 engine clocks per
@@ -1039,7 +1040,9 @@ ID    Client                     Direction  Window  Bursts
 1..4  filterbank writer of       write      own     row tile pieces
       instance 0 to 3
 5     boxcar record write-back   write      own     record pieces
-8     window fetch               read       own     8 beats
+8     window fetch               read       own     8 beats, or up to 16 of
+                                                consecutive row tiles when
+                                                C is 16 or 32
 9     boxcar record prefetch     read       own     record pieces
 10    dump reader                read       ring    segment pieces
 ====  =========================  =========  ======  =============================

@@ -27,9 +27,18 @@ Design shortfalls
 
 * The last sample of a stream is never emitted by the detector, because it
   passes sample t on only during the first frame of sample t + 1.
-* The fetch-heavy case N_DM = 1 (a delay of 4,095 samples, C = 16) takes 1,381
-  engine clocks per block, 12% over the 1,228 that admission charges, because
-  a new job waits one memory latency for the previous job's reads.
+* A fetch-bound job of more than 32 channels can take slightly longer than
+  admission charges. Its 12 reads of 8 beats take about 110 clocks each at
+  100 clocks of memory latency (the latency, the 8 beats and the request
+  pipeline), so the fetch sustains about 0.87 beats per clock, while the
+  charge of 9 clocks per row tile of 32 channels assumes 0.89. In ``dedisp``
+  seed 19 (N_DM = 1, C = 128, a random delay table, largest delay 4,009) the
+  engine takes 9,884 clocks per block from the first grant against 9,828
+  charged. Instances of 16 or 32 channels fetch up to 16 beats a burst and
+  are not affected. In ``dedisp`` seeds 4 and 13 the fetch-heavy case
+  (N_DM = 1, a delay of 4,095, C = 16) takes 1,063 and 1,028 engine clocks
+  per block against the 1,228 charged, which the test checks. It took 1,381
+  and 1,365 before the next job's fetch overlapped the current job.
 * The boxcar stage takes about 25 clocks per DM trial (16 data beats and
   9 record clocks), 64% of the planned 16 samples per clock, so very small
   jobs can hold the engine back.

@@ -94,16 +94,19 @@ Unit tests
      - normalizer
      - 1, 2
    * - ``dedisp``
-     - Delays and dedispersed sums bit-exact from the ring contents, jobs of
-       nearly equal size, random fetch stalls of odd and even length with no
-       accumulator half read and written in one clock, lane-op throughput.
-       Seed 4 runs the fetch-heavy case (N_DM = 1, a delay of 4,095, C = 16)
-       against its admission charge, seed 10 the bounded-wait assertion with
-       saved credit, seed 14 the largest bottom delay with delay entries of
-       65,535, seed 15 a restart during a drain and seed 16 a read error
-       while an earlier job drains.
-     - engine, review finding 4, second-review cases 1, 4 and 6
-     - 1 to 16
+     - Delays and dedispersed sums bit-exact from the ring contents, with
+       samples of SK-flagged windows read as 0 from a flag source in the
+       testbench, jobs of nearly equal size, random fetch stalls of odd and
+       even length with no accumulator half read and written in one clock,
+       read decisions 1 to 3 clocks after the request, lane-op throughput.
+       Seeds 4 and 13 check the fetch-heavy case (N_DM = 1, a delay of 4,095,
+       C = 16) against its admission charge, seed 19 prints the same case at
+       C = 128, seed 10 runs the bounded-wait assertion with saved credit,
+       seed 14 the largest bottom delay with delay entries of 65,535, seed 15
+       a restart during a drain and seed 16 a read error while an earlier job
+       drains.
+     - engine, SK zeroing, review finding 4, second-review cases 1, 4 and 6
+     - 1 to 19
    * - ``boxcar``
      - Peaks, stale-row markers and records against the integer model of the
        boxcar stage, with pulses injected into the drain beats. Seeds 1 to 4

@@ -62,6 +62,9 @@ module cor_dedisp_fetch
   localparam int DECIDE_DEPTH = 8;
   localparam int DECIDE_PTR_W = $clog2(DECIDE_DEPTH);
   localparam int READ_SLOTS = 3;
+  localparam int RUN_BEATS = 16;
+  localparam int RUN_W = $clog2(RUN_BEATS + 1);
+  localparam int RUN_TILES_W = 3;
   localparam int OUT_W = $clog2(FETCH_MAX_READS + 1);
   localparam int PREP_STAGES = 4;
   localparam int ROW_BYTES_W = CHAN_CNT_W + 4;
@@ -140,16 +143,20 @@ module cor_dedisp_fetch
   logic [ROW_ADDR_W-1:0] row_addr_r;
   logic [ROW_BYTES_W-1:0] row_bytes;
   logic [AXI_ADDR_W-1:0] cblock_base_r;
-  logic [GROUP_W:0] group_r;
-  logic [GROUP_W:0] block_groups;
+  logic [GROUP_W-1:0] group_r;
+  logic narrow;
+  logic merge_ok;
+  logic [REL_TILE_W:0] tiles_left;
+  logic [REL_TILE_W:0] tiles_to_wrap;
+  logic [RUN_TILES_W-1:0] run_tiles;
+  logic [RUN_W-1:0] run_beats;
   logic [AXI_ADDR_W-1:0] burst_addr;
   logic [11:6] burst_page;
   logic [PAGE_BEATS_W-1:0] page_beats;
-  logic [GROUP_W:0] burst_beats;
-  logic [GROUP_W:0] burst_span;
-  logic [GROUP_W:0] burst_end;
-  logic [1:0] burst_tiles;
-  logic pair_ok;
+  logic [RUN_W-1:0] burst_beats;
+  logic [RUN_W-1:0] burst_span;
+  logic [RUN_W-1:0] burst_end;
+  logic [RUN_TILES_W-1:0] burst_tiles;
   logic issue_last;
   logic req_load;
   logic req_valid_r;
@@ -172,7 +179,7 @@ module cor_dedisp_fetch
   logic [TAG_PTR_W-1:0] tag_wr_r;
   logic [TAG_PTR_W-1:0] tag_rd_r;
   logic [TAG_PTR_W:0] tag_level_r;
-  logic [GROUP_W-1:0] beat_group_r;
+  logic [RUN_W-2:0] beat_count_r;
   logic burst_done;
   logic read_error;
   logic [INST_W-1:0] error_inst;
@@ -193,7 +200,7 @@ module cor_dedisp_fetch
   logic [UNIT_W-1:0] beat_unit;
   logic [FFT_LANES-1:0] beat_lane_en;
   logic [GROUP_W-1:0] beat_group;
-  logic [GROUP_W-1:0] beat_pos;
+  logic [RUN_W-1:0] beat_pos;
   logic beat_wide;
   logic [REL_TILE_W-1:0] beat_tile;
   logic [INST_W-1:0] beat_inst;
@@ -206,7 +213,6 @@ module cor_dedisp_fetch
   assign last_cblock = (cblock_r == cblock_count - 1'b1);
   assign nchan = ((32'(job_r.chans) - 32'(cblock_r) * BLOCK_CHANS) >= BLOCK_CHANS) ?
       (BLOCK_CHAN_W + 1)'(BLOCK_CHANS) : (BLOCK_CHAN_W + 1)'(BLOCK_CHANS / 2);
-  assign block_groups = (GROUP_W + 1)'(nchan >> 2);
   assign row_bytes = ROW_BYTES_W'(job_r.chans) << 4;
 
   // Take a new job as soon as the last one has issued its reads and a half is
@@ -258,21 +264,39 @@ module cor_dedisp_fetch
   assign burst_page = cblock_base_r[11:6] + row_addr_r[11:6] + 6'(group_r);
   assign page_beats = PAGE_BEATS_W'(64 - 32'(burst_page));
 
-  // With 16 channels a tile row is 4 beats and the next row follows it, so one
-  // burst covers two rows and 12 reads still keep 96 beats in flight.
-  assign pair_ok = (job_r.chans == CHAN_CNT_W'(BLOCK_CHANS / 2)) && (group_r == '0) &&
-      (tile_r != union_hi_r) && (ring_row_r != REL_TILE_W'(RING_TILES - 1));
-  assign burst_span = pair_ok ? (GROUP_W + 1)'(BLOCK_GROUPS) : block_groups - group_r;
-  assign burst_beats = (32'(page_beats) < 32'(burst_span)) ? (GROUP_W + 1)'(page_beats) : burst_span;
-  assign burst_end = group_r + burst_beats;
-  assign burst_tiles = (burst_end == (GROUP_W + 1)'(BLOCK_GROUPS) && block_groups != burst_end) ? 2'd2 :
-      (burst_end == block_groups) ? 2'd1 : 2'd0;
-  assign issue_last = req_load && (burst_tiles != 2'd0) &&
+  // With 16 or 32 channels the channel block is the whole tile row and the
+  // next row follows it in memory. One burst then covers up to 16 beats of
+  // consecutive rows, so 12 reads keep 192 beats in flight and a one-trial
+  // instance is not held back by the memory latency.
+  assign narrow = (nchan != (BLOCK_CHAN_W + 1)'(BLOCK_CHANS));
+  assign merge_ok = (32'(job_r.chans) == 32'(nchan));
+  assign tiles_left = (REL_TILE_W + 1)'(union_hi_r - tile_r) + 1'b1;
+  assign tiles_to_wrap = (REL_TILE_W + 1)'(RING_TILES) - (REL_TILE_W + 1)'(ring_row_r);
+
+  always_comb begin
+    run_tiles = RUN_TILES_W'(1);
+    if (merge_ok) begin
+      run_tiles = narrow ? RUN_TILES_W'(RUN_BEATS / 4) : RUN_TILES_W'(RUN_BEATS / 8);
+    end
+    if (32'(tiles_left) < 32'(run_tiles)) begin
+      run_tiles = RUN_TILES_W'(tiles_left);
+    end
+    if (32'(tiles_to_wrap) < 32'(run_tiles)) begin
+      run_tiles = RUN_TILES_W'(tiles_to_wrap);
+    end
+  end
+
+  assign run_beats = narrow ? RUN_W'(run_tiles) << 2 : RUN_W'(run_tiles) << 3;
+  assign burst_span = run_beats - RUN_W'(group_r);
+  assign burst_beats = (32'(page_beats) < 32'(burst_span)) ? RUN_W'(page_beats) : burst_span;
+  assign burst_end = RUN_W'(group_r) + burst_beats;
+  assign burst_tiles = RUN_TILES_W'(narrow ? burst_end >> 2 : burst_end >> 3);
+  assign issue_last = req_load && (burst_tiles != '0) &&
       (tile_r + REL_TILE_W'(burst_tiles) - 1'b1 == union_hi_r);
   assign req_load = (state_r == ST_ISSUE) && !job_stale_r && (!req_valid_r || i_rd_req_ready) &&
       (outstanding_r < OUT_W'(FETCH_MAX_READS)) && (32'(decide_level_r) < DECIDE_DEPTH);
 
-  assign tag_new = '{half: fill_half_r, tile: tile_r, group: GROUP_W'(group_r)};
+  assign tag_new = '{half: fill_half_r, tile: tile_r, group: group_r};
   assign tag_head = tag_mem_r[tag_rd_r];
   assign decide_head = decide_mem_r[decide_rd_r];
   assign decide_pop = i_rd_req_pass || i_rd_req_fault;
@@ -343,7 +367,7 @@ module cor_dedisp_fetch
       tag_wr_r <= '0;
       tag_rd_r <= '0;
       tag_level_r <= '0;
-      beat_group_r <= '0;
+      beat_count_r <= '0;
       pend_r[0] <= '0;
       pend_r[1] <= '0;
       o_fault <= '0;
@@ -422,14 +446,12 @@ module cor_dedisp_fetch
 
         ST_ISSUE: begin
           if (req_load) begin
-            if (burst_tiles != 2'd0) begin
-              group_r <= '0;
+            group_r <= narrow ? GROUP_W'(burst_end[1:0]) : burst_end[GROUP_W-1:0];
+            if (burst_tiles != '0) begin
               tile_r <= tile_r + REL_TILE_W'(burst_tiles);
               ring_row_r <= ring_row_r + REL_TILE_W'(burst_tiles);
               row_addr_r <= (32'(ring_row_r) + 32'(burst_tiles) >= RING_TILES) ? '0 :
                   row_addr_r + ROW_ADDR_W'(row_bytes) * ROW_ADDR_W'(burst_tiles);
-            end else begin
-              group_r <= burst_end;
             end
           end
           if (job_stale_r || issue_last) begin
@@ -486,7 +508,7 @@ module cor_dedisp_fetch
 
       // Follow the beats of the burst at the tag head
       if (i_rd_data_valid) begin
-        beat_group_r <= i_rd_last ? '0 : beat_group_r + 1'b1;
+        beat_count_r <= i_rd_last ? '0 : beat_count_r + 1'b1;
       end
       if (burst_done) begin
         tag_rd_r <= tag_rd_r + 1'b1;
@@ -538,10 +560,11 @@ module cor_dedisp_fetch
   end
 
   // Write each beat into its unit of every channel whose window holds the tile
-  assign beat_pos = tag_head.group + beat_group_r;
+  assign beat_pos = RUN_W'(tag_head.group) + RUN_W'(beat_count_r);
   assign beat_wide = (task_r[tag_head.half].nchan == (BLOCK_CHAN_W + 1)'(BLOCK_CHANS));
-  assign beat_group = beat_wide ? beat_pos : {1'b0, beat_pos[GROUP_W-2:0]};
-  assign beat_tile = tag_head.tile + ((beat_wide || !beat_pos[GROUP_W-1]) ? '0 : REL_TILE_W'(1));
+  assign beat_group = beat_wide ? beat_pos[GROUP_W-1:0] : {1'b0, beat_pos[GROUP_W-2:0]};
+  assign beat_tile = tag_head.tile + (beat_wide ? REL_TILE_W'(beat_pos[RUN_W-1:3]) :
+      REL_TILE_W'(beat_pos[RUN_W-1:2]));
   assign beat_inst = task_r[tag_head.half].job.inst;
   assign beat_block = task_r[tag_head.half].job.block;
   assign beat_sk_code = task_r[tag_head.half].job.sk_code;

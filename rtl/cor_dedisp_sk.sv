@@ -84,4 +84,10 @@ module cor_dedisp_sk
   assign o_win_wr_addr = beat_out.addr;
   assign o_win_wr_lane_en = beat_out.lane_en;
 
+`ifndef SYNTHESIS
+  // Flags are known whenever a beat is written
+  a_flags_known :
+  assert property (@(posedge clk) disable iff (!rst_n) o_win_wr_en |-> !$isunknown(i_sk_flags));
+`endif
+
 endmodule

@@ -52,6 +52,29 @@ def dedispersed(ring, delay, block, flags, nsk):
     return total
 
 
+def charged_clocks(inst):
+    """Engine clocks that admission charges for one block of the instance."""
+    delay_max = -(-(inst["dm0"] + (inst["ndm"] - 1) * inst["step"]) // 256)
+    tiles = -(-(delay_max + 256) // 16) + 1
+    work = sum(max(128 * size, 9 * tiles) for size in job_sizes(inst["ndm"]))
+    return work * inst["channels"] / 32
+
+
+def check_rate(outdir, instances):
+    """Engine clocks per block from each instance's first grant, against its charge."""
+    failures = 0
+    for line in (outdir / "rate.txt").read_text().splitlines():
+        index, blocks, first, last = (int(value) for value in line.split())
+        clocks = (last - first) / blocks
+        charge = charged_clocks(instances[index])
+        print(f"check: instance {index}: {clocks:.1f} engine clocks per block over {blocks} "
+              f"blocks, {charge:.1f} charged")
+        if clocks > charge:
+            print(f"check: instance {index}: the engine takes longer than admission charges")
+            failures += 1
+    return failures
+
+
 def signed_sum(text):
     value = int(text, 16)
     return value - (1 << 20) if value >= (1 << 19) else value
@@ -123,6 +146,8 @@ def main():
             queue_drops[inst] = queue_drops.get(inst, 0) + 1
     grants = split_epochs((outdir / "grants.txt").read_text().splitlines(), "G", instances, {})
     failures = 0
+    if scenario.get("rate_check"):
+        failures += check_rate(outdir, instances)
 
     for index, inst in instances.items():
         ring = np.load(outdir / f"ring{index}.npy").astype(np.int64)

@@ -43,6 +43,9 @@ SK_WORD_CHANNELS = 32
 SK_WORDS = MAX_CHANNELS // SK_WORD_CHANNELS
 SK_FLAG_SHARE = 0.15
 
+# Seeds whose engine clocks per block are checked against the admission charge
+RATE_SEEDS = (4, 13)
+
 # Drain ready percentage of each seed, 70 unless listed
 DRAIN_PERCENT = {15: 15, 16: 8, 18: 8}
 
@@ -122,6 +125,10 @@ def scenario(seed, rng):
     if seed == 18:
         # The same with the drain still busy on the job before
         return 256, False, {0: inst(130, 700, 512, 16, 2, queued=2, stale=1)}
+    if seed == 19:
+        # Fetch-heavy with four channel blocks a job, whose rows are not contiguous,
+        # and a random delay table so that every block spans the full delay
+        return 2048, True, {2: inst(1, 1048320, 0, 16, 4)}
     if seed == 10:
         # A long job lets a high-load instance bank credit while another waits
         return 256, False, {
@@ -252,7 +259,8 @@ def main():
     (outdir / "sk.hex").write_text("\n".join(sk_lines) + "\n")
     np.save(outdir / "delay.npy", table)
     (outdir / "scenario.json").write_text(json.dumps({"mode": mode, "instances": instances,
-                                                      "reset_grant": reset_grant}))
+                                                      "reset_grant": reset_grant,
+                                                      "rate_check": seed in RATE_SEEDS}))
     print(f"gen: seed {seed}, M {mode}, {len(instances)} instances")
 
 

@@ -117,6 +117,7 @@ module tb_dedisp;
   cor_tb_rng rng;
   longint cycle = 0;
   int drain_file;
+  int rate_file;
   int grant_file;
   int done_count[NUM_INST];
   int grant_count[NUM_INST];
@@ -609,8 +610,11 @@ module tb_dedisp;
     end
     $display("tb_dedisp: engine clocks from first grant to last block %0d",
              last_done - first_grant);
+    rate_file = $fopen({outdir, "/rate.txt"}, "w");
     for (int i = 0; i < NUM_INST; i++) begin
       if (done_count[i] > 0 && inst_first_grant[i] >= 0) begin
+        $fdisplay(rate_file, "%0d %0d %0d %0d", i, done_count[i], inst_first_grant[i],
+                  inst_last_done[i]);
         $display(
             "tb_dedisp: instance %0d, %0d blocks, %0.1f engine clocks per block from its first grant",
             i, done_count[i],
@@ -628,6 +632,7 @@ module tb_dedisp;
                  busy_clocks[i]);
       end
     end
+    $fclose(rate_file);
     $fclose(drain_file);
     $fclose(grant_file);
     if (errors == 0) begin
