@@ -120,8 +120,9 @@ fix that the design meets only in part is listed in the known issues.
        and a bound on its fetch clocks, so a fetch-bound configuration that
        does not fit is refused with ``COMMIT_LOAD``.
      - ``regs`` (loads and refusals against the test's own formula) and
-       ``top_search_admission``. The engine exceeds the charge in the
-       fetch-heavy case of row 4.
+       ``top_search_admission``. The engine meets the charge in the
+       fetch-heavy case of row 4 and exceeds it by 0.6% for a fetch-bound job
+       of 128 channels (known issue).
    * - 10
      - Windows were checked only against their own bounds, so two instance
        windows, or an instance window and the ring window, could overlap, and
