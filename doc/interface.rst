@@ -558,7 +558,10 @@ Faults
 ==  ==================  ==========================================================
 
 A fault moves a running instance to faulted and sets ``STATE[6:4]`` to the
-cause (the first one if several arrive) and the fault interrupt. The stream
+cause (the first one if several arrive) and the fault interrupt. Causes that
+arrive in the same clock are ranked overrun, then window, then error
+response. The cause is taken from the instance's own transactions, so a fault
+of another instance in that clock never changes it. The stream
 and its pending jobs stop at once, and the job in progress is discarded as at
 a restart, its drained rows marked stale. Transactions already issued complete, and their data is discarded.
 Queued candidates stay readable, and a pinned span is still dumped. The other
@@ -726,9 +729,10 @@ ever read and written in one clock.
 Scheduler
 ~~~~~~~~~
 
-The engine runs one job at a time and decides the next job one channel block
-before the current job ends. It serves the running instances by deficit
-round-robin on credits.
+The engine computes one job at a time. It decides the next job as soon as the
+current job has issued the reads of its last channel block, so the next job's
+first window loads while the current job computes. The engine serves the
+running instances by deficit round-robin on credits.
 
 * Every running instance has a signed credit in engine clocks, which is 0 when
   its stream starts or restarts. It gains ``LOAD`` x 2^-24 engine clocks per
@@ -1074,7 +1078,9 @@ ID    Client                     Direction  Window  Bursts
 1..4  filterbank writer of       write      own     row tile pieces
       instance 0 to 3
 5     boxcar record write-back   write      own     record pieces
-8     window fetch               read       own     8 beats
+8     window fetch               read       own     8 beats, or up to 16 of
+                                                consecutive row tiles when
+                                                C is 16 or 32
 9     boxcar record prefetch     read       own     record pieces
 10    dump reader                read       ring    segment pieces
 ====  =========================  =========  ======  =============================
