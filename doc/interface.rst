@@ -498,8 +498,10 @@ N_t, N_f, N_sk code, window base and size       at the stream's next block
 N_DM, DM0, DMSTEP                               from the next block the engine
                                                 starts, with the boxcar history
                                                 cleared and a new warm-up
-k_n, SK enable, zero-DM, SK bounds              at the stream's next block
+k_n                                             at the stream's next block
                                                 boundary
+SK bounds                                       from the next SK window
+SK enable, zero-DM                              at the stream's next restart
 thresholds, boxcar shift, warm-up count,        from the next block the engine
 sifter tolerances and block quota               starts
 pin quota, token bucket, dump span              at once
@@ -615,8 +617,8 @@ k = k_n and arithmetic right shifts,
    d = x - (m >> 8).
 
 The channel is live at sample t when t is not 0 and its valid bit is set. The
-sample s_c(t) written to the ring is 0 when the sample is excised, when
-t < 2^k, when the channel is not live, or when v = 0. Otherwise it is
+normalized sample u_c(t) is 0 when the sample is excised, when t < 2^k, when
+the channel is not live, or when v = 0. Otherwise it is
 
    e = floor(msb(v) / 2)
 
@@ -624,7 +626,7 @@ t < 2^k, when the channel is not live, or when v = 0. Otherwise it is
 
    R = round(2^16 / sqrt((i + 0.5) / 64))
 
-   s_c(t) = sat8(sign(d) x floor((abs(d) R + 2^(11+e)) / 2^(12+e))),
+   u_c(t) = sat8(sign(d) x floor((abs(d) R + 2^(11+e)) / 2^(12+e))),
 
 where msb(v) is the position of the highest set bit of v, so i lies in 64 to
 255. The output approximates 16 d / sqrt(v) (``NORM_SCALE`` = 16), rounded
@@ -644,15 +646,81 @@ v = 0 and sets its valid bit. An excised sample at t = 0 clears the valid bit
 instead. The k used for sample t is the k_n in force at the last sample t' <= t
 with t' mod 256 = 0, so a new k_n takes effect at a block boundary.
 
-Spectral kurtosis is computed per channel over windows of N_sk instance
-samples, aligned to t = 0 of the stream, from the sums S1 and S2 of I_c(t) over
-the window, and compared with ``SK_LOW`` and ``SK_HIGH`` by multiplies, without
-a divide. When SK is enabled, every sample of a flagged window is read as 0 by
-the engine. When zero-DM is enabled, the rounded mean over the C channels of
-each instance sample is subtracted from its channels before they are written,
-with sat8. The flag memory keeps the last 64 windows. Spectral kurtosis and
-zero-DM subtraction are not built in this release, so the SK enable and
-zero-DM enable bits of ``NORM`` have no effect and no window is flagged.
+The sample s_c(t) written to the ring is u_c(t) while zero-DM is disabled.
+With zero-DM enabled, the mean over the C channels of each instance sample,
+rounded half away from zero, is subtracted from every channel of the sample:
+
+   S(t) = sum over c = 0..C - 1 of u_c(t)
+
+   Z(t) = sign(S(t)) x floor((2 abs(S(t)) + C) / (2 C))
+
+   s_c(t) = sat8(u_c(t) - Z(t)).
+
+An excised sample has S(t) = 0, so it is still written as 0.
+
+Spectral kurtosis (SK) tests each channel over windows of N_sk instance
+samples. Window w holds the samples t = w N_sk to (w + 1) N_sk - 1 of the
+stream, so windows are aligned to t = 0. At the window's first sample
+t0 = w N_sk every channel fixes a shift
+
+   r = max(0, msb(y) - 11),
+
+where y = m >> 8, with m the mean before its update at t0, when the channel is
+live at t0. Otherwise y = I_c(t0) when sample t0 is not excised, and y = 0
+when it is, with msb(0) taken as 0. Every sample of the window that is not
+excised counts, whether or not the channel is live, with the 16-bit value
+
+   x = min(2^16 - 1, I_c(t) >> r).
+
+Excised samples are skipped. Over the counted samples of the window
+
+   n = number of samples counted
+
+   S1 = sum of x
+
+   S2 = sum of x^2.
+
+The shift keeps a channel's mean near 2^11, so S1 fits in 26 bits and S2 in
+42 bits, and a sample is clipped only above 16 times the mean.
+
+A window closes at its last sample. Its estimator is the generalized one,
+
+   SK = ((n N d + 1) / (n - 1)) (n S2 / S1^2 - 1),
+
+with N d = 2 N_t N_f for Stokes I summed from two polarizations, so SK is near
+1 for Gaussian noise. ``SK_LOW`` and ``SK_HIGH`` are unsigned with 12 fraction
+bits (1.0 is 0x1000). The test is made exactly in integers, without a divide:
+
+   A = n S2 - S1^2
+
+   P = n N d + 1
+
+   low = (2^12 A P < SK_LOW (n - 1) S1^2)
+
+   high = (2^12 A P > SK_HIGH (n - 1) S1^2).
+
+A is never negative. The window is flagged for channel c when SK is enabled
+and low or high holds. When n < 2 or S1 = 0 both sides are 0, so the window
+is not flagged. The bounds of window w are those in force at its first
+sample t0. Both bounds are 0 after reset, which flags every window with A > 0,
+so you must set them before you enable SK.
+
+The flag memory holds one bit per channel for the last 64 windows, and the
+flags of window w replace those of window w - 64. The engine reads every
+sample of a flagged window as 0 (see Dedispersion). ``SK_FLAG_COUNT``
+increments once for every flagged window of every channel. While SK is
+disabled no window is flagged and nothing is counted.
+
+While SK is enabled, a sample counts as held by the ring for block readiness
+only once the flags of its window are stored for all C channels. The channels
+of a window are tested one after another, so its flags are complete within
+about 9 C clocks after its last sample has been normalized. A window that the
+stream ends before its last sample never closes.
+
+The SK enable, the N_sk code and the zero-DM enable are taken at the start of
+each stream (t = 0). A commit that changes the SK enable or the zero-DM enable
+of a running instance therefore takes effect at its next restart. To apply it
+at once, stop the instance and start it again.
 
 The normalizer ignores the response to its ring writes. An error response on
 one of them faults the instance through the memory port (see Faults).
@@ -1186,8 +1254,8 @@ Offset  Name                 Type  Fields
 0x18    NORM                 RW    [3:0] time-constant log2, [5:4] N_sk code
                                    (256, 512, 1,024), [8] SK enable,
                                    [9] zero-DM enable
-0x1C    SK_LOW               RW    [15:0]
-0x20    SK_HIGH              RW    [15:0]
+0x1C    SK_LOW               RW    [15:0] lower SK bound, 12 fraction bits
+0x20    SK_HIGH              RW    [15:0] upper SK bound, 12 fraction bits
 0x24    THRESH               RW    [15:0] S/N threshold, [31:16] dump threshold,
                                    both unsigned with 8 fraction bits
 0x28    BOXCAR               RW    [4:0] scale shift, [11:8] warm-up blocks
@@ -1304,7 +1372,5 @@ Open points
 
 These values are not fixed yet and are given here once they are.
 
-* The spectral kurtosis estimator and the format of ``SK_LOW`` and
-  ``SK_HIGH``. Spectral kurtosis is not built in this release.
 * The ring slack under the deficit round-robin scheduler, which the random
   admitted-mix test is to check.
