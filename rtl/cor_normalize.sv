@@ -12,16 +12,12 @@ module cor_normalize
     input logic i_pow_valid,
     input cor_pow_beat_t i_pow,
 
-    // Of the configuration only the time constant and window base are used here
+    // The normalizer reads only its own fields of the configuration
     /* verilator lint_off UNUSEDSIGNAL */
     input cor_inst_cfg_t i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input cor_inst_state_e i_state,
     input logic i_restart,
-    // The mode matters only to the later spectral kurtosis stage
-    /* verilator lint_off UNUSEDSIGNAL */
-    input cor_mode_e i_mode,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // Filterbank ring writer
     output logic o_wr_req_valid,
@@ -37,7 +33,13 @@ module cor_normalize
     output logic [TIME_W-1:0] o_ring_samples,
     input logic [TIME_W-1:0] i_oldest_sample,
     output logic o_overrun,
-    input logic i_fetch_busy
+    input logic i_fetch_busy,
+
+    // Spectral kurtosis flags
+    input logic i_sk_req_valid,
+    input cor_sk_req_t i_sk_req,
+    output logic [SK_WORD_CHANNELS-1:0] o_sk_flags,
+    output logic o_sk_flag_event
 );
 
   logic running;
@@ -52,8 +54,29 @@ module cor_normalize
   logic [4:0] clean_time_r;
   logic [STATS_ADDR_W-1:0] clean_group_r;
   logic clean_eos_r;
+  logic stream_start;
+  logic sk_enable_r;
+  logic [SK_CODE_W-1:0] sk_code_r;
+  logic [SK_CODE_W-1:0] sk_code;
+  logic zero_dm_r;
+  logic [SK_ND_W-1:0] nd_r;
+  logic [FFT_LANES-1:0] tap_live;
+  logic [FFT_LANES-1:0][POW_W-1:0] tap_mean;
+  logic close_wr_en;
+  logic [STATS_ADDR_W-1:0] close_wr_addr;
+  sk_close_t [FFT_LANES-1:0] close_wr_data;
+  logic close_start;
+  logic [SK_COUNT_W-1:0] close_count;
+  logic [CHAN_CNT_W-1:0] close_channels;
+  logic [SK_WINDOW_W-1:0] close_window;
+  logic [SK_BOUND_W-1:0] close_low;
+  logic [SK_BOUND_W-1:0] close_high;
+  logic [TIME_W-1:0] written_samples;
+  logic [TIME_W-1:0] closed_samples;
+  logic [TIME_W-1:0] ring_samples_r;
 
   assign running = (i_state == INST_RUNNING);
+  assign stream_start = i_pow_valid && running && i_pow.sos && (i_pow.sample == '0);
 
   // Take a new time constant at block boundaries
   always_ff @(posedge clk) begin
@@ -63,6 +86,23 @@ module cor_normalize
       log2_r <= i_cfg.norm_log2;
     end
   end
+
+  // Take the SK and zero-DM settings at the start of the stream
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sk_enable_r <= 1'b0;
+      sk_code_r <= '0;
+      zero_dm_r <= 1'b0;
+      nd_r <= '0;
+    end else if (!running || stream_start) begin
+      sk_enable_r <= i_cfg.sk_enable;
+      sk_code_r <= i_cfg.sk_code;
+      zero_dm_r <= i_cfg.zero_dm;
+      nd_r <= (SK_ND_W'(i_cfg.nt) * SK_ND_W'(i_cfg.nf)) << 1;
+    end
+  end
+
+  assign sk_code = stream_start ? i_cfg.sk_code : sk_code_r;
 
   // Running mean and variance, scale and saturate
   cor_normalize_stats u_stats (
@@ -75,11 +115,61 @@ module cor_normalize
       .o_sample(stats_sample),
       .o_time(stats_time),
       .o_group(stats_group),
-      .o_eos(stats_eos)
+      .o_eos(stats_eos),
+      .o_live(tap_live),
+      .o_mean(tap_mean)
   );
 
-  // Spectral kurtosis flags and zero-DM subtraction go in this stage, which
-  // passes samples through unchanged until they are built.
+  // Spectral kurtosis sums of each window
+  cor_normalize_sk u_sk (
+      .clk(clk),
+      .rst_n(rst_n),
+      .i_valid(i_pow_valid && running),
+      .i_pow(i_pow),
+      .i_restart(i_restart),
+      .i_code(sk_code),
+      .i_low(i_cfg.sk_low),
+      .i_high(i_cfg.sk_high),
+      .i_live(tap_live),
+      .i_mean(tap_mean),
+      .o_close_wr_en(close_wr_en),
+      .o_close_wr_addr(close_wr_addr),
+      .o_close_wr_data(close_wr_data),
+      .o_close_start(close_start),
+      .o_close_count(close_count),
+      .o_close_channels(close_channels),
+      .o_close_window(close_window),
+      .o_close_low(close_low),
+      .o_close_high(close_high)
+  );
+
+  // Window test, flag memory and engine lookups
+  cor_normalize_sk_close #(
+      .INST(INST)
+  ) u_sk_close (
+      .clk(clk),
+      .rst_n(rst_n),
+      .i_restart(i_restart),
+      .i_enable(sk_enable_r),
+      .i_code(sk_code_r),
+      .i_nd(nd_r),
+      .i_close_wr_en(close_wr_en),
+      .i_close_wr_addr(close_wr_addr),
+      .i_close_wr_data(close_wr_data),
+      .i_close_start(close_start),
+      .i_close_count(close_count),
+      .i_close_channels(close_channels),
+      .i_close_window(close_window),
+      .i_close_low(close_low),
+      .i_close_high(close_high),
+      .i_sk_req_valid(i_sk_req_valid),
+      .i_sk_req(i_sk_req),
+      .o_sk_flags(o_sk_flags),
+      .o_flag_event(o_sk_flag_event),
+      .o_closed_samples(closed_samples)
+  );
+
+  // Align the normalized samples with the corner turn
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       clean_valid_r <= 1'b0;
@@ -106,6 +196,7 @@ module cor_normalize
       .i_time(clean_time_r),
       .i_group(clean_group_r),
       .i_eos(clean_eos_r),
+      .i_zero_dm(zero_dm_r),
       .i_running(running),
       .i_restart(i_restart),
       .i_base(i_cfg.window.base),
@@ -120,9 +211,22 @@ module cor_normalize
       .i_wr_resp_valid(i_wr_resp_valid),
       .i_wr_resp_err(i_wr_resp_err),
       .i_wr_req_fault(i_wr_req_fault),
-      .o_ring_samples(o_ring_samples),
+      .o_ring_samples(written_samples),
       .o_overrun(o_overrun)
   );
+
+  // Report only samples whose SK windows are closed
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ring_samples_r <= '0;
+    end else if (sk_enable_r && (closed_samples < written_samples)) begin
+      ring_samples_r <= closed_samples;
+    end else begin
+      ring_samples_r <= written_samples;
+    end
+  end
+
+  assign o_ring_samples = ring_samples_r;
 
 `ifndef SYNTHESIS
   // Power beats arrive in channel order within a sample

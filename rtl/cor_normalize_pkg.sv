@@ -43,4 +43,49 @@ package cor_normalize_pkg;
   localparam int TILE_W = TIME_W - 4;
   localparam int OUTSTANDING_MAX = 16;
 
+  // Spectral kurtosis sums of one channel
+  localparam int SK_X_W = 16;
+  localparam int SK_SHIFT_W = 5;
+  localparam int SK_MEAN_MSB = 11;
+  localparam int SK_CODE_W = 2;
+  localparam int SK_LOG2_MIN = 8;
+  localparam int SK_COUNT_W = SK_LOG2_MIN + 3;
+  localparam int SK_S1_W = SK_X_W + SK_LOG2_MIN + 2;
+  localparam int SK_S2_W = 2 * SK_X_W + SK_LOG2_MIN + 2;
+  localparam int SK_BOUND_W = 16;
+  localparam int SK_FRAC = 12;
+  localparam int SK_ND_W = NT_W + NF_W;
+  localparam int SK_LOG2_W = 4;
+
+  // log2 of the window length of an N_sk code
+  function automatic logic [SK_LOG2_W-1:0] sk_log2(logic [SK_CODE_W-1:0] code);
+    return SK_LOG2_W'(SK_LOG2_MIN) + SK_LOG2_W'(code);
+  endfunction
+
+  typedef struct packed {
+    logic [SK_SHIFT_W-1:0] shift;
+    logic [SK_S1_W-1:0] s1;
+    logic [SK_S2_W-1:0] s2;
+  } sk_sums_t;
+
+  typedef struct packed {
+    logic [SK_S1_W-1:0] s1;
+    logic [SK_S2_W-1:0] s2;
+  } sk_close_t;
+
+  localparam int SK_SUMS_W = $bits(sk_sums_t);
+  localparam int SK_CLOSE_W = $bits(sk_close_t);
+
+  // Window close test, on 26-bit limbs
+  localparam int MUL_W = 26;
+  localparam int SK_FLAG_WORD_W = 64;
+  localparam int SK_FLAG_DEPTH = SK_WINDOWS * MAX_CHANNELS / SK_FLAG_WORD_W;
+  localparam int SK_FLAG_ADDR_W = $clog2(SK_FLAG_DEPTH);
+
+  // Zero-DM mean, floor(v / 3) = (v x 171) >> 9 exactly for v below 512
+  localparam int ZDM_SUM_W = SAMPLE_W + CHAN_W + 1;
+  localparam int ZDM_THIRD = 171;
+  localparam int ZDM_THIRD_SHIFT = 9;
+  localparam int ZDM_QUOTIENT_W = 9;
+
 endpackage

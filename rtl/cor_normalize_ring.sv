@@ -15,6 +15,7 @@ module cor_normalize_ring
     input logic [4:0] i_time,
     input logic [STATS_ADDR_W-1:0] i_group,
     input logic i_eos,
+    input logic i_zero_dm,
 
     input logic i_running,
     input logic i_restart,
@@ -47,6 +48,7 @@ module cor_normalize_ring
   localparam int TRACK_W = $clog2(OUTSTANDING_MAX);
   localparam int BEAT_SHIFT = $clog2(BEAT_BYTES);
   localparam int PAGE_BEATS_W = $clog2(PAGE_BYTES / BEAT_BYTES);
+  localparam int MEAN_DELAY = 4;
 
   typedef enum logic [1:0] {
     WRITER_IDLE,
@@ -58,6 +60,9 @@ module cor_normalize_ring
   logic [GROUP_CNT_W-1:0] groups_r;
   logic [1:0] ready_r;
   logic tile_done;
+  logic [MEAN_DELAY-1:0] done_delay_r;
+  logic [MEAN_DELAY-1:0] done_half_r;
+  logic signed [TILE_SAMPLES-1:0][ZDM_QUOTIENT_W:0] mean;
   logic [BANKS-1:0][TURN_WORD_W-1:0] bank_rd;
 
   // Writer
@@ -88,7 +93,10 @@ module cor_normalize_ring
   logic read_active_r;
   logic read_issue;
   logic read_valid_r;
+  logic read_valid2_r;
   logic [AXI_DATA_W-1:0] read_data;
+  logic [AXI_DATA_W-1:0] read_data_r;
+  logic [AXI_DATA_W-1:0] centred;
   logic [PREFETCH-1:0][AXI_DATA_W-1:0] fifo_r;
   logic [PREFETCH_W-1:0] fifo_head_r;
   logic [PREFETCH_W-1:0] fifo_tail_r;
@@ -121,8 +129,34 @@ module cor_normalize_ring
     );
   end
 
-  // Mark a tile full after the last channel of its sixteenth sample
+  // Sum each sample over its channels for zero-DM
+  cor_normalize_zero_dm u_zero_dm (
+      .clk(clk),
+      .rst_n(rst_n),
+      .i_enable(i_zero_dm),
+      .i_valid(i_valid),
+      .i_sample(i_sample),
+      .i_time(i_time),
+      .i_group(i_group),
+      .i_eos(i_eos),
+      .i_read_half(tile_r[0]),
+      .o_mean(mean)
+  );
+
+  // Mark a tile full once the mean of its sixteenth sample is known
   assign tile_done = i_valid && i_eos && (i_time[3:0] == 4'(BANKS - 1));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || resolve) begin
+      done_delay_r <= '0;
+    end else begin
+      done_delay_r <= {done_delay_r[MEAN_DELAY-2:0], tile_done};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    done_half_r <= {done_half_r[MEAN_DELAY-2:0], i_time[4]};
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -133,7 +167,7 @@ module cor_normalize_ring
         groups_r <= GROUP_CNT_W'(i_group) + GROUP_CNT_W'(1);
       end
       for (int half = 0; half < 2; half++) begin
-        if (tile_done && (i_time[4] == half[0])) begin
+        if (done_delay_r[MEAN_DELAY-1] && (done_half_r[MEAN_DELAY-1] == half[0])) begin
           ready_r[half] <= 1'b1;
         end else if ((tile_end && (tile_r[0] == half[0])) || resolve) begin
           ready_r[half] <= 1'b0;
@@ -231,16 +265,19 @@ module cor_normalize_ring
 
   // Read the tile ahead of the memory manager
   assign read_issue = read_active_r && !flush_r && (read_beat_r != groups_r) &&
-      ((fifo_level_r + (PREFETCH_W + 1)'(read_valid_r)) < (PREFETCH_W + 1)'(PREFETCH));
+      ((fifo_level_r + (PREFETCH_W + 1)'(read_valid_r) + (PREFETCH_W + 1)'(read_valid2_r)) <
+      (PREFETCH_W + 1)'(PREFETCH));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_active_r <= 1'b0;
       read_beat_r <= '0;
       read_valid_r <= 1'b0;
+      read_valid2_r <= 1'b0;
       flush_r <= 1'b0;
     end else begin
       read_valid_r <= read_issue;
+      read_valid2_r <= read_valid_r && !flush_r;
       if (start_tile && !overrun) begin
         read_active_r <= 1'b1;
         read_beat_r   <= '0;
@@ -263,6 +300,28 @@ module cor_normalize_ring
     end
   end
 
+  // Register the corner turn output, then subtract each sample's mean
+  always_ff @(posedge clk) begin
+    read_data_r <= read_data;
+  end
+
+  always_comb begin
+    for (int channel = 0; channel < FFT_LANES; channel++) begin
+      for (int sample = 0; sample < BANKS; sample++) begin
+        logic signed [ZDM_QUOTIENT_W+1:0] value;
+        value = (ZDM_QUOTIENT_W + 2)'($signed(read_data_r[SAMPLE_W*(BANKS*channel+sample)+:SAMPLE_W])) -
+            (ZDM_QUOTIENT_W + 2)'($signed(mean[sample]));
+        if (value > (ZDM_QUOTIENT_W + 2)'(127)) begin
+          centred[SAMPLE_W*(BANKS*channel+sample)+:SAMPLE_W] = SAMPLE_W'(127);
+        end else if (value < -(ZDM_QUOTIENT_W + 2)'(128)) begin
+          centred[SAMPLE_W*(BANKS*channel+sample)+:SAMPLE_W] = SAMPLE_W'(-128);
+        end else begin
+          centred[SAMPLE_W*(BANKS*channel+sample)+:SAMPLE_W] = SAMPLE_W'(value);
+        end
+      end
+    end
+  end
+
   assign fifo_pop = data_take;
 
   always_ff @(posedge clk) begin
@@ -275,19 +334,19 @@ module cor_normalize_ring
       fifo_tail_r  <= '0;
       fifo_level_r <= '0;
     end else begin
-      if (read_valid_r) begin
+      if (read_valid2_r) begin
         fifo_tail_r <= fifo_tail_r + 1'b1;
       end
       if (fifo_pop) begin
         fifo_head_r <= fifo_head_r + 1'b1;
       end
-      fifo_level_r <= fifo_level_r + (PREFETCH_W + 1)'(read_valid_r) - (PREFETCH_W + 1)'(fifo_pop);
+      fifo_level_r <= fifo_level_r + (PREFETCH_W + 1)'(read_valid2_r) - (PREFETCH_W + 1)'(fifo_pop);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (read_valid_r) begin
-      fifo_r[fifo_tail_r] <= read_data;
+    if (read_valid2_r) begin
+      fifo_r[fifo_tail_r] <= centred;
     end
   end
 

@@ -18,7 +18,11 @@ module cor_normalize_stats
     output logic [FFT_LANES-1:0][SAMPLE_W-1:0] o_sample,
     output logic [4:0] o_time,
     output logic [STATS_ADDR_W-1:0] o_group,
-    output logic o_eos
+    output logic o_eos,
+
+    // Channel state of the beat two clocks after it arrives
+    output logic [FFT_LANES-1:0] o_live,
+    output logic [FFT_LANES-1:0][POW_W-1:0] o_mean
 );
 
   localparam int STAGES = 9;
@@ -284,6 +288,11 @@ module cor_normalize_stats
         out9_r[lane] <= SAMPLE_W'(value);
       end
     end
+  end
+
+  for (genvar lane = 0; lane < FFT_LANES; lane++) begin : g_tap
+    assign o_live[lane] = !beat_r[1].first && stats2_r[lane].valid;
+    assign o_mean[lane] = POW_W'(stats2_r[lane].mean >> MEAN_FRAC);
   end
 
   assign o_valid = valid_r[STAGES-1];

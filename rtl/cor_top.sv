@@ -181,6 +181,13 @@ module cor_top
   logic [TIME_W-1:0] oldest_sample[NUM_INST];
   logic [NUM_INST-1:0] overrun;
   logic [NUM_INST-1:0] fetch_busy;
+  logic sk_req_valid;
+  cor_sk_req_t sk_req;
+  logic [SK_WORD_CHANNELS-1:0] sk_inst_flags[NUM_INST];
+  // The engine's flag lookup is not connected yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [SK_WORD_CHANNELS-1:0] sk_flags;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_INST-1:0] block_done;
   logic drain_valid;
   logic drain_ready;
@@ -512,7 +519,6 @@ module cor_top
         .i_cfg          (inst_cfg[inst]),
         .i_state        (inst_state[inst]),
         .i_restart      (inst_restart[inst]),
-        .i_mode         (chan_active.mode),
         .o_wr_req_valid (wr_req_valid[1+inst]),
         .i_wr_req_ready (wr_req_ready[1+inst]),
         .o_wr_req       (wr_req[1+inst]),
@@ -525,9 +531,25 @@ module cor_top
         .o_ring_samples (ring_samples[inst]),
         .i_oldest_sample(oldest_sample[inst]),
         .o_overrun      (overrun[inst]),
-        .i_fetch_busy   (fetch_busy[inst])
+        .i_fetch_busy   (fetch_busy[inst]),
+        .i_sk_req_valid (sk_req_valid),
+        .i_sk_req       (sk_req),
+        .o_sk_flags     (sk_inst_flags[inst]),
+        .o_sk_flag_event(sk_flag_event[inst])
     );
   end
+
+  // Merge the instances' flag words, only the addressed one is non-zero
+  always_comb begin
+    sk_flags = '0;
+    for (int inst = 0; inst < NUM_INST; inst++) begin
+      sk_flags = sk_flags | sk_inst_flags[inst];
+    end
+  end
+
+  // No lookups until the engine issues them
+  assign sk_req_valid = 1'b0;
+  assign sk_req = '0;
 
   // Dedispersion engine
   cor_dedisp u_dedisp (
@@ -633,7 +655,7 @@ module cor_top
         (trig_valid && (trig.inst == INST_W'(inst)));
   end
 
-  // Tie off trigger status, token, dump and kurtosis inputs
+  // Tie off trigger status, token and dump inputs
   for (genvar inst = 0; inst < NUM_INST; inst++) begin : g_trigger_status
     assign trig_refuse_reason[inst] = TRIG_OK;
     assign token_level[inst] = '0;
@@ -641,7 +663,6 @@ module cor_top
   assign span_busy = '0;
   assign dump_event = '0;
   assign dump_done_event = '0;
-  assign sk_flag_event = '0;
 
   assign o_dump_tvalid = 1'b0;
   assign o_dump_tdata = '0;

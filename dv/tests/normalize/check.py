@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Check the normalizer's ring writes against a NumPy model of its arithmetic."""
+"""Check the normalizer's ring writes, SK flags and lookups against a NumPy model of its arithmetic."""
 
 import math
 import sys
@@ -15,12 +15,23 @@ RING_TILES = 1024
 BEAT = 64
 PAGE = 4096
 BURST_MAX = 64
-OWNER = 2
+INST = 2
+OWNER = INST
+SK_WINDOWS = 64
+SK_WORD = 32
+SK_X_MAX = 2**16 - 1
+SK_MEAN_MSB = 11
+SK_FRAC = 12
 RSQRT_TABLE = [math.floor(65536.0 / math.sqrt((i + 0.5) / 64.0) + 0.5) for i in range(64, 256)]
 
 
+def msb(value):
+    """Position of the highest set bit, 0 for 0."""
+    return max(value.bit_length() - 1, 0)
+
+
 def read_stimulus(path):
-    """Split the stimulus into streams, each a list of (t, excise, powers) and its settings."""
+    """Split the stimulus into streams, each a list of (t, excise, powers, bounds) and its settings."""
     streams = []
     current = None
     for line in path.read_text().split("\n"):
@@ -30,31 +41,66 @@ def read_stimulus(path):
         valid, sample, chan, sos, eos, excise = f[:6]
         power = f[6:10]
         state, restart, log2, base, busy = f[10:15]
+        sk_enable, sk_code, zero_dm, sk_low, sk_high, nt, nf = f[15:22]
         if restart:
-            current = {"log2": log2, "base": base, "samples": []}
+            current = {"log2": log2, "base": base, "sk": sk_enable, "code": sk_code, "zdm": zero_dm,
+                       "nt": nt, "nf": nf, "samples": []}
             streams.append(current)
         if valid and state == 1:
             if sos:
-                current["samples"].append((sample, excise, []))
+                current["samples"].append((sample, excise, [], (sk_low, sk_high)))
             current["samples"][-1][2].extend(power)
     return streams
 
 
+def sk_flagged(count, s1, s2, nd, low, high):
+    """Window test of the specification, exact in integers."""
+    spread = count * s2 - s1 * s1
+    scale = count * nd + 1
+    left = (spread * scale) << SK_FRAC
+    lower = low * (count - 1) * s1 * s1
+    upper = high * (count - 1) * s1 * s1
+    return left < lower or left > upper
+
+
 def normalize(stream):
-    """Ring samples s_c(t) of one stream, exactly as the stated arithmetic defines them."""
+    """Ring samples s_c(t) and SK flags of one stream, as the specification defines them."""
     k = stream["log2"]
     samples = stream["samples"]
     channels = len(samples[0][2])
+    window = 256 << stream["code"]
+    nd = 2 * stream["nt"] * stream["nf"]
     valid = [False] * channels
     mean = [0] * channels
     var = [0] * channels
+    shift = [0] * channels
+    s1 = [0] * channels
+    s2 = [0] * channels
+    count = 0
+    bounds = (0, 0)
+    flags = {}
     out = np.zeros((len(samples), channels), dtype=np.int64)
-    for t, excise, power in samples:
+    for t, excise, power, sample_bounds in samples:
         first = t == 0
         warm = (t >> k) == 0
+        if t % window == 0:
+            count = 0
+            bounds = sample_bounds
+            s1 = [0] * channels
+            s2 = [0] * channels
         for c in range(channels):
             x = power[c]
             live = not first and valid[c]
+
+            # Spectral kurtosis sums, the shift from the mean before its update
+            if t % window == 0:
+                level = (mean[c] >> MEAN_FRAC) if live else (0 if excise else x)
+                shift[c] = max(0, msb(level) - SK_MEAN_MSB)
+            if not excise:
+                clipped = min(SK_X_MAX, x >> shift[c])
+                s1[c] += clipped
+                s2[c] += clipped * clipped
+
             if excise:
                 if first:
                     valid[c] = False
@@ -66,8 +112,8 @@ def normalize(stream):
                 even = 2 * exponent
                 index = (var[c] >> (even - 6)) if even >= 6 else (var[c] << (6 - even))
                 mantissa = RSQRT_TABLE[(index & 0xFF) - RSQRT_FIRST]
-                shift = 16 - int(math.log2(NORM_SCALE)) + exponent
-                q = (abs(d) * mantissa + (1 << (shift - 1))) >> shift
+                shift_out = 16 - int(math.log2(NORM_SCALE)) + exponent
+                q = (abs(d) * mantissa + (1 << (shift_out - 1))) >> shift_out
                 value = max(-128, min(127, -q if d < 0 else q))
             out[t, c] = value
             if live:
@@ -77,7 +123,20 @@ def normalize(stream):
                 mean[c] = x << MEAN_FRAC
                 var[c] = 0
             valid[c] = True
-    return out
+        if not excise:
+            count += 1
+        if t % window == window - 1:
+            flags[t // window] = [bool(stream["sk"]) and sk_flagged(count, s1[c], s2[c], nd, *bounds)
+                                  for c in range(channels)]
+
+    # Zero-DM, the mean rounded half away from zero
+    if stream["zdm"]:
+        for t in range(len(samples)):
+            total = int(out[t].sum())
+            mean_dm = (2 * abs(total) + channels) // (2 * channels)
+            mean_dm = -mean_dm if total < 0 else mean_dm
+            out[t] = np.clip(out[t] - mean_dm, -128, 127)
+    return out, flags
 
 
 def main():
@@ -106,16 +165,32 @@ def main():
             addr, data = line.split()
             image[int(addr, 16)] = int(data, 16)
 
+    phases = {}
+    for line in (outdir / "phases.txt").read_text().split("\n"):
+        if line.strip():
+            number, ready, events = (int(v) for v in line.split())
+            phases[number] = (ready, events)
+    lookups = {}
+    for line in (outdir / "lookups.txt").read_text().split("\n"):
+        if line.strip():
+            number, inst, window, word, value = line.split()
+            lookups.setdefault(int(number), []).append((int(inst), int(window), int(word),
+                                                        int(value, 16)))
+
     expected = {}
     for number, stream in enumerate(streams):
-        out = normalize(stream)
+        out, flags = normalize(stream)
         samples, channels = out.shape
         tiles = samples // TILE
         base = stream["base"]
+        window = 256 << stream["code"]
         nonzero = int(np.count_nonzero(out[:tiles * TILE]))
         saturated = int(np.count_nonzero(np.abs(out) >= 127))
+        flagged = sum(sum(f) for f in flags.values())
         print(f"check: stream {number}: C = {channels}, {samples} samples, {tiles} tiles, "
-              f"{nonzero} non-zero and {saturated} saturated samples, k = {stream['log2']}")
+              f"{nonzero} non-zero and {saturated} saturated samples, k = {stream['log2']}, "
+              f"{len(flags)} SK windows of {window} with {flagged} flags, "
+              f"zero-DM {'on' if stream['zdm'] else 'off'}")
         for tile in range(tiles):
             for group in range(channels // 4):
                 addr = base + 16 * channels * (tile % RING_TILES) + BEAT * group
@@ -125,7 +200,36 @@ def main():
                         byte = int(out[TILE * tile + s, 4 * group + j]) & 0xFF
                         value |= byte << (8 * (16 * j + s))
                 expected[addr] = value
-        last_tiles = tiles
+
+        # Samples ready, flag events and lookups
+        written = TILE * tiles
+        ready = min(written, window * len(flags)) if stream["sk"] else written
+        got_ready, got_events = phases.get(number, (None, None))
+        if got_ready != ready or got_events != flagged:
+            errors += 1
+            print(f"check: stream {number}: {got_ready} samples ready and {got_events} flag events, "
+                  f"expected {ready} and {flagged}")
+        answered = lookups.get(number, [])
+        wrong = 0
+        for inst, w, word, value in answered:
+            want = 0
+            if inst == INST and stream["sk"]:
+                window_flags = flags[w]
+                for bit in range(SK_WORD):
+                    channel = SK_WORD * word + bit
+                    if channel < channels and window_flags[channel]:
+                        want |= 1 << bit
+            if value != want:
+                wrong += 1
+                if wrong <= 4:
+                    print(f"check: stream {number}: lookup of instance {inst} window {w} word {word} "
+                          f"gave {value:08x}, expected {want:08x}")
+        want_count = len(flags) * ((channels + SK_WORD - 1) // SK_WORD) + 3
+        if len(answered) != want_count:
+            wrong += 1
+            print(f"check: stream {number}: {len(answered)} lookups answered, expected {want_count}")
+        print(f"check: stream {number}: {len(answered)} lookups, {wrong} wrong")
+        errors += wrong
 
     mismatches = 0
     for addr, value in expected.items():
@@ -142,10 +246,6 @@ def main():
 
     summary = dict(line.split(None, 1) for line in (outdir / "summary.txt").read_text().split("\n")
                    if line.strip())
-    ring_samples = int(summary["ring_samples"])
-    if ring_samples != TILE * last_tiles:
-        errors += 1
-        print(f"check: o_ring_samples {ring_samples}, expected {TILE * last_tiles}")
     if summary["outstanding"].split() != ["0", "0"]:
         errors += 1
         print(f"check: bursts still outstanding at the end: {summary['outstanding']}")

@@ -1,5 +1,6 @@
 rtl/cor_pkg.sv
 -f rtl/asap7/cor_asap7.f
+rtl/cor_ram_sp.sv
 rtl/cor_ram_1r1w.sv
 -f rtl/cor_detect.f
 dv/tb/cor_tb_pkg.sv

@@ -23,6 +23,10 @@ module tb_normalize;
   logic [TIME_W-1:0] ring_samples;
   logic overrun;
   logic fetch_busy;
+  logic sk_req_valid;
+  cor_sk_req_t sk_req;
+  logic [SK_WORD_CHANNELS-1:0] sk_flags;
+  logic sk_flag_event;
 
   cor_normalize #(
       .INST(INST)
@@ -34,7 +38,6 @@ module tb_normalize;
       .i_cfg(cfg),
       .i_state(state),
       .i_restart(restart),
-      .i_mode(MODE_256),
       .o_wr_req_valid(wr_req_valid),
       .i_wr_req_ready(wr_req_ready),
       .o_wr_req(wr_req),
@@ -47,7 +50,11 @@ module tb_normalize;
       .o_ring_samples(ring_samples),
       .i_oldest_sample('0),
       .o_overrun(overrun),
-      .i_fetch_busy(fetch_busy)
+      .i_fetch_busy(fetch_busy),
+      .i_sk_req_valid(sk_req_valid),
+      .i_sk_req(sk_req),
+      .o_sk_flags(sk_flags),
+      .o_sk_flag_event(sk_flag_event)
   );
 
   always #1 clk = ~clk;
@@ -56,7 +63,13 @@ module tb_normalize;
   int stim_file;
   int req_file;
   int beat_file;
+  int phase_file;
+  int lookup_file;
   int errors = 0;
+  int phase = 0;
+  int flag_events = 0;
+  logic lookup_valid_q[2];
+  cor_sk_req_t lookup_req_q[2];
   longint unsigned cycle = 0;
   longint unsigned max_cycles = 1000000;
   cor_tb_pkg::cor_tb_rng rng;
@@ -73,6 +86,8 @@ module tb_normalize;
   function automatic bit read_line();
     int fields;
     int unsigned valid, sample, chan, sos, eos, excise, st, rs, log2, busy;
+    int unsigned sk_enable, sk_code, zero_dm, sk_low, sk_high, nt, nf;
+    int unsigned req_valid, req_inst, req_window, req_word;
     int unsigned power[FFT_LANES];
     longint unsigned base;
     fields = $fscanf(stim_file, "%h %h %h %h %h %h", valid, sample, chan, sos, eos, excise);
@@ -81,6 +96,11 @@ module tb_normalize;
       if ($fscanf(stim_file, "%h", power[lane]) != 1) return 0;
     end
     if ($fscanf(stim_file, "%h %h %h %h %h", st, rs, log2, base, busy) != 5) return 0;
+    if ($fscanf(stim_file, "%h %h %h %h %h %h %h", sk_enable, sk_code, zero_dm, sk_low, sk_high,
+                nt, nf) != 7) begin
+      return 0;
+    end
+    if ($fscanf(stim_file, "%h %h %h %h", req_valid, req_inst, req_window, req_word) != 4) return 0;
     pow_valid = valid[0];
     pow = '0;
     pow.sample = TIME_W'(sample);
@@ -93,7 +113,18 @@ module tb_normalize;
     restart = rs[0];
     cfg.norm_log2 = 4'(log2);
     cfg.window.base = AXI_ADDR_W'(base);
+    cfg.sk_enable = sk_enable[0];
+    cfg.sk_code = sk_code[1:0];
+    cfg.zero_dm = zero_dm[0];
+    cfg.sk_low = sk_low[15:0];
+    cfg.sk_high = sk_high[15:0];
+    cfg.nt = NT_W'(nt);
+    cfg.nf = NF_W'(nf);
     fetch_busy = busy[0];
+    sk_req_valid = req_valid[0];
+    sk_req.inst = INST_W'(req_inst);
+    sk_req.window = SK_WINDOW_W'(req_window);
+    sk_req.word = SK_WORD_W'(req_word);
     return 1;
   endfunction
 
@@ -134,6 +165,29 @@ module tb_normalize;
     end
   end
 
+  // Count flag events and log each lookup answer two clocks after its request
+  always @(posedge clk) begin
+    if (rst_n && sk_flag_event) flag_events++;
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && lookup_valid_q[1]) begin
+      $fdisplay(lookup_file, "%0d %0d %0d %0d %h", phase - 1, lookup_req_q[1].inst,
+                lookup_req_q[1].window,
+                lookup_req_q[1].word, sk_flags);
+    end else if (rst_n && sk_flags != '0) begin
+      errors++;
+      $error("tb: flags %h without a lookup two clocks earlier", sk_flags);
+    end
+  end
+
+  always @(posedge clk) begin
+    lookup_valid_q[1] <= lookup_valid_q[0];
+    lookup_req_q[1]   <= lookup_req_q[0];
+    lookup_valid_q[0] <= rst_n && sk_req_valid;
+    lookup_req_q[0]   <= sk_req;
+  end
+
   // Drive the responder's handshakes between clock edges
   always @(negedge clk) begin
     wr_req_ready  <= rst_n && rng.chance(70);
@@ -164,6 +218,9 @@ module tb_normalize;
     end
     req_file = $fopen({outdir, "/requests.txt"}, "w");
     beat_file = $fopen({outdir, "/beats.txt"}, "w");
+    phase_file = $fopen({outdir, "/phases.txt"}, "w");
+    lookup_file = $fopen({outdir, "/lookups.txt"}, "w");
+    lookup_valid_q = '{1'b0, 1'b0};
 
     // Hold reset, then play the stimulus one line per clock
     rst_n = 1'b0;
@@ -173,6 +230,8 @@ module tb_normalize;
     state = INST_IDLE;
     restart = 1'b0;
     fetch_busy = 1'b0;
+    sk_req_valid = 1'b0;
+    sk_req = '0;
     wr_req_ready = 1'b0;
     wr_data_ready = 1'b0;
     wr_resp_valid = 1'b0;
@@ -183,13 +242,26 @@ module tb_normalize;
     while (1) begin
       @(negedge clk);
       if (!read_line()) break;
+      if (restart) begin
+        if (phase > 0) begin
+          $fdisplay(phase_file, "%0d %0d %0d", phase - 1, ring_samples, flag_events);
+          $display("tb: phase %0d ends with %0d samples ready and %0d flagged channel windows",
+                   phase - 1, ring_samples, flag_events);
+        end
+        phase++;
+        flag_events = 0;
+      end
       if (cycle % 4000 == 0) begin
         $display("tb: cycle %0d, %0d requests, %0d beats, %0d samples in the ring", cycle,
                  requests, beats, ring_samples);
       end
     end
     pow_valid = 1'b0;
+    sk_req_valid = 1'b0;
     repeat (200) @(posedge clk);
+    $fdisplay(phase_file, "%0d %0d %0d", phase - 1, ring_samples, flag_events);
+    $display("tb: phase %0d ends with %0d samples ready and %0d flagged channel windows", phase - 1,
+             ring_samples, flag_events);
 
     summary = $fopen({outdir, "/summary.txt"}, "w");
     $fdisplay(summary, "ring_samples %0d", ring_samples);
@@ -197,6 +269,8 @@ module tb_normalize;
     $fclose(summary);
     $fclose(req_file);
     $fclose(beat_file);
+    $fclose(phase_file);
+    $fclose(lookup_file);
     $display("tb: %0d cycles, %0d requests, %0d beats", cycle, requests, beats);
     if (errors == 0) begin
       $display("TEST PASSED");
