@@ -51,6 +51,26 @@ clock. Boxcar filters of widths 1 to 128 find peaks, the sifter clusters them
 into candidates, and candidates above a dump threshold pin ring segments that
 the dump reader then sends out.
 
+Each instance has its own normalizer, which takes up to 4 channels per clock
+and runs three pipelines side by side on the same beats. The statistics
+pipeline reads a channel group's mean and variance from a two-port RAM, forms
+the 8-bit samples and writes the state back 8 clocks later. The SK pipeline
+keeps each channel's shift and sums S1 and S2 over the current window in a
+second two-port RAM, and at the window's last sample it copies the final sums
+to a single-port close RAM. The window test then walks the closed channels,
+one every 9 clocks, through one pipelined 26 x 26 multiplier. Its 9 limb
+products per channel form n S2 - S1^2 and both sides of the two bound
+comparisons exactly, so the test needs no divider and no wide multiplier. A
+window of 4,096 channels is tested in about 37,000 clocks, well inside the
+262,144 clocks that the shortest window lasts at M = 4,096. The flags go into a
+flag memory of 64 windows in words of 64 channels, which the engine reads one
+word of 32 channels per clock through a lookup port with a latency of two
+clocks. While SK is enabled, the normalizer reports to the engine only samples
+whose windows have been tested. Zero-DM sums each sample over its channels as
+the row enters the corner turn, divides the sum by C with a shift and, for the
+radix-3 sizes, a multiply by 171 / 512 that is exact over the possible range,
+and subtracts the mean as the tile is read out.
+
 Units
 -----
 
@@ -151,6 +171,6 @@ This release
 ------------
 
 Triggers, pins, token buckets and the dump reader are not built, so every
-trigger request is refused and the dump stream stays idle. Spectral kurtosis
-and zero-DM subtraction are not built either, and the normalizer passes its
-samples on without them. The known issues list the remaining shortfalls.
+trigger request is refused and the dump stream stays idle. The engine does not
+yet read the SK flag memory, so flagged samples are not zeroed at the top
+level. The known issues list the remaining shortfalls.

@@ -12,8 +12,8 @@ Not built yet
   writer and the sifter, which came first, so every trigger request is counted
   as refused, the first review's quota-cut sequence (finding 6) cannot be
   shown at the top level, and ``top_search_pins`` fails.
-* Spectral kurtosis and zero-DM subtraction. A bypassed stage stands in their
-  place, so the SK and zero-DM enable bits have no effect.
+* The engine's SK flag lookup. The normalizers answer lookups, but the engine
+  does not issue them yet, so flagged samples are not zeroed at the top level.
 * Formal proofs. They need the pins and the trigger path that several of them
   prove.
 * Coverage run. It needs the units above to reach its cover points.
@@ -41,6 +41,16 @@ Design shortfalls
 * The FFT stores about 1.03 Mbit at M = 4,096 for both polarizations, against
   0.75 Mbit estimated when it was planned. No requirement sets this figure, so
   only the area estimate is exceeded.
+* The normalizers store about 5.1 Mbit at C = 4,096 for four instances
+  (statistics 1.7, SK sums and their close copy 2.3, SK flags 1.0), against
+  2.7 Mbit planned, because the plan left out the SK sums. The close copy is
+  needed because every channel of a window closes within one sample, faster
+  than the test can take them. No requirement sets this figure, so only the
+  area estimate is exceeded.
+* The SK window test takes about 9 C clocks after a window's last sample, so
+  with SK enabled a block becomes ready up to 36 samples later than the ring
+  alone allows at M = 4,096 and N_t = 1. This reduces the ring slack of at
+  least 43 blocks by less than one block.
 * The pin walk as designed would run one segment table operation per 3 clocks
   instead of the planned one slot per clock, because each operation is a read,
   a modify and a write through one sequencer.

@@ -83,7 +83,10 @@ Unit tests
      - 1, 2
    * - ``normalize``
      - Running statistics against the model and the ring tile layout in
-       memory.
+       memory, with SK on and off over windows of 256, 512 and 1,024 samples,
+       bounds that change between windows, zero-DM on and off at C = 48 and
+       96, flag lookups two clocks after their request, lookups of other
+       instances, flag events and readiness held back to closed windows.
      - normalizer
      - 1, 2
    * - ``dedisp``

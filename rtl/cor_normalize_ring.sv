@@ -276,7 +276,7 @@ module cor_normalize_ring
       read_valid2_r <= 1'b0;
       flush_r <= 1'b0;
     end else begin
-      read_valid_r <= read_issue;
+      read_valid_r  <= read_issue;
       read_valid2_r <= read_valid_r && !flush_r;
       if (start_tile && !overrun) begin
         read_active_r <= 1'b1;
@@ -307,10 +307,10 @@ module cor_normalize_ring
 
   always_comb begin
     for (int channel = 0; channel < FFT_LANES; channel++) begin
-      for (int sample = 0; sample < BANKS; sample++) begin
+      for (int sample = 0; sample < BANKS; sample ++) begin
         logic signed [ZDM_QUOTIENT_W+1:0] value;
-        value = (ZDM_QUOTIENT_W + 2)'($signed(read_data_r[SAMPLE_W*(BANKS*channel+sample)+:SAMPLE_W])) -
-            (ZDM_QUOTIENT_W + 2)'($signed(mean[sample]));
+        value = (ZDM_QUOTIENT_W + 2)'($signed(read_data_r[SAMPLE_W*(BANKS*channel+sample)+:SAMPLE_W]
+                                      )) - (ZDM_QUOTIENT_W + 2)'($signed(mean[sample]));
         if (value > (ZDM_QUOTIENT_W + 2)'(127)) begin
           centred[SAMPLE_W*(BANKS*channel+sample)+:SAMPLE_W] = SAMPLE_W'(127);
         end else if (value < -(ZDM_QUOTIENT_W + 2)'(128)) begin

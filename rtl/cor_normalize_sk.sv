@@ -180,7 +180,7 @@ module cor_normalize_sk
     for (int lane = 0; lane < FFT_LANES; lane++) begin
       logic [SK_SHIFT_W-1:0] shift;
       logic [POW_W-1:0] shifted;
-      shift = beat_r[3].first ? fresh4_r[lane] : sums4_r[lane].shift;
+      shift   = beat_r[3].first ? fresh4_r[lane] : sums4_r[lane].shift;
       shifted = x4_r[lane] >> shift;
       shift5_r[lane] <= shift;
       x5_r[lane] <= (shifted >> SK_X_W) != '0 ? '1 : SK_X_W'(shifted);
@@ -232,7 +232,7 @@ module cor_normalize_sk
     end
   end
 
-  assign o_close_wr_en = close_en_r;
+  assign o_close_wr_en   = close_en_r;
   assign o_close_wr_addr = write_addr_r;
   for (genvar lane = 0; lane < FFT_LANES; lane++) begin : g_close
     assign o_close_wr_data[lane].s1 = write_data_r[lane].s1;

@@ -261,9 +261,18 @@ module cor_normalize_sk_close
       PHASE_LOWER_LOW: square_r <= product;
       PHASE_LOWER_HIGH: sum2_low_r <= product;
       PHASE_UPPER_LOW: begin
-        spread_low_r <= $signed({2'b0, sum2_low_r[MUL_W-1:0]}) - $signed({2'b0, square_r[MUL_W-1:0]});
-        spread_high_r <= $signed({3'b0, sum2_low_r[PROD_W-1:MUL_W]}) +
-            $signed({3'b0, product[MUL_W-1:0]}) - $signed({3'b0, square_r[PROD_W-1:MUL_W]});
+        spread_low_r <= $signed(
+            {2'b0, sum2_low_r[MUL_W-1:0]}
+        ) - $signed(
+            {2'b0, square_r[MUL_W-1:0]}
+        );
+        spread_high_r <= $signed(
+            {3'b0, sum2_low_r[PROD_W-1:MUL_W]}
+        ) + $signed(
+            {3'b0, product[MUL_W-1:0]}
+        ) - $signed(
+            {3'b0, square_r[PROD_W-1:MUL_W]}
+        );
       end
       PHASE_UPPER_HIGH: begin
         spread0_r <= spread_low_r[MUL_W-1:0];
@@ -408,6 +417,10 @@ module cor_normalize_sk_close
   // The sums of a closing window are written only while no test reads them
   a_close_port :
   assert property (@(posedge clk) disable iff (!rst_n) i_close_wr_en |-> !read_issue);
+
+  // A lookup of another instance, or no lookup, answers zero
+  a_lookup_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) !lookup_hit |-> ##2 o_sk_flags == '0);
 
   // A never goes negative, so its high limb fits
   a_spread_range :

@@ -76,15 +76,17 @@ module cor_normalize_zero_dm
   // C is 4 G, and G is a power of two or three times one.
   always_ff @(posedge clk) begin
     logic [SHIFT_W-1:0] zeros;
-    logic [ZDM_SUM_W-1:0] magnitude;
+    logic signed [NUM_W:0] twice;
+    logic signed [NUM_W:0] channels;
     zeros = '0;
     for (int bit_index = GROUP_CNT_W - 1; bit_index >= 0; bit_index--) begin
       if (groups_r[bit_index]) begin
         zeros = SHIFT_W'(bit_index);
       end
     end
-    magnitude = total_r[ZDM_SUM_W-1] ? ZDM_SUM_W'(-total_r) : ZDM_SUM_W'(total_r);
-    num_r <= (NUM_W'(magnitude) << 1) + (NUM_W'(groups_r) << 2);
+    twice = (NUM_W + 1)'(total_r) <<< 1;
+    channels = (NUM_W + 1)'(groups_r) <<< 2;
+    num_r <= total_r[ZDM_SUM_W-1] ? NUM_W'(channels - twice) : NUM_W'(channels + twice);
     shift_r <= zeros + SHIFT_W'(3);
     third2_r <= (groups_r >> zeros) != GROUP_CNT_W'(1);
     negative2_r <= total_r[ZDM_SUM_W-1];

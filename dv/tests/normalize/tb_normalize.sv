@@ -96,8 +96,9 @@ module tb_normalize;
       if ($fscanf(stim_file, "%h", power[lane]) != 1) return 0;
     end
     if ($fscanf(stim_file, "%h %h %h %h %h", st, rs, log2, base, busy) != 5) return 0;
-    if ($fscanf(stim_file, "%h %h %h %h %h %h %h", sk_enable, sk_code, zero_dm, sk_low, sk_high,
-                nt, nf) != 7) begin
+    if ($fscanf(
+            stim_file, "%h %h %h %h %h %h %h", sk_enable, sk_code, zero_dm, sk_low, sk_high, nt, nf
+        ) != 7) begin
       return 0;
     end
     if ($fscanf(stim_file, "%h %h %h %h", req_valid, req_inst, req_window, req_word) != 4) return 0;
@@ -173,8 +174,7 @@ module tb_normalize;
   always @(negedge clk) begin
     if (rst_n && lookup_valid_q[1]) begin
       $fdisplay(lookup_file, "%0d %0d %0d %0d %h", phase - 1, lookup_req_q[1].inst,
-                lookup_req_q[1].window,
-                lookup_req_q[1].word, sk_flags);
+                lookup_req_q[1].window, lookup_req_q[1].word, sk_flags);
     end else if (rst_n && sk_flags != '0) begin
       errors++;
       $error("tb: flags %h without a lookup two clocks earlier", sk_flags);
@@ -260,8 +260,8 @@ module tb_normalize;
     sk_req_valid = 1'b0;
     repeat (200) @(posedge clk);
     $fdisplay(phase_file, "%0d %0d %0d", phase - 1, ring_samples, flag_events);
-    $display("tb: phase %0d ends with %0d samples ready and %0d flagged channel windows", phase - 1,
-             ring_samples, flag_events);
+    $display("tb: phase %0d ends with %0d samples ready and %0d flagged channel windows",
+             phase - 1, ring_samples, flag_events);
 
     summary = $fopen({outdir, "/summary.txt"}, "w");
     $fdisplay(summary, "ring_samples %0d", ring_samples);
