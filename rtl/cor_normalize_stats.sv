@@ -302,10 +302,13 @@ module cor_normalize_stats
   assign o_eos = beat_r[STAGES-1].eos;
 
 `ifndef SYNTHESIS
-  // A channel word is written back before its next sample reads it
+  // A channel word is written back before its next sample reads it. The write
+  // lands at the end of the eighth clock after the read, so a read of the same
+  // word in that clock still returns the old state.
   a_read_after_write :
   assert property (@(posedge clk) disable iff (!rst_n)
-      i_valid |-> !(|(valid_r[6:0] & {
+      i_valid |-> !(|(valid_r[7:0] & {
+    beat_r[7].group == beat_in.group,
     beat_r[6].group == beat_in.group,
     beat_r[5].group == beat_in.group,
     beat_r[4].group == beat_in.group,

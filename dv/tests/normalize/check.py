@@ -22,6 +22,9 @@ SK_WORD = 32
 SK_X_MAX = 2**16 - 1
 SK_MEAN_MSB = 11
 SK_FRAC = 12
+CLOSE_SURE = 40
+CLOSE_EARLIEST = 20
+END_CLOCKS = 200
 RSQRT_TABLE = [math.floor(65536.0 / math.sqrt((i + 0.5) / 64.0) + 0.5) for i in range(64, 256)]
 
 
@@ -31,26 +34,48 @@ def msb(value):
 
 
 def read_stimulus(path):
-    """Split the stimulus into streams, each a list of (t, excise, powers, bounds) and its settings."""
+    """Split the stimulus into streams, each a list of (t, excise, powers, bounds) and its settings.
+
+    Lines are numbered from 1 as the testbench counts them, and each stream keeps the line of
+    every sample's last beat and the line at which the next stream starts.
+    """
     streams = []
     current = None
+    number = 0
     for line in path.read_text().split("\n"):
         if not line.strip():
             continue
+        number += 1
         f = [int(v, 16) for v in line.split()]
         valid, sample, chan, sos, eos, excise = f[:6]
         power = f[6:10]
         state, restart, log2, base, busy = f[10:15]
         sk_enable, sk_code, zero_dm, sk_low, sk_high, nt, nf = f[15:22]
         if restart:
+            if current is not None:
+                current["end"] = number
             current = {"log2": log2, "base": base, "sk": sk_enable, "code": sk_code, "zdm": zero_dm,
-                       "nt": nt, "nf": nf, "samples": []}
+                       "nt": nt, "nf": nf, "samples": [], "last_beat": []}
             streams.append(current)
         if valid and state == 1:
             if sos:
                 current["samples"].append((sample, excise, [], (sk_low, sk_high)))
+                current["last_beat"].append(number)
             current["samples"][-1][2].extend(power)
+            if eos:
+                current["last_beat"][-1] = number
+    current["end"] = number + END_CLOCKS
     return streams
+
+
+def closing_lines(stream, channels):
+    """Lines by which each closed window's flags are surely stored, and before which they are not."""
+    window = 256 << stream["code"]
+    closes = {}
+    for w in range(len(stream["samples"]) // window):
+        last = stream["last_beat"][(w + 1) * window - 1]
+        closes[w] = (last + 9 * channels + CLOSE_EARLIEST, last + 9 * channels + CLOSE_SURE)
+    return closes
 
 
 def sk_flagged(count, s1, s2, nd, low, high):
@@ -173,9 +198,9 @@ def main():
     lookups = {}
     for line in (outdir / "lookups.txt").read_text().split("\n"):
         if line.strip():
-            number, inst, window, word, value = line.split()
-            lookups.setdefault(int(number), []).append((int(inst), int(window), int(word),
-                                                        int(value, 16)))
+            number, request_line, inst, window, word, value = line.split()
+            lookups.setdefault(int(number), []).append((int(request_line), int(inst), int(window),
+                                                        int(word), int(value, 16)))
 
     expected = {}
     for number, stream in enumerate(streams):
@@ -201,19 +226,48 @@ def main():
                         value |= byte << (8 * (16 * j + s))
                 expected[addr] = value
 
-        # Samples ready, flag events and lookups
+        # Windows whose test had finished when the stream ended
+        closes = closing_lines(stream, channels)
+        finished = [w for w, (_, sure) in closes.items() if sure <= stream["end"]]
+        unsure = [w for w, (earliest, sure) in closes.items() if earliest < stream["end"] < sure]
+        if unsure:
+            errors += 1
+            print(f"check: stream {number}: the stimulus ends the stream during the test of "
+                  f"window {unsure[0]}")
+        cut = [w for w in closes if w not in finished]
+        done_flags = sum(sum(flags[w]) for w in finished)
+        cut_flags = sum(sum(flags[w]) for w in cut)
+        if cut:
+            print(f"check: stream {number}: restart during the test of window {cut[0]}, "
+                  f"{cut_flags} of its flags may be counted")
+
+        # Samples ready and flag events
         written = TILE * tiles
-        ready = min(written, window * len(flags)) if stream["sk"] else written
+        ready = min(written, window * len(finished)) if stream["sk"] else written
         got_ready, got_events = phases.get(number, (None, None))
-        if got_ready != ready or got_events != flagged:
+        if got_ready != ready or got_events is None or not done_flags <= got_events <= done_flags + cut_flags:
             errors += 1
             print(f"check: stream {number}: {got_ready} samples ready and {got_events} flag events, "
-                  f"expected {ready} and {flagged}")
+                  f"expected {ready} and {done_flags} to {done_flags + cut_flags}")
+
+        # Lookups, each of the latest window of its index whose flags were stored
         answered = lookups.get(number, [])
         wrong = 0
-        for inst, w, word, value in answered:
+        covered = set()
+        for request_line, inst, index, word, value in answered:
             want = 0
             if inst == INST and stream["sk"]:
+                stored = [w for w, (earliest, sure) in closes.items()
+                          if w % SK_WINDOWS == index and sure <= request_line]
+                waiting = [w for w, (earliest, sure) in closes.items()
+                           if w % SK_WINDOWS == index and earliest <= request_line < sure]
+                if not stored or waiting:
+                    wrong += 1
+                    print(f"check: stream {number}: lookup of window {index} at line {request_line} "
+                          f"has no stored window")
+                    continue
+                w = max(stored)
+                covered.add((w, word))
                 window_flags = flags[w]
                 for bit in range(SK_WORD):
                     channel = SK_WORD * word + bit
@@ -222,12 +276,19 @@ def main():
             if value != want:
                 wrong += 1
                 if wrong <= 4:
-                    print(f"check: stream {number}: lookup of instance {inst} window {w} word {word} "
-                          f"gave {value:08x}, expected {want:08x}")
-        want_count = len(flags) * ((channels + SK_WORD - 1) // SK_WORD) + 3
-        if len(answered) != want_count:
-            wrong += 1
-            print(f"check: stream {number}: {len(answered)} lookups answered, expected {want_count}")
+                    print(f"check: stream {number}: lookup of instance {inst} window {index} "
+                          f"word {word} gave {value:08x}, expected {want:08x}")
+
+        # Every word of the last 64 stored windows is looked up unless the stream was cut
+        if not cut:
+            words = (channels + SK_WORD - 1) // SK_WORD
+            missing = [(w, word) for w in finished[-SK_WINDOWS:] for word in range(words)
+                       if stream["sk"] and (w, word) not in covered]
+            others = [a for a in answered if a[1] != INST]
+            if missing or len(others) != 3:
+                wrong += 1
+                print(f"check: stream {number}: {len(missing)} flag words never looked up and "
+                      f"{len(others)} lookups of other instances")
         print(f"check: stream {number}: {len(answered)} lookups, {wrong} wrong")
         errors += wrong
 

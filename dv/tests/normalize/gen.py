@@ -9,22 +9,38 @@ import numpy as np
 INST = 2
 SPACING = 64
 LOOKUP_WAIT = 400
+LOOKUP_MARGIN = 100
 BOUNDS_WIDE = (0x0B33, 0x1599)
 BOUNDS_NARROW = (0x0E66, 0x1199)
+OLDEST_LAG_BLOCKS = 32
+
+
+def close_clocks(channels):
+    """Clocks from a window's last beat until its flags are surely stored."""
+    return 9 * channels + LOOKUP_MARGIN
+
 
 # Each stream: channels, samples, k_n, window base, restart clocks with fetch busy,
-# SK enable, N_sk code, zero-DM, N_t, N_f, sample at which the SK bounds narrow
+# SK enable, N_sk code, zero-DM, N_t, N_f, sample at which the SK bounds narrow,
+# clocks per sample, excised samples, clocks before the next restart (None waits for
+# the window test and looks up every closed window) and lookups during the stream
 STREAMS = [
     dict(channels=16, samples=100, log2=2, base=0x10_0000_0000, busy=0, sk=0, code=0, zdm=0,
-         nt=1, nf=1, narrow_at=None),
+         nt=1, nf=1),
     dict(channels=48, samples=800, log2=3, base=0x20_0004_0000, busy=300, sk=1, code=0, zdm=1,
-         nt=1, nf=16, narrow_at=300),
+         nt=1, nf=16, narrow_at=300, excise=[0, 1, 512]),
     dict(channels=64, samples=530, log2=4, base=0x30_0000_0000, busy=0, sk=1, code=1, zdm=0,
-         nt=1, nf=4, narrow_at=None),
+         nt=1, nf=4),
     dict(channels=96, samples=300, log2=0, base=0x40_0000_0000, busy=0, sk=0, code=0, zdm=1,
-         nt=2, nf=8, narrow_at=None),
+         nt=2, nf=8),
     dict(channels=16, samples=1100, log2=5, base=0x50_0000_0000, busy=0, sk=1, code=2, zdm=1,
-         nt=3, nf=1, narrow_at=None),
+         nt=3, nf=1),
+    dict(channels=16, samples=16900, log2=6, base=0x60_0000_0000, busy=0, sk=1, code=0, zdm=0,
+         nt=4, nf=1, spacing=16, during=True, excise=[256, 257]),
+    dict(channels=32, samples=257, log2=3, base=0x70_0000_0000, busy=0, sk=1, code=0, zdm=1,
+         nt=1, nf=2, end_wait=20),
+    dict(channels=32, samples=300, log2=3, base=0x80_0000_0000, busy=0, sk=1, code=0, zdm=1,
+         nt=1, nf=2),
 ]
 
 
@@ -37,15 +53,14 @@ def powers(rng, stream):
     samples = stream["samples"]
     power = level * rng.gamma(shape, 1.0 / shape, size=(samples, channels))
 
-    # Steady, silent, bursty and clipped channels
+    # Steady, silent, bursty, modulated and clipped channels
     power[:, 2] = level[2]
     power[:, 3] = 0
     burst = rng.random(samples) < 0.03
     power[burst, 5] *= 20
     power[:, 7] = level[7] * (1 + 0.9 * np.sin(np.arange(samples) * 0.3))
-    for t in range(samples):
-        if rng.random() < 0.05:
-            power[t, int(rng.integers(0, channels))] = 2**32 - 1
+    clipped = rng.random(samples) < 0.02
+    power[clipped, rng.integers(0, channels, size=samples)[clipped]] = 2**32 - 1
     return np.clip(np.round(power), 0, 2**32 - 1).astype(np.int64)
 
 
@@ -56,49 +71,71 @@ def main():
     lines = []
 
     def line(stream, bounds, valid=0, sample=0, chan=0, sos=0, eos=0, excise=0, power=(0, 0, 0, 0),
-             restart=0, busy=0, lookup=None):
+             restart=0, busy=0, lookup=None, oldest=0):
         request = (1, *lookup) if lookup else (0, 0, 0, 0)
         fields = [valid, sample, chan, sos, eos, excise, *power, 1, restart, stream["log2"],
                   stream["base"], busy, stream["sk"], stream["code"], stream["zdm"], *bounds,
-                  stream["nt"], stream["nf"], *request]
+                  stream["nt"], stream["nf"], *request, oldest]
         lines.append(" ".join(f"{int(f):x}" for f in fields))
 
     for number, stream in enumerate(STREAMS):
         channels = stream["channels"]
         window = 256 << stream["code"]
+        spacing = stream.get("spacing", SPACING)
+        words = (channels + 31) // 32
         print(f"gen: stream {number}, C = {channels}, {stream['samples']} samples, "
               f"k = {stream['log2']}, SK {'on' if stream['sk'] else 'off'} over {window}, "
-              f"zero-DM {'on' if stream['zdm'] else 'off'}")
+              f"zero-DM {'on' if stream['zdm'] else 'off'}, {spacing} clocks per sample")
         power = powers(rng, stream)
         bounds = BOUNDS_WIDE
         busy = int(stream["busy"] > 0)
+        oldest = 0
         line(stream, bounds, restart=1, busy=busy)
         for _ in range(max(stream["busy"], 20)):
             line(stream, bounds, busy=busy)
+
+        # Samples, with lookups of closed windows in the gaps when asked for
         groups = channels // 4
+        closes = []
+        pending = []
         for t in range(stream["samples"]):
-            if stream["narrow_at"] is not None and t >= stream["narrow_at"]:
+            if stream.get("narrow_at") is not None and t >= stream["narrow_at"]:
                 bounds = BOUNDS_NARROW
-            excise = int(rng.random() < 0.06)
+            if t % 256 == 0:
+                oldest = 256 * max(0, t // 256 - OLDEST_LAG_BLOCKS)
+            excise = int(t in stream.get("excise", []) or rng.random() < 0.06)
             for group in range(groups):
                 line(stream, bounds, 1, t, 4 * group, int(group == 0), int(group == groups - 1),
-                     excise, power[t, 4 * group:4 * group + 4])
-            for _ in range(SPACING - groups):
-                line(stream, bounds)
+                     excise, power[t, 4 * group:4 * group + 4], oldest=oldest)
+            if t % window == window - 1:
+                closes.append((len(lines) + close_clocks(channels), t // window))
+            for _ in range(spacing - groups):
+                request = None
+                if stream.get("during"):
+                    while closes and closes[0][0] <= len(lines):
+                        w = closes.pop(0)[1]
+                        pending += [(INST, w % 64, word) for word in range(words)]
+                    if pending and rng.random() < 0.5:
+                        request = pending.pop(0)
+                line(stream, bounds, lookup=request, oldest=oldest)
 
         # Look up every closed window, then words of the other instances
-        for _ in range(9 * channels + LOOKUP_WAIT):
-            line(stream, bounds)
-        words = (channels + 31) // 32
+        if stream.get("end_wait") is not None:
+            for _ in range(stream["end_wait"]):
+                line(stream, bounds, oldest=oldest)
+            continue
+        for _ in range(close_clocks(channels) + LOOKUP_WAIT):
+            line(stream, bounds, oldest=oldest)
         closed = stream["samples"] // window
-        requests = [(INST, w % 64, word) for w in range(closed) for word in range(words)]
+        requests = [(INST, w % 64, word) for w in range(max(0, closed - 64), closed)
+                    for word in range(words)]
         requests += [(inst, 0, 0) for inst in range(4) if inst != INST]
         for count, request in enumerate(requests):
-            line(stream, bounds, lookup=request)
+            line(stream, bounds, lookup=request, oldest=oldest)
             if count % 3 == 2:
-                line(stream, bounds)
+                line(stream, bounds, oldest=oldest)
         for _ in range(20):
-            line(stream, bounds)
+            line(stream, bounds, oldest=oldest)
     (outdir / "stim.txt").write_text("\n".join(lines) + "\n")
     print(f"gen: {len(lines)} clocks")
 

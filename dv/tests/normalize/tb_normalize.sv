@@ -23,6 +23,7 @@ module tb_normalize;
   logic [TIME_W-1:0] ring_samples;
   logic overrun;
   logic fetch_busy;
+  logic [TIME_W-1:0] oldest_sample;
   logic sk_req_valid;
   cor_sk_req_t sk_req;
   logic [SK_WORD_CHANNELS-1:0] sk_flags;
@@ -48,7 +49,7 @@ module tb_normalize;
       .i_wr_resp_err(1'b0),
       .i_wr_req_fault(1'b0),
       .o_ring_samples(ring_samples),
-      .i_oldest_sample('0),
+      .i_oldest_sample(oldest_sample),
       .o_overrun(overrun),
       .i_fetch_busy(fetch_busy),
       .i_sk_req_valid(sk_req_valid),
@@ -70,6 +71,8 @@ module tb_normalize;
   int flag_events = 0;
   logic lookup_valid_q[2];
   cor_sk_req_t lookup_req_q[2];
+  int lookup_line_q[2];
+  int line_index = 0;
   longint unsigned cycle = 0;
   longint unsigned max_cycles = 1000000;
   cor_tb_pkg::cor_tb_rng rng;
@@ -87,7 +90,7 @@ module tb_normalize;
     int fields;
     int unsigned valid, sample, chan, sos, eos, excise, st, rs, log2, busy;
     int unsigned sk_enable, sk_code, zero_dm, sk_low, sk_high, nt, nf;
-    int unsigned req_valid, req_inst, req_window, req_word;
+    int unsigned req_valid, req_inst, req_window, req_word, oldest;
     int unsigned power[FFT_LANES];
     longint unsigned base;
     fields = $fscanf(stim_file, "%h %h %h %h %h %h", valid, sample, chan, sos, eos, excise);
@@ -101,7 +104,11 @@ module tb_normalize;
         ) != 7) begin
       return 0;
     end
-    if ($fscanf(stim_file, "%h %h %h %h", req_valid, req_inst, req_window, req_word) != 4) return 0;
+    if ($fscanf(
+            stim_file, "%h %h %h %h %h", req_valid, req_inst, req_window, req_word, oldest
+        ) != 5) begin
+      return 0;
+    end
     pow_valid = valid[0];
     pow = '0;
     pow.sample = TIME_W'(sample);
@@ -126,6 +133,8 @@ module tb_normalize;
     sk_req.inst = INST_W'(req_inst);
     sk_req.window = SK_WINDOW_W'(req_window);
     sk_req.word = SK_WORD_W'(req_word);
+    oldest_sample = TIME_W'(oldest);
+    line_index++;
     return 1;
   endfunction
 
@@ -173,8 +182,8 @@ module tb_normalize;
 
   always @(negedge clk) begin
     if (rst_n && lookup_valid_q[1]) begin
-      $fdisplay(lookup_file, "%0d %0d %0d %0d %h", phase - 1, lookup_req_q[1].inst,
-                lookup_req_q[1].window, lookup_req_q[1].word, sk_flags);
+      $fdisplay(lookup_file, "%0d %0d %0d %0d %0d %h", phase - 1, lookup_line_q[1],
+                lookup_req_q[1].inst, lookup_req_q[1].window, lookup_req_q[1].word, sk_flags);
     end else if (rst_n && sk_flags != '0) begin
       errors++;
       $error("tb: flags %h without a lookup two clocks earlier", sk_flags);
@@ -184,6 +193,8 @@ module tb_normalize;
   always @(posedge clk) begin
     lookup_valid_q[1] <= lookup_valid_q[0];
     lookup_req_q[1]   <= lookup_req_q[0];
+    lookup_line_q[1]  <= lookup_line_q[0];
+    lookup_line_q[0]  <= line_index;
     lookup_valid_q[0] <= rst_n && sk_req_valid;
     lookup_req_q[0]   <= sk_req;
   end
@@ -230,6 +241,7 @@ module tb_normalize;
     state = INST_IDLE;
     restart = 1'b0;
     fetch_busy = 1'b0;
+    oldest_sample = '0;
     sk_req_valid = 1'b0;
     sk_req = '0;
     wr_req_ready = 1'b0;
