@@ -65,6 +65,8 @@ module cor_normalize_sk_close
   logic [SK_BOUND_W-1:0] high_r;
   logic enable_r;
   logic constants_r;
+  logic [SK_COUNT_W-1:0] count_less_r;
+  logic [MUL_W-1:0] spread_product_r;
   logic [MUL_W-1:0] spread_scale_r;
   logic [MUL_W-1:0] lower_scale_r;
   logic [MUL_W-1:0] upper_scale_r;
@@ -160,6 +162,7 @@ module cor_normalize_sk_close
   always_ff @(posedge clk) begin
     if (i_close_start) begin
       count_r <= i_close_count;
+      count_less_r <= (i_close_count == '0) ? '0 : i_close_count - SK_COUNT_W'(1);
       channels_r <= i_close_channels;
       window_r <= i_close_window;
       low_r <= i_close_low;
@@ -167,10 +170,11 @@ module cor_normalize_sk_close
       enable_r <= i_enable;
     end
     if (constants_r) begin
-      spread_scale_r <= MUL_W'(count_r) * MUL_W'(i_nd) + MUL_W'(1);
-      lower_scale_r  <= (count_r == '0) ? '0 : MUL_W'(low_r) * MUL_W'(count_r - SK_COUNT_W'(1));
-      upper_scale_r  <= (count_r == '0) ? '0 : MUL_W'(high_r) * MUL_W'(count_r - SK_COUNT_W'(1));
+      spread_product_r <= MUL_W'(count_r) * MUL_W'(i_nd);
+      lower_scale_r <= MUL_W'(low_r) * MUL_W'(count_less_r);
+      upper_scale_r <= MUL_W'(high_r) * MUL_W'(count_less_r);
     end
+    spread_scale_r <= spread_product_r + MUL_W'(1);
   end
 
   // Read four channels' sums ahead of their first products
