@@ -34,7 +34,7 @@ STREAMS = [
     dict(channels=96, samples=300, log2=0, base=0x40_0000_0000, busy=0, sk=0, code=0, zdm=1,
          nt=2, nf=8),
     dict(channels=16, samples=1100, log2=5, base=0x50_0000_0000, busy=0, sk=1, code=2, zdm=1,
-         nt=3, nf=1),
+         nt=256, nf=16, excise=[0]),
     dict(channels=16, samples=16900, log2=6, base=0x60_0000_0000, busy=0, sk=1, code=0, zdm=0,
          nt=4, nf=1, spacing=16, during=True, excise=[256, 257]),
     dict(channels=32, samples=257, log2=3, base=0x70_0000_0000, busy=0, sk=1, code=0, zdm=1,
