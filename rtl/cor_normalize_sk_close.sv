@@ -132,6 +132,7 @@ module cor_normalize_sk_close
   assign walk_done = busy_r && (phase_r == PHASE_UPPER_HIGH) &&
       (step_r == channels_r + CHAN_CNT_W'(2));
 
+  // Step through the channels in nine-clock phases, stopping at a restart
   always_ff @(posedge clk) begin
     if (!rst_n || i_restart) begin
       busy_r <= 1'b0;
