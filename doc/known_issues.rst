@@ -78,3 +78,9 @@ Verification
   release.
 * Timing has been estimated by synthesis for single units only, not measured
   after layout.
+* The normalizer's spectral kurtosis and zero-DM stages have been read by
+  synthesis (``make elab``) but not yet timed. Their stages were sized by hand
+  against the clock, each holding at most one 16 x 16 multiply, one 13 x 13
+  multiply or one add of up to 42 bits.
+* Spectral kurtosis and zero-DM are checked bit for bit by the ``normalize``
+  unit test only. No top-level test enables them yet.
