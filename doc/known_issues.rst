@@ -80,7 +80,7 @@ Verification
   after layout.
 * The normalizer's spectral kurtosis and zero-DM stages have been read by
   synthesis (``make elab``) but not yet timed. Their stages were sized by hand
-  against the clock, each holding at most one 16 x 16 multiply, one 13 x 13
-  multiply or one add of up to 42 bits.
+  against the clock, each holding at most one multiply of up to 16 x 16 bits
+  or one add of up to 42 bits, of three to five inputs where they are narrow.
 * Spectral kurtosis and zero-DM are checked bit for bit by the ``normalize``
   unit test only. No top-level test enables them yet.
