@@ -86,7 +86,9 @@ Unit tests
        memory, with SK on and off over windows of 256, 512 and 1,024 samples,
        bounds that change between windows, zero-DM on and off at C = 48 and
        96, flag lookups two clocks after their request, lookups of other
-       instances, flag events and readiness held back to closed windows.
+       instances, flag events, readiness held back to closed windows, 66
+       windows with lookups during the stream, a restart during a window
+       test, and one window of C = 4,096 at one beat per clock.
      - normalizer
      - 1, 2
    * - ``dedisp``

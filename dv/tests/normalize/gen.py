@@ -41,6 +41,8 @@ STREAMS = [
          nt=1, nf=2, end_wait=20),
     dict(channels=32, samples=300, log2=3, base=0x80_0000_0000, busy=0, sk=1, code=0, zdm=1,
          nt=1, nf=2),
+    dict(channels=4096, samples=260, log2=2, base=0x90_0000_0000, busy=0, sk=1, code=0, zdm=1,
+         nt=1, nf=1, spacing=1024),
 ]
 
 
