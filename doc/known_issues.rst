@@ -51,6 +51,11 @@ Design shortfalls
   with SK enabled a block becomes ready up to 36 samples later than the ring
   alone allows at M = 4,096 and N_t = 1. This reduces the ring slack of at
   least 43 blocks by less than one block.
+* The SK shift of a stream's first window comes from its first sample alone,
+  because no channel is live yet, and is 0 when that sample is excised. Bright
+  channels can then clip at 2^16 - 1 for the whole window, which is flagged
+  for nearly every channel (seed 2 of ``normalize`` flags 4,093 of 4,096). The
+  first window's samples are written as 0 anyway when k_n is 8 or more.
 * The pin walk as designed would run one segment table operation per 3 clocks
   instead of the planned one slot per clock, because each operation is a read,
   a modify and a write through one sequencer.
