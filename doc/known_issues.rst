@@ -8,8 +8,6 @@ test run reads.
 Not built yet
 -------------
 
-* Spectral kurtosis and zero-DM subtraction. A bypassed stage stands in their
-  place, so the SK and zero-DM enable bits have no effect.
 * Formal proofs. No proof has been set up yet. The pin properties (no pin on
   the writer's current or reserved segment, no write to a pinned segment, pins
   within quota) run only as concurrent assertions in simulation.
@@ -53,6 +51,21 @@ Design shortfalls
   clock.
 * The dump reader reads ahead into the next packet while one is being sent,
   so a ring stop completes up to two packets rather than one.
+* The normalizers store about 5.1 Mbit at C = 4,096 for four instances
+  (statistics 1.7, SK sums and their close copy 2.3, SK flags 1.0), against
+  2.7 Mbit planned, because the plan left out the SK sums. The close copy is
+  needed because every channel of a window closes within one sample, faster
+  than the test can take them. No requirement sets this figure, so only the
+  area estimate is exceeded.
+* The SK window test takes about 9 C clocks after a window's last sample, so
+  with SK enabled a block becomes ready up to 36 samples later than the ring
+  alone allows at M = 4,096 and N_t = 1. This reduces the ring slack of at
+  least 43 blocks by less than one block.
+* The SK shift of a stream's first window comes from its first sample alone,
+  because no channel is live yet, and is 0 when that sample is excised. Bright
+  channels can then clip at 2^16 - 1 for the whole window, which is flagged
+  for nearly every channel (seed 2 of ``normalize`` flags 4,093 of 4,096). The
+  first window's samples are written as 0 anyway when k_n is 8 or more.
 
 Mutants
 -------
@@ -78,3 +91,9 @@ Verification
   release.
 * Timing has been estimated by synthesis for single units only, not measured
   after layout.
+* The normalizer's spectral kurtosis and zero-DM stages have been read by
+  synthesis (``make elab``) but not yet timed. Their stages were sized by hand
+  against the clock, each holding at most one multiply of up to 16 x 16 bits
+  or one add of up to 42 bits, of three to five inputs where they are narrow.
+* Spectral kurtosis and zero-DM are checked bit for bit by the ``normalize``
+  unit test only. No top-level test enables them yet.

@@ -18,7 +18,11 @@ module cor_normalize_stats
     output logic [FFT_LANES-1:0][SAMPLE_W-1:0] o_sample,
     output logic [4:0] o_time,
     output logic [STATS_ADDR_W-1:0] o_group,
-    output logic o_eos
+    output logic o_eos,
+
+    // Channel state of the beat two clocks after it arrives
+    output logic [FFT_LANES-1:0] o_live,
+    output logic [FFT_LANES-1:0][POW_W-1:0] o_mean
 );
 
   localparam int STAGES = 9;
@@ -286,6 +290,11 @@ module cor_normalize_stats
     end
   end
 
+  for (genvar lane = 0; lane < FFT_LANES; lane++) begin : g_tap
+    assign o_live[lane] = !beat_r[1].first && stats2_r[lane].valid;
+    assign o_mean[lane] = POW_W'(stats2_r[lane].mean >> MEAN_FRAC);
+  end
+
   assign o_valid = valid_r[STAGES-1];
   assign o_sample = out9_r;
   assign o_time = beat_r[STAGES-1].time_index;
@@ -293,10 +302,13 @@ module cor_normalize_stats
   assign o_eos = beat_r[STAGES-1].eos;
 
 `ifndef SYNTHESIS
-  // A channel word is written back before its next sample reads it
+  // A channel word is written back before its next sample reads it. The write
+  // lands at the end of the eighth clock after the read, so a read of the same
+  // word in that clock still returns the old state.
   a_read_after_write :
   assert property (@(posedge clk) disable iff (!rst_n)
-      i_valid |-> !(|(valid_r[6:0] & {
+      i_valid |-> !(|(valid_r[7:0] & {
+    beat_r[7].group == beat_in.group,
     beat_r[6].group == beat_in.group,
     beat_r[5].group == beat_in.group,
     beat_r[4].group == beat_in.group,

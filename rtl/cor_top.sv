@@ -178,6 +178,10 @@ module cor_top
   logic [TIME_W-1:0] oldest_sample[NUM_INST];
   logic [NUM_INST-1:0] overrun;
   logic [NUM_INST-1:0] fetch_busy;
+  logic sk_req_valid;
+  cor_sk_req_t sk_req;
+  logic [SK_WORD_CHANNELS-1:0] sk_inst_flags[NUM_INST];
+  logic [SK_WORD_CHANNELS-1:0] sk_flags;
   logic [NUM_INST-1:0] block_done;
   logic drain_valid;
   logic drain_ready;
@@ -546,7 +550,6 @@ module cor_top
         .i_cfg          (inst_cfg[inst]),
         .i_state        (inst_state[inst]),
         .i_restart      (inst_restart[inst]),
-        .i_mode         (chan_active.mode),
         .o_wr_req_valid (wr_req_valid[1+inst]),
         .i_wr_req_ready (wr_req_ready[1+inst]),
         .o_wr_req       (wr_req[1+inst]),
@@ -559,19 +562,21 @@ module cor_top
         .o_ring_samples (ring_samples[inst]),
         .i_oldest_sample(oldest_sample[inst]),
         .o_overrun      (overrun[inst]),
-        .i_fetch_busy   (fetch_busy[inst])
+        .i_fetch_busy   (fetch_busy[inst]),
+        .i_sk_req_valid (sk_req_valid),
+        .i_sk_req       (sk_req),
+        .o_sk_flags     (sk_inst_flags[inst]),
+        .o_sk_flag_event(sk_flag_event[inst])
     );
   end
 
-  // SK flag lookup, waiting for the normalizer. Flags read 0 until the
-  // normalizers drive them, and the requests have no reader yet.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic sk_req_valid;
-  cor_sk_req_t sk_req;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [SK_WORD_CHANNELS-1:0] sk_flags;
-
-  assign sk_flags = '0;
+  // Merge the instances' flag words, only the addressed one is non-zero
+  always_comb begin
+    sk_flags = '0;
+    for (int inst = 0; inst < NUM_INST; inst++) begin
+      sk_flags = sk_flags | sk_inst_flags[inst];
+    end
+  end
 
   // Dedispersion engine
   cor_dedisp u_dedisp (
@@ -667,8 +672,5 @@ module cor_top
   assign window[OWNER_RING_IDX] = ring_window;
   assign window_en[OWNER_RING_IDX] = ring_enable || ring_running;
   assign ring_fault = ring_writer_fault || owner_fault[OWNER_RING_IDX];
-
-  // Spectral kurtosis flags are not counted yet
-  assign sk_flag_event = '0;
 
 endmodule
