@@ -519,9 +519,13 @@ Restart
 An instance's stream restarts when it starts from idle, when an accepted
 commit changes a field marked restart above, and at every channelizer mode
 change. A commit restart happens at the stream's next block boundary, after
-the last sample of the block in progress has been written to the ring. A mode
-change restarts the stream at the mode change, and the old stream ends with
-the last old-mode frame.
+the last sample of the block in progress has been written to the ring. Until
+then the old stream keeps its N_t, N_f, N_sk code and window, while the other
+fields of the commit take effect as listed above. A stop, a fault or a mode
+change before that boundary ends the wait, and the new values apply at once.
+A mode change restarts the stream at the mode change, and the old stream ends
+with the last old-mode frame. A commit that changes no restart field leaves
+the stream running.
 
 1. Blocks of the old stream that the engine has not started are dropped, and
    so are its jobs whose drain to the boxcar stage has not started. A job that

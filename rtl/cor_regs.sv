@@ -91,6 +91,7 @@ module cor_regs
     input logic [NUM_INST-1:0] i_trig_refused_event,
     input logic [NUM_INST-1:0] i_block_done,
     input logic [FRAME_W-1:0] i_start_frame[NUM_INST],
+    input logic [TIME_W-1:0] i_ring_samples[NUM_INST],
 
     // Triggers, pins and dumps
     input cor_trig_refuse_e i_trig_refuse_reason[NUM_INST],
@@ -312,6 +313,7 @@ module cor_regs
         .i_fault_cause(i_inst_fault_cause[k]),
         .i_epoch_change(epoch_change),
         .i_start_frame(i_start_frame[k]),
+        .i_ring_samples(i_ring_samples[k]),
         .i_cand_level(i_cand_level[k]),
         .i_cand_head(i_cand_head[k]),
         .o_cand_pop(o_cand_pop[k]),

@@ -31,6 +31,7 @@ module cor_regs_inst
     input cor_fault_e i_fault_cause,
     input logic i_epoch_change,
     input logic [FRAME_W-1:0] i_start_frame,
+    input logic [TIME_W-1:0] i_ring_samples,
 
     // Candidate queue and search events
     input logic [QUEUE_LEVEL_W-1:0] i_cand_level,
@@ -55,10 +56,21 @@ module cor_regs_inst
 );
 
   localparam int COUNT_W = 32;
+  localparam int BLOCK_LOG2 = $clog2(BLOCK_SAMPLES);
+  localparam int BLOCK_NUM_W = TIME_W - BLOCK_LOG2 + 1;
 
   cor_inst_cfg_t shadow_r;
   cor_inst_cfg_t pend_cfg_r;
   cor_inst_cfg_t cfg_r;
+  cor_inst_cfg_t target_r;
+  cor_inst_cfg_t target_cfg;
+  logic defer_r;
+  logic [BLOCK_NUM_W-1:0] defer_block_r;
+  logic [BLOCK_NUM_W-1:0] next_block;
+  logic restart_change;
+  logic defer_start;
+  logic defer_end;
+  logic start_now;
   cor_inst_state_e state_r;
   cor_fault_e cause_r;
   cor_commit_e result_r;
@@ -118,6 +130,30 @@ module cor_regs_inst
   assign late_busy = void_r || fault_taken || stop_taken;
   assign accept = i_commit_done && i_commit_accept && !late_busy;
   assign refuse = (i_commit_done && !accept) || busy_refuse;
+
+  // Restart a running stream only for a new integration, SK window or memory window
+  assign restart_change = (pend_cfg_r.nt != target_r.nt) || (pend_cfg_r.nf != target_r.nf) ||
+      (pend_cfg_r.sk_code != target_r.sk_code) || (pend_cfg_r.window != target_r.window);
+  assign start_now = accept && (state_r != INST_RUNNING);
+  assign defer_start = accept && (state_r == INST_RUNNING) && restart_change;
+
+  // Hold the restart until the ring has every sample of the block in progress
+  assign next_block = BLOCK_NUM_W'(i_ring_samples[TIME_W-1:BLOCK_LOG2]) +
+      BLOCK_NUM_W'(i_ring_samples[BLOCK_LOG2-1:0] != '0);
+  assign defer_end = (defer_r || defer_start) && (state_r == INST_RUNNING) && !fault_taken &&
+      !stop_taken && (BLOCK_NUM_W'(i_ring_samples[TIME_W-1:BLOCK_LOG2]) >=
+      (defer_r ? defer_block_r : next_block));
+
+  // Keep the old stream's integration, SK window and memory window until its restart
+  always_comb begin
+    target_cfg = accept ? pend_cfg_r : target_r;
+    if ((defer_start || defer_r) && !defer_end && !mode_restart && !fault_taken && !stop_taken) begin
+      target_cfg.nt = cfg_r.nt;
+      target_cfg.nf = cfg_r.nf;
+      target_cfg.sk_code = cfg_r.sk_code;
+      target_cfg.window = cfg_r.window;
+    end
+  end
 
   // Write the shadow configuration
   always_ff @(posedge clk) begin
@@ -180,7 +216,10 @@ module cor_regs_inst
       result_r <= COMMIT_OK;
       pend_cfg_r <= '0;
       cfg_r <= '0;
+      target_r <= '0;
       load_r <= '0;
+      defer_r <= 1'b0;
+      defer_block_r <= '0;
     end else begin
       if (i_commit_done) begin
         req_r <= 1'b0;
@@ -205,8 +244,16 @@ module cor_regs_inst
       end
 
       if (accept) begin
-        cfg_r  <= pend_cfg_r;
-        load_r <= i_commit_load;
+        target_r <= pend_cfg_r;
+        load_r   <= i_commit_load;
+      end
+      cfg_r <= target_cfg;
+
+      if (defer_end || mode_restart || fault_taken || stop_taken) begin
+        defer_r <= 1'b0;
+      end else if (defer_start) begin
+        defer_r <= 1'b1;
+        defer_block_r <= next_block;
       end
     end
   end
@@ -218,7 +265,7 @@ module cor_regs_inst
       cause_r   <= FAULT_NONE;
       restart_r <= 1'b0;
     end else begin
-      restart_r <= accept || mode_restart;
+      restart_r <= start_now || defer_end || mode_restart;
       if (accept) begin
         state_r <= INST_RUNNING;
       end else if (fault_taken) begin
@@ -478,10 +525,22 @@ module cor_regs_inst
   a_done_pending :
   assert property (@(posedge clk) disable iff (!rst_n) i_commit_done |-> req_r);
 
-  // Restart follows exactly an accepted commit
+  // A start from idle or faulted restarts at once
   a_restart :
   assert property (@(posedge clk) disable iff (!rst_n)
-      accept |=> o_restart && (state_r == INST_RUNNING));
+      start_now |=> o_restart && (state_r == INST_RUNNING));
+
+  // Restart fields change only at a restart or outside a running stream
+  a_restart_fields :
+  assert property (@(posedge clk) disable iff (!rst_n) (state_r == INST_RUNNING) && $past(
+      state_r == INST_RUNNING
+  ) && !o_restart |-> $stable(
+      {cfg_r.nt, cfg_r.nf, cfg_r.sk_code, cfg_r.window}
+  ));
+
+  // A deferred restart leaves nothing behind once the stream restarts
+  a_defer_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n) o_restart |-> !defer_r);
 
   // A faulted instance leaves only through clear fault or stays
   a_faulted_exit :

@@ -306,6 +306,7 @@ module cor_top
       .i_trig_refused_event(trig_refused_event),
       .i_block_done        (block_done),
       .i_start_frame       (start_frame),
+      .i_ring_samples      (ring_samples),
       .i_trig_refuse_reason(trig_refuse_reason),
       .i_span_busy         (span_busy),
       .i_token_level       (token_level),

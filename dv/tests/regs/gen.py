@@ -294,10 +294,14 @@ class Script:
         m = self.model
         m.result[i] = result
         if result == OK:
+            # A running stream restarts only for new integration, SK window or window fields
+            previous = m.active[i]
+            restart_keys = ("nt", "nf", "sk", "base", "size")
+            if m.state[i] != RUNNING or any(previous.get(key) != m.shadow[i][key] for key in restart_keys):
+                m.restarts[i] += 1
             m.active[i] = dict(m.shadow[i])
             m.state[i] = RUNNING
             m.load[i] = load
-            m.restarts[i] += 1
             m.inst_irq[i] |= 1 << 3
         else:
             m.inst_irq[i] |= 1 << 4
@@ -786,6 +790,49 @@ def build(rng):
         s.read(s.inst(i, START_FRAME), frame)
         s.write(s.inst(i, START_FRAME), ALL)
         s.read(s.inst(i, START_FRAME), frame)
+
+    s.marker("a commit restart waits for the block boundary")
+    s.program(0, **good)
+    s.commit(0, OK)
+    s.emit("S", 11, 0 | (300 << 32))
+    s.program(0, **dict(good, nt=32))
+    result, load = m.check_instance(0)
+    assert result == OK
+    s.write(s.inst(0, CMD), 1)
+    s.poll(s.inst(0, STATE), 0, 1 << 12)
+    m.result[0], m.load[0] = OK, load
+    m.inst_irq[0] |= 1 << 3
+    s.read(s.inst(0, STATE), s.state_word(0), 0x1FFF)
+    s.observe(OBS_RESTARTS, 0, m.restarts[0])
+    s.observe(OBS_NT, 0, good["nt"])
+    s.emit("S", 11, 0 | (511 << 32))
+    s.emit("C", 4)
+    s.observe(OBS_RESTARTS, 0, m.restarts[0])
+    s.observe(OBS_NT, 0, good["nt"])
+    s.emit("S", 11, 0 | (512 << 32))
+    s.emit("C", 4)
+    m.restarts[0] += 1
+    m.active[0] = dict(m.shadow[0])
+    s.observe(OBS_RESTARTS, 0, m.restarts[0])
+    s.observe(OBS_NT, 0, 32)
+    s.program(0, **dict(good, nt=32, ndm=96))
+    s.commit(0, OK)
+    s.observe(OBS_NDM, 0, 96)
+    s.emit("S", 11, 0 | (700 << 32))
+    s.program(0, **dict(good, nt=64))
+    result, load = m.check_instance(0)
+    assert result == OK
+    s.write(s.inst(0, CMD), 1)
+    s.poll(s.inst(0, STATE), 0, 1 << 12)
+    m.result[0], m.load[0] = OK, load
+    m.inst_irq[0] |= 1 << 3
+    s.observe(OBS_NT, 0, 32)
+    s.stop(0)
+    m.active[0] = dict(m.shadow[0])
+    s.observe(OBS_NT, 0, 64)
+    s.observe(OBS_RESTARTS, 0, m.restarts[0])
+    s.emit("S", 11, 0)
+    s.clear_irq(0)
 
     s.marker("trigger status, token level and dump done")
     for i in range(4):

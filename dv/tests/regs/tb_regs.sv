@@ -88,6 +88,7 @@ module tb_regs;
   logic [NUM_INST-1:0] trig_refused_event = '0;
   logic [NUM_INST-1:0] block_done = '0;
   logic [FRAME_W-1:0] start_frame[NUM_INST];
+  logic [TIME_W-1:0] ring_samples[NUM_INST];
 
   // Triggers, pins and dumps
   cor_trig_refuse_e trig_refuse_reason[NUM_INST];
@@ -171,6 +172,7 @@ module tb_regs;
       .i_trig_refused_event(trig_refused_event),
       .i_block_done(block_done),
       .i_start_frame(start_frame),
+      .i_ring_samples(ring_samples),
       .i_trig_refuse_reason(trig_refuse_reason),
       .i_span_busy(span_busy),
       .i_token_level(token_level),
@@ -1147,6 +1149,7 @@ module tb_regs;
       inst_pinned[k] = '0;
       inst_fault_cause[k] = FAULT_NONE;
       start_frame[k] = '0;
+      ring_samples[k] = '0;
       trig_refuse_reason[k] = TRIG_OK;
       token_level[k] = '0;
     end
@@ -1262,6 +1265,7 @@ module tb_regs;
             end
             8: span_busy[b[1:0]] = b[4];
             9: token_level[b[1:0]] = b[8+:SEG_CNT_W];
+            11: ring_samples[b[1:0]] = b[63:32];
             10: begin
               dump_done_event[b[1:0]] = 1'b1;
               @(negedge clk);
