@@ -600,10 +600,29 @@ flags are known at each frame's last beat. All of its C channels are written
 to the ring as 0, its statistics are not updated, and ``EXCISED_COUNT``
 increments once.
 
-The detector passes sample t on during the first frame of sample t + 1, once
-the flags of the last frame of sample t are known. In this release the last
-sample of a stream is therefore never written (at a stop, a restart or a mode
-change), and a sample waits while no frames arrive.
+Sample t is passed on once the last beat of its last frame has been taken,
+because the flags of all its frames are known then. Its C/4 power beats, each
+of 4 adjacent channels in channel order, leave the detector within C/4 + 8
+clocks of that beat, whether or not more frames arrive.
+
+When a stream ends, the samples that have not left the detector are handled as
+follows.
+
+=================================  ============================  ================
+Stream end                         Sample whose N_t frames are   Sample in
+                                   complete                      progress
+=================================  ============================  ================
+mode change, at the first frame    passed on in full, with its   dropped
+of the new epoch                   flags
+stop, fault or restart             passed on if its last beat    dropped
+                                   left before the end, the
+                                   beats still due are dropped
+=================================  ============================  ================
+
+A dropped sample is not counted in ``EXCISED_COUNT``. At the top level a mode
+change also restarts every running instance, and that restart reaches the
+detector a few clocks after the last old-mode frame, so the last old-mode
+sample is cut there as at a restart (see the known issues).
 
 Normalizer
 ~~~~~~~~~~

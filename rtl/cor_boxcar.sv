@@ -13,6 +13,7 @@ module cor_boxcar
 
     input cor_inst_cfg_t i_inst_cfg[NUM_INST],
     input logic [NUM_INST-1:0] i_inst_restart,
+    input logic [NUM_INST-1:0] i_block_start,
     // The channel count sets where the records of each instance start
     /* verilator lint_off UNUSEDSIGNAL */
     input cor_chan_active_t i_chan_active,
@@ -72,6 +73,7 @@ module cor_boxcar
       .i_drain(i_drain),
       .i_inst_cfg(i_inst_cfg),
       .i_inst_restart(i_inst_restart),
+      .i_block_start(i_block_start),
       .o_rec_wanted(rec_wanted),
       .i_rec_valid(rec_valid),
       .o_rec_ready(rec_ready),

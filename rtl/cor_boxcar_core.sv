@@ -19,6 +19,7 @@ module cor_boxcar_core
     input cor_inst_cfg_t i_inst_cfg[NUM_INST],
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [NUM_INST-1:0] i_inst_restart,
+    input logic [NUM_INST-1:0] i_block_start,
 
     // Record of the DM at the drain head, beats 0 to 4
     output logic o_rec_wanted,
@@ -40,7 +41,6 @@ module cor_boxcar_core
   localparam int WB_LEVEL_W = $clog2(WB_DEPTH + 1);
   localparam logic [WB_LEVEL_W-1:0] WB_START_LEVEL = WB_LEVEL_W'(WB_DEPTH - 2 * RECORD_BEATS);
   localparam logic [EVENT_LEVEL_W-1:0] EVENT_START_LEVEL = EVENT_LEVEL_W'(EVENT_DEPTH - 12);
-  localparam int GRID_W = NDM_W + DM0_W + DMSTEP_W;
   localparam int X_SUM_W = ACC_W + 4;
   localparam int SQ_W = 2 * ACC_W;
   localparam int SQ_BEAT_W = SQ_W + 4;
@@ -65,11 +65,14 @@ module cor_boxcar_core
   logic [INST_W-1:0] head_inst;
   logic new_block;
   logic grid_change;
-  logic [GRID_W-1:0] head_grid;
-  logic [GRID_W-1:0] grid_r[NUM_INST];
   cor_box_block_cfg_t block_cfg_r[NUM_INST];
+  cor_box_block_cfg_t slot_cfg_r[NUM_INST][BLOCK_SLOTS];
+  logic [BLOCK_SLOT_W-1:0] started_r[NUM_INST];
   cor_box_block_cfg_t current_cfg;
+  // The DM tag reads only the threshold, shift and warm-up of the settings
+  /* verilator lint_off UNUSEDSIGNAL */
   cor_box_block_cfg_t head_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [TIME_W-1:0] block_r[NUM_INST];
   logic [NUM_INST-1:0] block_seen_r;
   logic [NUM_INST-1:0] fresh_r;
@@ -83,6 +86,13 @@ module cor_boxcar_core
   logic take_data;
   logic [WB_LEVEL_W-1:0] wb_level;
   logic [EVENT_LEVEL_W-1:0] event_level;
+
+  // Stream ends after restarts
+  logic [NUM_INST-1:0] end_pending_r;
+  logic pipe_busy;
+  logic snr_busy;
+  logic end_push;
+  logic [INST_W-1:0] end_inst;
 
   // Pipeline stages
   logic in_valid_r;
@@ -142,15 +152,47 @@ module cor_boxcar_core
 
   assign drain_sums = i_drain.sum;
 
-  // Start a DM when its record is at hand and its results have room
+  // Take each block's settings when the engine starts it, one slot per block
+  // number modulo the slot count
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int inst = 0; inst < NUM_INST; inst++) begin
+        started_r[inst] <= '0;
+      end
+    end else begin
+      for (int inst = 0; inst < NUM_INST; inst++) begin
+        if (i_inst_restart[inst]) begin
+          started_r[inst] <= '0;
+        end else if (i_block_start[inst]) begin
+          started_r[inst] <= started_r[inst] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int inst = 0; inst < NUM_INST; inst++) begin
+      if (i_block_start[inst] && !i_inst_restart[inst]) begin
+        slot_cfg_r[inst][started_r[inst]].ndm <= i_inst_cfg[inst].ndm;
+        slot_cfg_r[inst][started_r[inst]].dm0 <= i_inst_cfg[inst].dm0;
+        slot_cfg_r[inst][started_r[inst]].dm_step <= i_inst_cfg[inst].dm_step;
+        slot_cfg_r[inst][started_r[inst]].thresh <= i_inst_cfg[inst].snr_thresh;
+        slot_cfg_r[inst][started_r[inst]].shift <= i_inst_cfg[inst].box_shift;
+        slot_cfg_r[inst][started_r[inst]].warmup <= i_inst_cfg[inst].warmup;
+      end
+    end
+  end
+
+  // Start a DM when its record is at hand and its results have room. No DM
+  // starts while a stream end waits for the pipeline to empty.
   assign head_inst = i_drain.inst;
-  assign head_grid = {
-    i_inst_cfg[head_inst].ndm, i_inst_cfg[head_inst].dm0, i_inst_cfg[head_inst].dm_step
-  };
+  assign current_cfg = slot_cfg_r[head_inst][i_drain.block[BLOCK_SLOT_W-1:0]];
   assign new_block = !block_seen_r[head_inst] || (block_r[head_inst] != i_drain.block);
-  assign grid_change = new_block && block_seen_r[head_inst] && (grid_r[head_inst] != head_grid);
+  assign grid_change = new_block && block_seen_r[head_inst] &&
+      ({block_cfg_r[head_inst].ndm, block_cfg_r[head_inst].dm0, block_cfg_r[head_inst].dm_step} !=
+       {current_cfg.ndm, current_cfg.dm0, current_cfg.dm_step});
   assign start = (phase_r == PHASE_IDLE) && i_drain_valid && !i_drain.stale && i_rec_valid &&
-      (wb_level <= WB_START_LEVEL) && (event_level <= EVENT_START_LEVEL);
+      (wb_level <= WB_START_LEVEL) && (event_level <= EVENT_START_LEVEL) && (end_pending_r == '0);
   assign take_hist = (phase_r == PHASE_HIST) && i_rec_valid;
   assign take_data = (phase_r == PHASE_DATA) && i_drain_valid;
 
@@ -164,9 +206,6 @@ module cor_boxcar_core
   assign dm_dropped = dm_tag_r.drop || i_drain.stale || i_inst_restart[dm_tag_r.inst];
 
   // Thresholds, shift and warm-up hold for a whole block
-  assign current_cfg.thresh = i_inst_cfg[head_inst].snr_thresh;
-  assign current_cfg.shift = i_inst_cfg[head_inst].box_shift;
-  assign current_cfg.warmup = i_inst_cfg[head_inst].warmup;
   assign head_cfg = new_block ? current_cfg : block_cfg_r[head_inst];
   assign o_rec_ready = (take_hist && pass_r[0]) || ((phase_r == PHASE_STATS) && i_rec_valid);
   assign rec_stats = dm_fresh_r ? '0 : cor_box_stats_t'(i_rec_beat[STATS_W-1:0]);
@@ -228,14 +267,13 @@ module cor_boxcar_core
   // Latch the DM context
   always_ff @(posedge clk) begin
     if (start && new_block) begin
-      grid_r[head_inst] <= head_grid;
       block_r[head_inst] <= i_drain.block;
       block_cfg_r[head_inst] <= current_cfg;
     end
     if (start) begin
       dm_fresh_r <= fresh_r[head_inst] || grid_change;
       dm_tag_r <= '0;
-      dm_tag_r.drop <= i_inst_restart[head_inst];
+      dm_tag_r.cut <= i_inst_restart[head_inst];
       dm_tag_r.fresh <= fresh_r[head_inst] || grid_change;
       dm_tag_r.inst <= head_inst;
       dm_tag_r.block <= i_drain.block;
@@ -243,8 +281,10 @@ module cor_boxcar_core
       dm_tag_r.peak_ok <= !grid_change && (warm_r[head_inst] >= head_cfg.warmup);
       dm_tag_r.shift <= head_cfg.shift;
       dm_tag_r.thresh <= head_cfg.thresh;
-    end else if ((phase_r != PHASE_IDLE) && (i_inst_restart[dm_tag_r.inst] || (take_data && i_drain.stale))) begin
-      dm_tag_r.drop <= 1'b1;
+    end else if (phase_r != PHASE_IDLE) begin
+      // A beat taken in the clock of a restart counts as stale
+      if (take_data && (i_drain.stale || i_inst_restart[dm_tag_r.inst])) dm_tag_r.drop <= 1'b1;
+      if (i_inst_restart[dm_tag_r.inst]) dm_tag_r.cut <= 1'b1;
     end
     if ((phase_r == PHASE_STATS) && i_rec_valid) begin
       dm_mean_r <= rec_stats.mean;
@@ -265,7 +305,8 @@ module cor_boxcar_core
 
   always_ff @(posedge clk) begin
     in_tag_r <= dm_tag_r;
-    in_tag_r.drop <= dm_tag_r.drop || i_inst_restart[dm_tag_r.inst] || (take_data && i_drain.stale);
+    in_tag_r.drop <= dm_tag_r.drop || (take_data && (i_drain.stale || i_inst_restart[dm_tag_r.inst]));
+    in_tag_r.cut <= dm_tag_r.cut || i_inst_restart[dm_tag_r.inst];
     in_tag_r.hist <= take_hist;
     in_tag_r.first <= take_hist && (pass_r == '0);
     in_tag_r.last <= take_data && i_drain.last_of_dm;
@@ -476,10 +517,40 @@ module cor_boxcar_core
       .i_tag(s8_tag_r),
       .i_max(s8_max_r),
       .i_idx(s8_idx_r),
+      .i_end_valid(end_push),
+      .i_end_inst(end_inst),
+      .o_busy(snr_busy),
       .o_event_valid(o_event_valid),
       .o_event(o_event),
       .o_event_level(event_level)
   );
+
+  // Send a stream end once nothing of the old stream is left in the pipeline,
+  // one instance a clock
+  assign pipe_busy = in_valid_r || s1_valid_r || s2_valid_r || s3_valid_r || s3b_valid_r ||
+      s4_valid_r || s5_valid_r || s6_valid_r || s7_valid_r || s8_valid_r || snr_busy;
+  assign end_push = (end_pending_r != '0) && (phase_r == PHASE_IDLE) && !pipe_busy;
+
+  always_comb begin
+    end_inst = '0;
+    for (int inst = NUM_INST - 1; inst >= 0; inst--) begin
+      if (end_pending_r[inst]) end_inst = INST_W'(inst);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      end_pending_r <= '0;
+    end else begin
+      for (int inst = 0; inst < NUM_INST; inst++) begin
+        if (i_inst_restart[inst]) begin
+          end_pending_r[inst] <= 1'b1;
+        end else if (end_push && (end_inst == INST_W'(inst))) begin
+          end_pending_r[inst] <= 1'b0;
+        end
+      end
+    end
+  end
 
   // Valid bits of the pipeline
   always_ff @(posedge clk) begin
@@ -530,6 +601,37 @@ module cor_boxcar_core
   );
 
 `ifndef SYNTHESIS
+  // Each slot holds the settings of the block that reads it, so the engine is
+  // never a whole slot count of blocks ahead
+  logic [TIME_W-1:0] started_block_r[NUM_INST];
+  logic [TIME_W-1:0] slot_block_r[NUM_INST][BLOCK_SLOTS];
+  logic [BLOCK_SLOTS-1:0] slot_written_r[NUM_INST];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int inst = 0; inst < NUM_INST; inst++) begin
+        started_block_r[inst] <= '0;
+        slot_written_r[inst]  <= '0;
+      end
+    end else begin
+      for (int inst = 0; inst < NUM_INST; inst++) begin
+        if (i_inst_restart[inst]) begin
+          started_block_r[inst] <= '0;
+          slot_written_r[inst]  <= '0;
+        end else if (i_block_start[inst]) begin
+          started_block_r[inst] <= started_block_r[inst] + 1'b1;
+          slot_block_r[inst][started_r[inst]] <= started_block_r[inst];
+          slot_written_r[inst][started_r[inst]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  a_slot_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start && new_block |-> slot_written_r[head_inst][i_drain.block[BLOCK_SLOT_W-1:0]] &&
+      (slot_block_r[head_inst][i_drain.block[BLOCK_SLOT_W-1:0]] == i_drain.block));
+
   // Stale beats make no record demand
   a_stale_no_start :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> !i_drain.stale);
@@ -538,6 +640,10 @@ module cor_boxcar_core
   a_drain_start :
   assert property (@(posedge clk) disable iff (!rst_n)
       phase_r == PHASE_IDLE && i_drain_valid && !i_drain.stale |-> i_drain.row == '0 && i_drain.part == '0);
+
+  // A stream end leaves only after every event of the old stream
+  a_end_after_events :
+  assert property (@(posedge clk) disable iff (!rst_n) end_push |-> (phase_r == PHASE_IDLE) && !pipe_busy);
 
   // Drain beats of a DM arrive in row and part order
   a_drain_order :

@@ -13,7 +13,7 @@ module cor_boxcar_core_stats
 
     // Last beat of a DM at the running prefix stage
     input logic i_last_valid,
-    // Only the instance, DM, drop and fresh marks are read here
+    // Only the instance, DM, drop, cut and fresh marks are read here
     /* verilator lint_off UNUSEDSIGNAL */
     input cor_box_tag_t i_tag,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -132,7 +132,7 @@ module cor_boxcar_core_stats
     if (i_last_valid) begin
       wb_inst_r <= i_tag.inst;
       wb_dm_r   <= i_tag.dm;
-      wb_drop_r <= i_tag.drop || i_inst_restart[i_tag.inst];
+      wb_drop_r <= i_tag.drop || i_tag.cut || i_inst_restart[i_tag.inst];
       for (int index = 0; index < HIST_SAMPLES; index++) begin
         logic [PREFIX_W-1:0] current;
         logic [PREFIX_W-1:0] previous;

@@ -48,6 +48,7 @@ package cor_boxcar_pkg;
   typedef struct packed {
     logic hist;
     logic drop;
+    logic cut;
     logic fresh;
     logic first;
     logic last;
@@ -64,11 +65,12 @@ package cor_boxcar_pkg;
     logic [RSQRT_EXP_W-1:0] rsqrt_exp;
   } cor_box_tag_t;
 
-  // Mark a beat of an instance that restarts in this clock
+  // Mark a beat of an instance that restarts in this clock, its record is
+  // then not written back while its events still go out
   function automatic cor_box_tag_t restart_mark(cor_box_tag_t tag, logic [NUM_INST-1:0] restart);
     cor_box_tag_t marked;
     marked = tag;
-    marked.drop = tag.drop || restart[tag.inst];
+    marked.cut = tag.cut || restart[tag.inst];
     return marked;
   endfunction
 
@@ -81,12 +83,20 @@ package cor_boxcar_pkg;
     logic [AXI_DATA_W-1:0] data;
   } cor_box_wb_t;
 
-  // Block settings, latched at the first DM of each block
+  // Block settings, taken when the engine starts the block
   typedef struct packed {
+    logic [NDM_W-1:0] ndm;
+    logic [DM0_W-1:0] dm0;
+    logic [DMSTEP_W-1:0] dm_step;
     logic [SNR_W-1:0] thresh;
     logic [4:0] shift;
     logic [3:0] warmup;
   } cor_box_block_cfg_t;
+
+  // Blocks an instance can have started ahead of the boxcar's first row of
+  // the oldest, at most 3 jobs in the engine
+  localparam int BLOCK_SLOTS = 4;
+  localparam int BLOCK_SLOT_W = $clog2(BLOCK_SLOTS);
 
   // Integer square root of a constant
   function automatic longint unsigned const_isqrt(longint unsigned value);

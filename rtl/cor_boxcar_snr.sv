@@ -18,6 +18,11 @@ module cor_boxcar_snr
     input logic signed [PREFIX_W-1:0] i_max[NUM_WIDTHS],
     input logic [ROW_IDX_W-1:0] i_idx[NUM_WIDTHS],
 
+    // Stream end of a restarted instance
+    input logic i_end_valid,
+    input logic [INST_W-1:0] i_end_inst,
+    output logic o_busy,
+
     output logic o_event_valid,
     output cor_peak_t o_event,
     output logic [EVENT_LEVEL_W-1:0] o_event_level
@@ -66,11 +71,7 @@ module cor_boxcar_snr
   logic [EVENT_BITS-1:0] event_fifo_data;
   logic event_pop;
   logic [2:0] pace_r;
-  cor_peak_t event_head;
-  logic head_discard;
-  logic marker_ok;
-  logic [EVENT_LEVEL_W-1:0] inst_level_r[NUM_INST];
-  logic [EVENT_LEVEL_W-1:0] discard_r[NUM_INST];
+  cor_peak_t end_event;
 
 
   // Stage 9: scale each width by w^-1/2, with 1/sqrt(2) as signed digits
@@ -140,8 +141,7 @@ module cor_boxcar_snr
   end
 
   assign peak_push = s12_valid_r && !s12_tag_r.hist && (s12_tag_r.part == 2'd3) && s12_tag_r.peak_ok &&
-      !s12_tag_r.drop && !i_inst_restart[s12_tag_r.inst] && s12_positive_r &&
-      (snr >= s12_tag_r.thresh) && (snr != '0);
+      !s12_tag_r.drop && s12_positive_r && (snr >= s12_tag_r.thresh) && (snr != '0);
 
   always_comb begin
     peak_event = '0;
@@ -161,10 +161,9 @@ module cor_boxcar_snr
       block_end_r <= 1'b0;
       block_marker_pending_r <= 1'b0;
     end else begin
-      dm_end_r <= s12_valid_r && s12_tag_r.last && !s12_tag_r.drop && !i_inst_restart[s12_tag_r.inst];
-      block_marker_pending_r <= s12_valid_r && s12_tag_r.last && s12_tag_r.last_of_block &&
-          !s12_tag_r.drop && !i_inst_restart[s12_tag_r.inst];
-      block_end_r <= block_marker_pending_r && marker_ok;
+      dm_end_r <= s12_valid_r && s12_tag_r.last && !s12_tag_r.drop;
+      block_marker_pending_r <= s12_valid_r && s12_tag_r.last && s12_tag_r.last_of_block && !s12_tag_r.drop;
+      block_end_r <= block_marker_pending_r;
     end
   end
 
@@ -180,9 +179,16 @@ module cor_boxcar_snr
     end
   end
 
-  assign marker_ok  = !i_inst_restart[marker_r.inst];
-  assign event_push = peak_push || ((dm_end_r || block_end_r) && marker_ok);
-  assign event_in   = peak_push ? peak_event : marker_r;
+  always_comb begin
+    end_event = '0;
+    end_event.kind = EVENT_STREAM_END;
+    end_event.inst = i_end_inst;
+  end
+
+  assign event_push = peak_push || dm_end_r || block_end_r || i_end_valid;
+  assign event_in = peak_push ? peak_event : i_end_valid ? end_event : marker_r;
+  assign o_busy = s9_valid_r || s10_valid_r || s11_valid_r || s12_valid_r || dm_end_r ||
+      block_marker_pending_r || block_end_r;
 
   cor_fifo #(
       .WIDTH(EVENT_BITS),
@@ -199,43 +205,16 @@ module cor_boxcar_snr
       .o_level(o_event_level)
   );
 
-  // Events of an instance queued when it restarts are popped and dropped
-  assign event_head = cor_peak_t'(event_fifo_data);
-  assign head_discard = event_fifo_valid &&
-      ((discard_r[event_head.inst] != '0) || i_inst_restart[event_head.inst]);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int inst = 0; inst < NUM_INST; inst++) begin
-        inst_level_r[inst] <= '0;
-        discard_r[inst] <= '0;
-      end
-    end else begin
-      for (int inst = 0; inst < NUM_INST; inst++) begin
-        logic push_here;
-        logic pop_here;
-        push_here = event_push && (event_in.inst == INST_W'(inst));
-        pop_here  = event_pop && (event_head.inst == INST_W'(inst));
-        inst_level_r[inst] <= inst_level_r[inst] + EVENT_LEVEL_W'(push_here) - EVENT_LEVEL_W'(pop_here);
-        if (i_inst_restart[inst]) begin
-          discard_r[inst] <= inst_level_r[inst] - EVENT_LEVEL_W'(pop_here);
-        end else if (pop_here && discard_r[inst] != '0) begin
-          discard_r[inst] <= discard_r[inst] - 1'b1;
-        end
-      end
-    end
-  end
-
   // Space events at least four clocks apart
-  assign event_pop = event_fifo_valid && ((pace_r == '0) || head_discard);
+  assign event_pop = event_fifo_valid && (pace_r == '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pace_r <= '0;
       o_event_valid <= 1'b0;
     end else begin
-      o_event_valid <= event_pop && !head_discard;
-      if (event_pop && !head_discard) begin
+      o_event_valid <= event_pop;
+      if (event_pop) begin
         pace_r <= 3'(PACE_CLOCKS - 1);
       end else if (pace_r != '0) begin
         pace_r <= pace_r - 1'b1;
@@ -244,7 +223,7 @@ module cor_boxcar_snr
   end
 
   always_ff @(posedge clk) begin
-    if (event_pop && !head_discard) o_event <= event_head;
+    if (event_pop) o_event <= cor_peak_t'(event_fifo_data);
   end
 
   // Valid bits of the pipeline
@@ -270,19 +249,8 @@ module cor_boxcar_snr
   // Peaks and markers never meet in one clock
   a_one_event :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {peak_push, dm_end_r, block_end_r}
+      {peak_push, dm_end_r, block_end_r, i_end_valid}
   ));
-
-  // A restarted instance pushes nothing in its restart clock
-  a_restart_no_push :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      event_push |-> !i_inst_restart[event_in.inst]);
-
-  // Queued events of an instance cover those still to be discarded
-  for (genvar inst = 0; inst < NUM_INST; inst++) begin : g_discard_check
-    a_discard_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) discard_r[inst] <= inst_level_r[inst]);
-  end
 
   // Events leave at most one per four clocks
   a_event_pace :

@@ -41,7 +41,8 @@ module cor_dedisp
     input logic i_drain_ready,
     output cor_drain_beat_t o_drain,
     output logic [NUM_INST-1:0] o_block_done,
-    output logic [NUM_INST-1:0] o_fetch_busy
+    output logic [NUM_INST-1:0] o_fetch_busy,
+    output logic [NUM_INST-1:0] o_block_start
 );
 
   logic [NUM_INST-1:0] kill;
@@ -49,6 +50,7 @@ module cor_dedisp
   logic job_valid;
   logic job_ready;
   cor_dedisp_job_t job;
+  logic job_seen_r;
   logic reading_valid;
   logic [INST_W-1:0] reading_inst;
   logic [BLOCK_W-1:0] reading_block;
@@ -204,6 +206,22 @@ module cor_dedisp
       .o_drain(o_drain),
       .o_block_done(o_block_done)
   );
+
+  // Mark a block's start in the clock after the grant of its first job. A
+  // grant needs the previous job taken, so the job valid falls between jobs.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      job_seen_r <= 1'b0;
+    end else begin
+      job_seen_r <= job_valid;
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < NUM_INST; i++) begin
+      o_block_start[i] = job_valid && !job_seen_r && (job.dm_lo == '0) && (job.inst == INST_W'(i));
+    end
+  end
 
   // A killed job still reading its ring holds off the instance's writer
   always_comb begin

@@ -33,11 +33,16 @@ module cor_detect_context
   typedef struct packed {
     logic [ACC_ADDR_W-1:0] group;
     logic first_frame;
-    logic emit;
+    logic close;
     logic excise;
     logic [TIME_W-1:0] sample;
-    logic eos;
   } group_info_t;
+
+  // Fields that the accumulation keeps after the read
+  typedef struct packed {
+    logic [ACC_ADDR_W-1:0] group;
+    logic first_frame;
+  } acc_info_t;
 
   typedef logic [FFT_LANES-1:0][GROUP_W-1:0] group_sum_t;
   typedef logic [FFT_LANES-1:0][POW_W-1:0] acc_word_t;
@@ -62,13 +67,9 @@ module cor_detect_context
   logic [NT_W-1:0] frame_index_r;
   logic [TIME_W-1:0] sample_r;
   logic excise_r;
-  logic pending_r;
-  logic pending_excise_r;
-  logic [TIME_W-1:0] pending_sample_r;
   logic [GROUP_BEAT_W-1:0] group_beat_r;
   logic [ACC_ADDR_W-1:0] group_r;
   logic [NT_W-1:0] frame_index;
-  logic pending;
   logic [GROUP_BEAT_W-1:0] group_beat;
   logic [ACC_ADDR_W-1:0] group;
   logic last_of_group;
@@ -88,19 +89,35 @@ module cor_detect_context
   group_info_t group_info_r;
 
   // Integrator memory pipeline
+  logic acc_read;
+  logic ram_rd_en;
+  logic [ACC_ADDR_W-1:0] ram_rd_addr;
   logic read_valid_r;
   group_sum_t read_sum_r;
-  group_info_t read_info_r;
+  acc_info_t read_info_r;
   acc_word_t ram_rd_data;
   logic old_valid_r;
   acc_word_t old_r;
   group_sum_t old_sum_r;
-  group_info_t old_info_r;
+  acc_info_t old_info_r;
   logic write_valid_r;
   logic [ACC_ADDR_W-1:0] write_addr_r;
   acc_word_t write_data_r;
   logic pow_valid_r;
   cor_pow_beat_t pow_r;
+
+  // Emission walk over the groups of a finished sample
+  logic walk_start;
+  logic walk_active_r;
+  logic [ACC_ADDR_W-1:0] walk_group_r;
+  logic [ACC_ADDR_W-1:0] walk_last_r;
+  logic [TIME_W-1:0] walk_sample_r;
+  logic walk_excise_r;
+  logic walk_read_valid_r;
+  logic [ACC_ADDR_W-1:0] walk_read_group_r;
+  logic walk_read_last_r;
+  logic [TIME_W-1:0] walk_read_sample_r;
+  logic walk_read_excise_r;
 
   // Start, stop and restart
   assign running = (i_state == INST_RUNNING);
@@ -161,7 +178,6 @@ module cor_detect_context
 
   // Position of this beat, a new stream starting from zero
   assign frame_index = start ? '0 : frame_index_r;
-  assign pending = start ? 1'b0 : pending_r;
   assign group_beat = i_sof ? '0 : group_beat_r;
   assign group = i_sof ? '0 : group_r;
   assign last_of_group = (NF_W'(group_beat) == nf_r - NF_W'(1)) || i_eof;
@@ -174,9 +190,6 @@ module cor_detect_context
       frame_index_r <= '0;
       sample_r <= '0;
       excise_r <= 1'b0;
-      pending_r <= 1'b0;
-      pending_excise_r <= 1'b0;
-      pending_sample_r <= '0;
       group_beat_r <= '0;
       group_r <= '0;
     end else begin
@@ -184,7 +197,6 @@ module cor_detect_context
         frame_index_r <= '0;
         sample_r <= '0;
         excise_r <= 1'b0;
-        pending_r <= 1'b0;
       end
 
       if (take && i_eof) begin
@@ -192,13 +204,9 @@ module cor_detect_context
           frame_index_r <= '0;
           sample_r <= sample_r + TIME_W'(1);
           excise_r <= 1'b0;
-          pending_r <= 1'b1;
-          pending_excise_r <= excise_now;
-          pending_sample_r <= sample_r;
         end else begin
           frame_index_r <= frame_index + NT_W'(1);
           excise_r <= excise_now;
-          pending_r <= 1'b0;
         end
       end
 
@@ -251,10 +259,9 @@ module cor_detect_context
       part_last_r <= last_of_group;
       part_info_r.group <= group;
       part_info_r.first_frame <= (frame_index == '0);
-      part_info_r.emit <= pending && (frame_index == '0);
-      part_info_r.excise <= pending_excise_r;
-      part_info_r.sample <= pending_sample_r;
-      part_info_r.eos <= i_eof;
+      part_info_r.close <= i_eof && last_frame;
+      part_info_r.excise <= excise_now;
+      part_info_r.sample <= sample_r;
     end
   end
 
@@ -277,7 +284,9 @@ module cor_detect_context
     end
   end
 
-  // Read the group's running sum
+  // Read the group's running sum, which the first frame of a sample does not need
+  assign acc_read = group_valid_r && !group_info_r.first_frame;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_valid_r <= 1'b0;
@@ -289,9 +298,48 @@ module cor_detect_context
   end
 
   always_ff @(posedge clk) begin
-    read_sum_r  <= group_sum_r;
-    read_info_r <= group_info_r;
+    read_sum_r <= group_sum_r;
+    read_info_r.group <= group_info_r.group;
+    read_info_r.first_frame <= group_info_r.first_frame;
   end
+
+  // Walk the groups of a sample once the last group of its last frame is read.
+  // The first group is read 3 clocks before that group is written back, which
+  // is safe because a frame has at least 4 groups and the next frame of the
+  // sample reads nothing, while the frame after it reads only after the walk.
+  assign walk_start = group_valid_r && group_info_r.close && !kill;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      walk_active_r <= 1'b0;
+      walk_read_valid_r <= 1'b0;
+    end else begin
+      walk_read_valid_r <= walk_active_r && !kill;
+      if (walk_start) begin
+        walk_active_r <= 1'b1;
+      end else if (kill || (walk_group_r == walk_last_r)) begin
+        walk_active_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (walk_start) begin
+      walk_group_r  <= '0;
+      walk_last_r   <= group_info_r.group;
+      walk_sample_r <= group_info_r.sample;
+      walk_excise_r <= group_info_r.excise;
+    end else if (walk_active_r) begin
+      walk_group_r <= walk_group_r + ACC_ADDR_W'(1);
+    end
+    walk_read_group_r  <= walk_group_r;
+    walk_read_last_r   <= (walk_group_r == walk_last_r);
+    walk_read_sample_r <= walk_sample_r;
+    walk_read_excise_r <= walk_excise_r;
+  end
+
+  assign ram_rd_en   = walk_active_r || acc_read;
+  assign ram_rd_addr = walk_active_r ? walk_group_r : group_info_r.group;
 
   cor_ram_1r1w #(
       .DEPTH(ACC_DEPTH),
@@ -301,8 +349,8 @@ module cor_detect_context
       .i_wr_en(write_valid_r),
       .i_wr_addr(write_addr_r),
       .i_wr_data(write_data_r),
-      .i_rd_en(group_valid_r),
-      .i_rd_addr(group_info_r.group),
+      .i_rd_en(ram_rd_en),
+      .i_rd_addr(ram_rd_addr),
       .o_rd_data(ram_rd_data)
   );
 
@@ -313,14 +361,12 @@ module cor_detect_context
     old_info_r <= read_info_r;
   end
 
-  // Add the frame, saturating, and emit the finished sample
+  // Add the frame, saturating
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       write_valid_r <= 1'b0;
-      pow_valid_r   <= 1'b0;
     end else begin
       write_valid_r <= old_valid_r && !kill;
-      pow_valid_r   <= old_valid_r && old_info_r.emit && !kill;
     end
   end
 
@@ -332,12 +378,26 @@ module cor_detect_context
           (POW_W + 1)'(old_sum_r[channel]);
       write_data_r[channel] <= sum[POW_W] ? '1 : sum[POW_W-1:0];
     end
-    pow_r.power <= old_r;
-    pow_r.chan <= CHAN_W'(old_info_r.group) << 2;
-    pow_r.sample <= old_info_r.sample;
-    pow_r.sos <= (old_info_r.group == '0);
-    pow_r.eos <= old_info_r.eos;
-    pow_r.excise <= old_info_r.excise;
+  end
+
+  // Emit the finished sample, one group of 4 channels a clock
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pow_valid_r <= 1'b0;
+    end else begin
+      pow_valid_r <= walk_read_valid_r && !kill;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (walk_read_valid_r) begin
+      pow_r.power <= ram_rd_data;
+      pow_r.chan <= CHAN_W'(walk_read_group_r) << 2;
+      pow_r.sample <= walk_read_sample_r;
+      pow_r.sos <= (walk_read_group_r == '0);
+      pow_r.eos <= walk_read_last_r;
+      pow_r.excise <= walk_read_excise_r;
+    end
   end
 
   // Hold the output low from the first clock of a reset, not only from its first edge
@@ -367,6 +427,27 @@ module cor_detect_context
       group_valid_r |-> !(read_valid_r && (read_info_r.group == group_info_r.group)) &&
       !(old_valid_r && (old_info_r.group == group_info_r.group)) &&
       !(write_valid_r && (write_addr_r == group_info_r.group)));
+
+  // The walk and the accumulation never share the read port
+  a_read_port :
+  assert property (@(posedge clk) disable iff (!rst_n) !(walk_active_r && acc_read));
+
+  // A walk ends before the next one starts
+  a_walk_single :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_start |-> !walk_active_r || (walk_group_r == walk_last_r));
+
+  // The walk reads a group only after its last write of the sample
+  a_walk_after_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_active_r |-> !(read_valid_r && (read_info_r.group == walk_group_r)) &&
+      !(old_valid_r && (old_info_r.group == walk_group_r)) &&
+      !(write_valid_r && (write_addr_r == walk_group_r)));
+
+  // A frame has at least 4 groups, which the walk's read timing needs
+  a_walk_groups :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_start |-> group_info_r.group >= ACC_ADDR_W'(3));
 
   // Output only from a running stream
   a_output_running :

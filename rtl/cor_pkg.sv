@@ -120,14 +120,14 @@ package cor_pkg;
   // Channel count of a size code
   function automatic logic [CHAN_CNT_W-1:0] mode_channels(cor_mode_e mode);
     unique case (mode)
-      MODE_256: return CHAN_CNT_W'(256);
-      MODE_512: return CHAN_CNT_W'(512);
-      MODE_768: return CHAN_CNT_W'(768);
+      MODE_256:  return CHAN_CNT_W'(256);
+      MODE_512:  return CHAN_CNT_W'(512);
+      MODE_768:  return CHAN_CNT_W'(768);
       MODE_1024: return CHAN_CNT_W'(1024);
       MODE_1536: return CHAN_CNT_W'(1536);
       MODE_2048: return CHAN_CNT_W'(2048);
       MODE_3072: return CHAN_CNT_W'(3072);
-      default: return CHAN_CNT_W'(4096);
+      default:   return CHAN_CNT_W'(4096);
     endcase
   endfunction
 
@@ -265,7 +265,7 @@ package cor_pkg;
     OWNER_INST1 = 3'd1,
     OWNER_INST2 = 3'd2,
     OWNER_INST3 = 3'd3,
-    OWNER_RING = 3'd4
+    OWNER_RING  = 3'd4
   } cor_owner_e;
 
   typedef struct packed {
@@ -281,7 +281,7 @@ package cor_pkg;
   } cor_mem_req_t;
 
   typedef enum logic [1:0] {
-    RESP_OKAY = 2'd0,
+    RESP_OKAY   = 2'd0,
     RESP_EXOKAY = 2'd1,
     RESP_SLVERR = 2'd2,
     RESP_DECERR = 2'd3
@@ -406,7 +406,8 @@ package cor_pkg;
   typedef enum logic [1:0] {
     EVENT_PEAK = 2'd0,
     EVENT_DM_END = 2'd1,
-    EVENT_BLOCK_END = 2'd2
+    EVENT_BLOCK_END = 2'd2,
+    EVENT_STREAM_END = 2'd3
   } cor_event_e;
 
   // Boxcar to sifter

@@ -15,6 +15,7 @@ module cor_sifter
     input cor_inst_cfg_t i_inst_cfg[NUM_INST],
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [NUM_INST-1:0] i_inst_restart,
+    input logic [NUM_INST-1:0] i_block_start,
 
     output logic [QUEUE_LEVEL_W-1:0] o_cand_level[NUM_INST],
     output cor_cand_t o_cand_head[NUM_INST],
@@ -50,11 +51,10 @@ module cor_sifter
   logic event_pop;
   logic event_take;
   cor_peak_t event_head;
-  logic head_discard;
-  logic [EVENT_LEVEL_W-1:0] inst_level_r[NUM_INST];
-  logic [EVENT_LEVEL_W-1:0] discard_r[NUM_INST];
 
   // Block settings
+  cor_sift_cfg_t slot_cfg_r[NUM_INST][BLOCK_SLOTS];
+  logic [BLOCK_SLOT_W-1:0] started_r[NUM_INST];
   cor_sift_cfg_t sift_cfg_r[NUM_INST];
   cor_sift_cfg_t current_cfg;
   // The evaluation reads only the tolerances, the candidate stage only the
@@ -78,7 +78,7 @@ module cor_sifter
   // Clusters of every instance
   logic [MAX_CLUSTERS-1:0] open_r[NUM_INST];
   cor_cluster_t cluster_r[NUM_INST][MAX_CLUSTERS];
-  logic [NUM_INST-1:0] kill_r;
+  logic stream_end;
 
   // Evaluation of the head event against its instance's clusters
   logic [MAX_CLUSTERS-1:0] head_open;
@@ -139,45 +139,45 @@ module cor_sifter
   );
 
   assign event_head = cor_peak_t'(event_data);
-  assign head_open = open_r[event_head.inst];
+  assign head_open  = open_r[event_head.inst];
 
-  // Events of an instance queued when it restarts are popped and dropped
-  assign head_discard = event_valid && ((discard_r[event_head.inst] != '0) || i_inst_restart[event_head.inst]);
-  assign event_take = (state_r == SIFT_IDLE) && event_valid && !head_discard;
-  assign event_pop = event_take || head_discard;
+  assign event_take = (state_r == SIFT_IDLE) && event_valid;
+  assign event_pop  = event_take;
 
+  // Take each block's settings when the engine starts it, one slot per block
+  // number modulo the slot count
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int inst = 0; inst < NUM_INST; inst++) begin
-        inst_level_r[inst] <= '0;
-        discard_r[inst] <= '0;
+        started_r[inst] <= '0;
       end
     end else begin
       for (int inst = 0; inst < NUM_INST; inst++) begin
-        logic push_here;
-        logic pop_here;
-        push_here = i_event_valid && (i_event.inst == INST_W'(inst));
-        pop_here  = event_pop && (event_head.inst == INST_W'(inst));
-        inst_level_r[inst] <= inst_level_r[inst] + EVENT_LEVEL_W'(push_here) - EVENT_LEVEL_W'(pop_here);
         if (i_inst_restart[inst]) begin
-          discard_r[inst] <= inst_level_r[inst] + EVENT_LEVEL_W'(push_here) - EVENT_LEVEL_W'(pop_here);
-        end else if (pop_here && discard_r[inst] != '0) begin
-          discard_r[inst] <= discard_r[inst] - 1'b1;
+          started_r[inst] <= '0;
+        end else if (i_block_start[inst]) begin
+          started_r[inst] <= started_r[inst] + 1'b1;
         end
       end
     end
   end
 
-  // Take the settings of a block at its first event
-  always_comb begin
-    current_cfg.dm_tol = i_inst_cfg[event_head.inst].dm_tol;
-    current_cfg.time_tol = i_inst_cfg[event_head.inst].time_tol;
-    current_cfg.width_tol = i_inst_cfg[event_head.inst].width_tol;
-    current_cfg.block_quota = i_inst_cfg[event_head.inst].block_quota;
-    current_cfg.dump_thresh = i_inst_cfg[event_head.inst].dump_thresh;
+  always_ff @(posedge clk) begin
+    for (int inst = 0; inst < NUM_INST; inst++) begin
+      if (i_block_start[inst] && !i_inst_restart[inst]) begin
+        slot_cfg_r[inst][started_r[inst]].dm_tol <= i_inst_cfg[inst].dm_tol;
+        slot_cfg_r[inst][started_r[inst]].time_tol <= i_inst_cfg[inst].time_tol;
+        slot_cfg_r[inst][started_r[inst]].width_tol <= i_inst_cfg[inst].width_tol;
+        slot_cfg_r[inst][started_r[inst]].block_quota <= i_inst_cfg[inst].block_quota;
+        slot_cfg_r[inst][started_r[inst]].dump_thresh <= i_inst_cfg[inst].dump_thresh;
+      end
+    end
   end
 
-  assign head_new_block = !block_seen_r[event_head.inst] || (block_r[event_head.inst] != event_head.block);
+  // Latch the settings of a block at its first event
+  assign current_cfg = slot_cfg_r[event_head.inst][event_head.block[BLOCK_SLOT_W-1:0]];
+  assign head_new_block = (event_head.kind != EVENT_STREAM_END) &&
+      (!block_seen_r[event_head.inst] || (block_r[event_head.inst] != event_head.block));
   assign head_cfg = head_new_block ? current_cfg : sift_cfg_r[event_head.inst];
   assign cfg = sift_cfg_r[event_r.inst];
 
@@ -185,10 +185,8 @@ module cor_sifter
     if (!rst_n) begin
       block_seen_r <= '0;
     end else begin
-      if (event_take) block_seen_r[event_head.inst] <= 1'b1;
-      for (int inst = 0; inst < NUM_INST; inst++) begin
-        if (i_inst_restart[inst]) block_seen_r[inst] <= 1'b0;
-      end
+      if (event_take && head_new_block) block_seen_r[event_head.inst] <= 1'b1;
+      if (stream_end) block_seen_r[event_r.inst] <= 1'b0;
     end
   end
 
@@ -289,9 +287,10 @@ module cor_sifter
   end
 
   // Join, open or evict for a peak
-  assign apply_peak = (state_r == SIFT_APPLY) && (event_r.kind == EVENT_PEAK) && !kill_r[event_r.inst];
+  assign apply_peak   = (state_r == SIFT_APPLY) && (event_r.kind == EVENT_PEAK);
+  assign stream_end   = (state_r == SIFT_APPLY) && (event_r.kind == EVENT_STREAM_END);
   assign join_cluster = apply_peak && (match_r != '0);
-  assign open_evict = apply_peak && (match_r == '0) && (free_r == '0);
+  assign open_evict   = apply_peak && (match_r == '0) && (free_r == '0);
 
   always_comb begin
     if (match_r != '0) begin
@@ -346,7 +345,7 @@ module cor_sifter
         end
       end
       SIFT_APPLY: begin
-        if (event_r.kind == EVENT_PEAK || kill_r[event_r.inst] || close_r == '0) begin
+        if (event_r.kind == EVENT_PEAK || event_r.kind == EVENT_STREAM_END || close_r == '0) begin
           state_nxt = SIFT_IDLE;
           close_nxt = '0;
         end else begin
@@ -355,7 +354,7 @@ module cor_sifter
       end
       SIFT_CLOSE: begin
         close_nxt = close_r & ~(MAX_CLUSTERS'(1) << close_index);
-        if (close_nxt == '0 || kill_r[event_r.inst]) begin
+        if (close_nxt == '0) begin
           state_nxt = SIFT_IDLE;
           close_nxt = '0;
         end
@@ -368,7 +367,7 @@ module cor_sifter
   end
 
   // Emit an evicted or a closed cluster
-  assign emit = open_evict || ((state_r == SIFT_CLOSE) && !kill_r[event_r.inst]);
+  assign emit = open_evict || (state_r == SIFT_CLOSE);
   assign emit_cluster = (state_r == SIFT_CLOSE) ? cluster_r[event_r.inst][close_index] : target_old;
   assign emit_inst = event_r.inst;
   assign quota_ok = quota_count_r[emit_inst] < cfg.block_quota;
@@ -382,7 +381,6 @@ module cor_sifter
     if (!rst_n) begin
       state_r <= SIFT_IDLE;
       close_r <= '0;
-      kill_r <= '0;
       cand_valid_r <= 1'b0;
       o_quota_drop_event <= '0;
       for (int inst = 0; inst < NUM_INST; inst++) begin
@@ -395,8 +393,6 @@ module cor_sifter
       cand_valid_r <= emit && quota_ok;
       o_quota_drop_event <= '0;
 
-      // Restarts drop the open clusters and the event in flight
-      kill_r <= i_inst_restart | (kill_r & {NUM_INST{state_nxt != SIFT_IDLE}});
 
       if (emit && quota_ok) begin
         quota_count_r[emit_inst] <= quota_count_r[emit_inst] + 1'b1;
@@ -408,18 +404,17 @@ module cor_sifter
         quota_count_r[event_r.inst] <= '0;
       end
 
-      if (state_r == SIFT_CLOSE && !kill_r[event_r.inst]) begin
+      if (state_r == SIFT_CLOSE) begin
         open_r[event_r.inst][close_index] <= 1'b0;
       end
       if (apply_peak) begin
         open_r[event_r.inst][target] <= 1'b1;
       end
 
-      for (int inst = 0; inst < NUM_INST; inst++) begin
-        if (i_inst_restart[inst]) begin
-          open_r[inst] <= '0;
-          quota_count_r[inst] <= '0;
-        end
+      // Drop the clusters of a block cut by a restart
+      if (stream_end) begin
+        open_r[event_r.inst] <= '0;
+        quota_count_r[event_r.inst] <= '0;
       end
     end
   end
@@ -493,10 +488,6 @@ module cor_sifter
   assert property (@(posedge clk) disable iff (!rst_n) i_event_valid |-> event_ready);
   a_event_level :
   assert property (@(posedge clk) disable iff (!rst_n) event_level <= EVENT_LEVEL_W'(EVENT_FIFO_DEPTH));
-  for (genvar inst = 0; inst < NUM_INST; inst++) begin : g_discard_check
-    a_discard_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) discard_r[inst] <= inst_level_r[inst]);
-  end
   a_trig_level :
   assert property (@(posedge clk) disable iff (!rst_n) trig_level <= TRIG_LEVEL_W'(TRIG_FIFO_DEPTH));
 
@@ -507,7 +498,44 @@ module cor_sifter
   // Closings only take open clusters
   a_close_open :
   assert property (@(posedge clk) disable iff (!rst_n)
-      state_r == SIFT_CLOSE && !kill_r[event_r.inst] |-> open_r[event_r.inst][close_index]);
+      state_r == SIFT_CLOSE |-> open_r[event_r.inst][close_index]);
+
+  // Each slot holds the settings of the block that reads it. Events of the
+  // old stream may still read slots after a restart, so the check waits for
+  // the stream end.
+  logic [TIME_W-1:0] started_block_r[NUM_INST];
+  logic [NUM_INST-1:0] check_r;
+  logic [TIME_W-1:0] slot_block_r[NUM_INST][BLOCK_SLOTS];
+  logic [BLOCK_SLOTS-1:0] slot_written_r[NUM_INST];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      check_r <= '1;
+      for (int inst = 0; inst < NUM_INST; inst++) begin
+        started_block_r[inst] <= '0;
+        slot_written_r[inst]  <= '0;
+      end
+    end else begin
+      if (stream_end) check_r[event_r.inst] <= 1'b1;
+      for (int inst = 0; inst < NUM_INST; inst++) begin
+        if (i_inst_restart[inst]) begin
+          started_block_r[inst] <= '0;
+          slot_written_r[inst] <= '0;
+          check_r[inst] <= 1'b0;
+        end else if (i_block_start[inst]) begin
+          started_block_r[inst] <= started_block_r[inst] + 1'b1;
+          slot_block_r[inst][started_r[inst]] <= started_block_r[inst];
+          slot_written_r[inst][started_r[inst]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  a_slot_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      event_take && head_new_block && check_r[event_head.inst] |->
+      slot_written_r[event_head.inst][event_head.block[BLOCK_SLOT_W-1:0]] &&
+      (slot_block_r[event_head.inst][event_head.block[BLOCK_SLOT_W-1:0]] == event_head.block));
 
   // One candidate per clock, into its own queue only
   a_one_push :

@@ -24,7 +24,12 @@ package cor_sifter_pkg;
     logic [PEAK_COUNT_W-1:0] peaks;
   } cor_cluster_t;
 
-  // Tolerances, quota and dump threshold, latched at the first event of a block
+  // Blocks an instance can have started ahead of the sifter's first event of
+  // the oldest, the engine's 3 jobs and the events still in the boxcar
+  localparam int BLOCK_SLOTS = 8;
+  localparam int BLOCK_SLOT_W = $clog2(BLOCK_SLOTS);
+
+  // Tolerances, quota and dump threshold, taken when the engine starts a block
   typedef struct packed {
     logic [7:0] dm_tol;
     logic [7:0] time_tol;

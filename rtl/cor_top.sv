@@ -182,6 +182,7 @@ module cor_top
   logic [NUM_INST-1:0] overrun;
   logic [NUM_INST-1:0] fetch_busy;
   logic [NUM_INST-1:0] block_done;
+  logic [NUM_INST-1:0] block_start;
   logic drain_valid;
   logic drain_ready;
   cor_drain_beat_t drain;
@@ -555,7 +556,8 @@ module cor_top
       .i_drain_ready   (drain_ready),
       .o_drain         (drain),
       .o_block_done    (block_done),
-      .o_fetch_busy    (fetch_busy)
+      .o_fetch_busy    (fetch_busy),
+      .o_block_start   (block_start)
   );
 
   // Boxcar detection
@@ -567,6 +569,7 @@ module cor_top
       .i_drain        (drain),
       .i_inst_cfg     (inst_cfg),
       .i_inst_restart (inst_restart),
+      .i_block_start  (block_start),
       .i_chan_active  (chan_active),
       .o_rd_req_valid (rd_req_valid[RD_HIST]),
       .i_rd_req_ready (rd_req_ready[RD_HIST]),
@@ -597,6 +600,7 @@ module cor_top
       .i_event           (peak_event),
       .i_inst_cfg        (inst_cfg),
       .i_inst_restart    (inst_restart),
+      .i_block_start     (block_start),
       .o_cand_level      (cand_level),
       .o_cand_head       (cand_head),
       .i_cand_pop        (cand_pop),

@@ -14,6 +14,9 @@ MAG_W = 18
 SQUARE_ERROR = (-233, 199)
 POW_MAX = (1 << 32) - 1
 RUNNING = 1
+# Clocks from the last beat of a sample's last frame to its last power beat,
+# beyond its group count, within which a stop or restart may cut it
+EMIT_MARGIN = 8
 
 
 def truncated_square(magnitude):
@@ -57,7 +60,7 @@ class Context:
         self.taking = False
         self.epoch = None
         self.index = 0
-        self.pending = None
+        self.stream = None
 
 
 def read_stimulus(path):
@@ -76,17 +79,27 @@ def model(rows):
     frame_power = []
     frame_exact = []
     saturated = 0
+    ends = {"stop": [0, 0], "restart": [0, 0], "mode change": [0, 0], "part sample": [0, 0]}
 
-    def kill(inst):
-        """Stop the frame in progress, whose emission may then be cut short."""
+    def end(inst, kind):
+        """Count a stream end by whether its last whole sample must be out in full."""
         ctx = contexts[inst]
-        if ctx.taking and ctx.index == 0 and ctx.pending is not None:
-            emit(inst, False)
+        if not ctx.active:
+            return
+        whole = bool(segments[inst]) and segments[inst][-1][0] and segments[inst][-1][3] == ctx.stream
+        ends[kind][0 if whole else 1] += 1
+
+    def kill(inst, clock):
+        """End the stream, which cuts the emission of a sample that finished just before."""
+        ctx = contexts[inst]
+        if segments[inst]:
+            segment = segments[inst][-1]
+            if clock <= segment[2] + len(segment[1]) + EMIT_MARGIN:
+                segment[0] = False
         ctx.taking = False
 
-    def emit(inst, required):
+    def emit(inst, clock, sample, values, exact, excise, start):
         ctx = contexts[inst]
-        sample, values, exact, excise, start = ctx.pending
         beats = []
         groups = len(values) // LANES
         for group in range(groups):
@@ -94,7 +107,7 @@ def model(rows):
                 (sample, 4 * group, int(group == 0), int(group == groups - 1), int(excise),
                  tuple(int(v) for v in values[4 * group:4 * group + 4]), start,
                  tuple(exact[4 * group:4 * group + 4]), ctx.nf * ctx.nt))
-        segments[inst].append((required, beats))
+        segments[inst].append([True, beats, clock, ctx.stream])
 
     for clock, row in enumerate(rows):
         rst, valid, sof, eof, frame, epoch, flags = (int(v) for v in row[:7])
@@ -103,7 +116,7 @@ def model(rows):
 
         if rst == 0:
             for inst, ctx in enumerate(contexts):
-                kill(inst)
+                kill(inst, clock)
                 ctx.armed = ctx.active = False
             continue
 
@@ -111,10 +124,13 @@ def model(rows):
         for inst, ctx in enumerate(contexts):
             state, restart = int(ctrl[inst][0]), int(ctrl[inst][1])
             if state != RUNNING:
-                kill(inst)
+                if ctx.active or ctx.armed:
+                    kill(inst, clock)
+                    end(inst, "stop")
                 ctx.armed = ctx.active = False
             elif restart:
-                kill(inst)
+                kill(inst, clock)
+                end(inst, "restart")
                 ctx.armed = True
                 ctx.active = False
 
@@ -129,7 +145,12 @@ def model(rows):
                 ctx.taking = False
                 if state != RUNNING:
                     continue
+                if ctx.active and epoch != ctx.epoch:
+                    end(inst, "mode change")
+                    if ctx.index != 0:
+                        ends["part sample"][0] += 1
                 if ctx.armed or (ctx.active and epoch != ctx.epoch):
+                    ctx.stream = (inst, clock)
                     ctx.armed = False
                     ctx.active = True
                     ctx.epoch = epoch
@@ -138,7 +159,6 @@ def model(rows):
                     ctx.nf, ctx.nt = int(ctrl[inst][2]), int(ctrl[inst][3])
                     ctx.sample = 0
                     ctx.index = 0
-                    ctx.pending = None
                 if ctx.active:
                     ctx.taking = True
 
@@ -157,8 +177,6 @@ def model(rows):
             if not ctx.taking:
                 continue
             ctx.taking = False
-            if ctx.index == 0 and ctx.pending is not None:
-                emit(inst, True)
             sums = power.reshape(-1, ctx.nf).sum(axis=1)
             exact_sums = exact.reshape(-1, ctx.nf).sum(axis=1)
             if ctx.index == 0:
@@ -171,13 +189,13 @@ def model(rows):
                 ctx.excise = ctx.excise or excise
             if ctx.index == ctx.nt - 1:
                 saturated += int((ctx.acc == POW_MAX).sum())
-                ctx.pending = (ctx.sample, ctx.acc.copy(), [int(v) for v in ctx.acc_exact],
-                               ctx.excise, ctx.start)
+                emit(inst, clock, ctx.sample, ctx.acc.copy(), [int(v) for v in ctx.acc_exact],
+                     ctx.excise, ctx.start)
                 ctx.sample += 1
                 ctx.index = 0
             else:
                 ctx.index += 1
-    return segments, starts, saturated
+    return segments, starts, saturated, ends
 
 
 def read_output(path):
@@ -196,7 +214,7 @@ def compare(inst, segments, beats):
     position = 0
     bound_worst = 0.0
     required = 0
-    for needed, expected in segments:
+    for needed, expected, *_ in segments:
         for index, want in enumerate(expected):
             got = beats[position] if position < len(beats) else None
             if got is not None and got[:6] == want[:6]:
@@ -234,7 +252,7 @@ def main():
         return 1
     rows = read_stimulus(outdir / "stim.txt")
     print(f"check: {len(rows)} stimulus clocks")
-    segments, starts, saturated = model(rows)
+    segments, starts, saturated, ends = model(rows)
     logged = [[] for _ in range(NUM_INST)]
     for line in (outdir / "start.txt").read_text().split("\n"):
         if line.strip():
@@ -249,7 +267,7 @@ def main():
     errors = 0
     for inst in range(NUM_INST):
         inst_errors, required, worst = compare(inst, segments[inst], beats[inst])
-        expected_beats = sum(len(b) for needed, b in segments[inst] if needed)
+        expected_beats = sum(len(b) for needed, b, *_ in segments[inst] if needed)
         excised = sum(1 for b in beats[inst] if b[2] and b[4])
         print(f"check: inst {inst} {len(beats[inst])} beats, {required} of {expected_beats} "
               f"required matched, {excised} samples excised, worst error {worst:.3f} of the bound")
@@ -267,6 +285,17 @@ def main():
             print(f"check: inst {inst} has no beats to check")
             inst_errors += 1
         errors += inst_errors
+    part_samples = ends.pop("part sample")[0]
+    for kind, counts in ends.items():
+        print(f"check: {kind}: {counts[0]} streams ended with their last whole sample required in full, "
+              f"{counts[1]} within the emission time of it or with none")
+        if counts[0] == 0:
+            print(f"check: no {kind} after a whole sample's emission")
+            errors += 1
+    print(f"check: mode change: {part_samples} streams ended in a part sample, which must not be emitted")
+    if part_samples == 0:
+        print("check: no mode change in a part sample")
+        errors += 1
     print(f"check: {saturated} saturated channel sums in the model")
     if saturated == 0:
         print("check: the stimulus saturated nothing")

@@ -121,7 +121,9 @@ def main():
         stim.gap()
     print(f"gen: M = 256 done, {len(stim.lines)} clocks")
 
-    # M = 768: the epoch change restarts 0 and 1 on their own, 0 restarts once more
+    # M = 768: the epoch change restarts 0 and 1 on their own, 0 restarts once more.
+    # Instance 0 (N_t = 1) ends its old stream with a whole sample, instance 1
+    # (N_t = 2, started at frame 13) with half a sample, which is dropped.
     stim.epoch = 2
     for index in range(26):
         actions = {10: [("start", 0, 1, 1)]}
@@ -129,13 +131,18 @@ def main():
         stim.gap()
     print(f"gen: M = 768 done, {len(stim.lines)} clocks")
 
+    # Frames stop, then a stop and a restart after the last samples are out
+    stim.idle(600, [("stop", 1), ("start", 0, 2, 3)])
+    print(f"gen: stop of 1 and restart of 0 after the last frame, {len(stim.lines)} clocks")
+
     # Reset in mid-frame, then a loud stream that saturates its sums
     stim.frame_beats(768, [("reset",)])
     stim.idle(30, [("start", 0, 16, 20), ("start", 1, 3, 1), ("start", 2, 6, 2)])
     for index in range(45):
         stim.frame_beats(768, scale=FULL if index < 25 else None)
         stim.gap()
-    stim.idle(40)
+    # Let the last samples of the streams out
+    stim.idle(300)
     print(f"gen: {len(stim.lines)} clocks in all")
 
     (outdir / "stim.txt").write_text("\n".join(stim.lines) + "\n")

@@ -7,7 +7,8 @@ from pathlib import Path
 NUM_INST = 4
 SLOTS = 16
 QUEUE_DEPTH = 256
-PEAK, DM_END, BLOCK_END, RESTART, CONFIG = 0, 1, 2, 3, 4
+PEAK, DM_END, BLOCK_END, STREAM_END = 0, 1, 2, 3
+RESTART, CONFIG, BLOCK_START = 5, 6, 7
 
 
 class Cluster:
@@ -26,7 +27,7 @@ class Cluster:
 
 
 def run_model(cfg, events):
-    """Cluster the event stream, returning accepted candidates and drops."""
+    """Cluster the event stream, returning accepted candidates, drops and counts of the cases met."""
     current = [tuple(row) for row in cfg]
     cfg = list(current)
     block_seen = [None] * NUM_INST
@@ -36,6 +37,12 @@ def run_model(cfg, events):
     quota_drops = [0] * NUM_INST
     dumps = []
     evictions = [0]
+    # Settings of the blocks the engine started, per stream
+    written = [[] for _ in range(NUM_INST)]
+    read = list(written)
+    last_kind = [None] * NUM_INST
+    last_closed = [0] * NUM_INST
+    cases = {"closed just before a restart": 0, "dropped at a stream end": 0, "block settings before a commit": 0}
 
     def emit(inst, cluster):
         dm_tol, time_tol, width_tol, quota, dump = cfg[inst]
@@ -52,15 +59,32 @@ def run_model(cfg, events):
         if kind == CONFIG:
             current[inst] = (block, dm, sample, width, snr)
             continue
+        if kind == BLOCK_START:
+            written[inst].append(current[inst])
+            continue
         if kind == RESTART:
+            # Events already on their way still count, the engine numbers blocks from 0 again
+            written[inst] = []
+            if last_kind[inst] == BLOCK_END:
+                cases["closed just before a restart"] += last_closed[inst]
+            continue
+        if kind == STREAM_END:
+            cases["dropped at a stream end"] += sum(1 for cluster in slots[inst] if cluster is not None)
             slots[inst] = [None] * SLOTS
             quota_used[inst] = 0
             block_seen[inst] = None
+            read[inst] = written[inst]
             continue
-        # Settings are taken at the first event of each block
+        # Settings are those in force when the engine started the block
         if block_seen[inst] != block:
             block_seen[inst] = block
-            cfg[inst] = current[inst]
+            cfg[inst] = read[inst][block]
+            if cfg[inst] != current[inst]:
+                cases["block settings before a commit"] += 1
+        last_kind[inst] = kind
+        if kind != PEAK:
+            last_closed[inst] = sum(1 for cluster in slots[inst] if cluster is not None and (
+                kind == BLOCK_END or cluster.last_dm + cfg[inst][0] <= dm))
         dm_tol, time_tol, width_tol, _quota, _dump = cfg[inst]
         table = slots[inst]
         if kind == PEAK:
@@ -104,7 +128,7 @@ def run_model(cfg, events):
             if kind == BLOCK_END:
                 quota_used[inst] = 0
     print(f"check: model evicted {evictions[0]} clusters")
-    return accepted, quota_drops, dumps
+    return accepted, quota_drops, dumps, cases
 
 
 def read_rows(path):
@@ -131,7 +155,7 @@ def main():
     trigs = read_rows(outdir / "sifter_trig.txt")
     counts = {row[0]: row[1:] for row in read_rows(outdir / "sifter_counts.txt")}
 
-    accepted, quota_drops, dumps = run_model(cfg, events)
+    accepted, quota_drops, dumps, cases = run_model(cfg, events)
     failures = 0
 
     def fail(text):
@@ -162,6 +186,17 @@ def main():
                 fail(f"instance {inst} with no pops: queue is not the model's first {QUEUE_DEPTH}")
             if queue_drops != max(0, len(want) - QUEUE_DEPTH):
                 fail(f"instance {inst} with no pops: {queue_drops} queue drops")
+
+    # The cases of the restart and commit rules that the seed must reach
+    wanted = []
+    if seed % 3 == 0 or seed >= 5:
+        wanted.append("dropped at a stream end")
+    if seed >= 5:
+        wanted += ["closed just before a restart", "block settings before a commit"]
+    for name, count in cases.items():
+        print(f"check: clusters or blocks {name}: {count}")
+        if name in wanted and count == 0:
+            fail(f"the stream reaches no case of {name}")
 
     trig_drops_total = sum(counts[inst][3] for inst in range(NUM_INST))
     print(f"check: triggers {len(trigs)} sent, {trig_drops_total} dropped, model {len(dumps)}")

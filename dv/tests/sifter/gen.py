@@ -7,7 +7,8 @@ from pathlib import Path
 import numpy as np
 
 NUM_INST = 4
-PEAK, DM_END, BLOCK_END, RESTART, CONFIG = 0, 1, 2, 3, 4
+PEAK, DM_END, BLOCK_END, STREAM_END = 0, 1, 2, 3
+RESTART, CONFIG, BLOCK_START = 5, 6, 7
 
 
 def settings(rng, seed):
@@ -61,67 +62,100 @@ def main():
     cfg = settings(rng, seed)
     ndm = [int(rng.integers(4, 40)) for _ in range(NUM_INST)]
     busy = [inst in (1, 2, 3) for inst in range(NUM_INST)]
-    jobs = []
+
+    # Jobs of every block, each a list of events
+    blocks = {}
     for inst in range(NUM_INST):
-        for block in range(int(rng.integers(3, 7))):
+        blocks[inst] = []
+        for block in range(int(rng.integers(4, 8))):
             peaks = block_events(rng, inst, block, ndm[inst], busy[inst])
             size = int(rng.integers(3, 20))
             starts = list(range(0, ndm[inst], size))
+            jobs = []
             for index, start in enumerate(starts):
                 events = []
                 for dm in range(start, min(ndm[inst], start + size)):
-                    rows = sorted(peaks[dm])
-                    for sample, width, snr in rows:
+                    for sample, width, snr in sorted(peaks[dm]):
                         events.append((PEAK, inst, block, dm, sample, width, snr))
                     events.append((DM_END, inst, block, dm, 0, 0, 0))
                 if index == len(starts) - 1:
                     events.append((BLOCK_END, inst, block, ndm[inst] - 1, 0, 0, 0))
-                jobs.append((inst, block, index, events))
+                jobs.append(events)
+            blocks[inst].append(jobs)
+
+    # Cut one instance's stream by a restart in mid-block (seeds 3 and 6), and
+    # restart instance 2 while its block end is closing clusters (seeds 5 on)
+    cut_inst = int(rng.integers(0, NUM_INST)) if seed % 3 == 0 else None
+    closing_restart = seed >= 5
+
+    def renumber(events, offset):
+        return [(kind, inst, block - offset, dm, max(0, sample - 256 * offset) if kind == PEAK else sample, width, snr)
+                for kind, inst, block, dm, sample, width, snr in events]
+
+    # Units per instance, in order: each a list of (gap, entry)
+    units = {}
+    for inst in range(NUM_INST):
+        seq = []
+        offset = 0
+        count = len(blocks[inst])
+        changed = False
+        for block, jobs in enumerate(blocks[inst]):
+            local = block - offset
+            for index, events in enumerate(jobs):
+                unit = []
+                # The engine starts each block while the one before drains
+                if index == 0:
+                    if local == 0:
+                        unit.append((1, (BLOCK_START, inst, 0, 0, 0, 0, 0)))
+                    if block + 1 < count:
+                        unit.append((1, (BLOCK_START, inst, 0, 0, 0, 0, 0)))
+                if seed >= 5 and inst in (0, 1) and not changed and block >= 1 and index >= 1:
+                    # A commit in mid-block, after the engine started the next block
+                    dm_tol, time_tol, width_tol, quota, dump = cfg[inst]
+                    new = (5 - dm_tol, (time_tol + 17) % 40, 3 - width_tol, max(1, quota // 3), dump // 2)
+                    unit.append((1, (CONFIG, inst) + new))
+                    changed = True
+                cut_here = inst == cut_inst and block == 2 and index == min(1, len(jobs) - 2)
+                unit.extend((None, event) for event in renumber(events, offset))
+                if cut_here:
+                    print(f"gen: restart of instance {inst} in block 2 after job {index}, the block is cut")
+                    unit.append((60, (RESTART, inst, 0, 0, 0, 0, 0)))
+                    unit.append((4, (STREAM_END, inst, 0, 0, 0, 0, 0)))
+                    seq.append(unit)
+                    offset = block + 1
+                    break
+                if closing_restart and inst == 2 and block == 1 and index == len(jobs) - 1:
+                    # The restart lands while the block end closes, and peaks of
+                    # the next block already drained are cut with their block
+                    print(f"gen: restart of instance 2 while block {local} closes")
+                    unit.append((1, (RESTART, 2, 0, 0, 0, 0, 0)))
+                    following = local + 1
+                    for peak in range(6):
+                        unit.append((1 if peak else 2, (PEAK, 2, following, peak, following * 256 + 10 * peak, 1,
+                                                        5000)))
+                    unit.append((4, (STREAM_END, 2, 0, 0, 0, 0, 0)))
+                    seq.append(unit)
+                    offset = block + 1
+                    break
+                seq.append(unit)
+        units[inst] = seq
 
     # Interleave instances at job granularity, keeping each instance's order
-    queues = {inst: [job for job in jobs if job[0] == inst] for inst in range(NUM_INST)}
     stream = []
-    gaps = {}
-    restarted = False
-    changed = set()
-    burst_done = False
-    while any(queues.values()):
-        inst = int(rng.choice([i for i in range(NUM_INST) if queues[i]]))
-        job = queues[inst].pop(0)
-        if seed % 3 == 0 and not restarted and job[1] == 2 and job[2] == 1:
-            stream.append((RESTART, inst, 0, 0, 0, 0, 0))
-            restarted = True
-        if seed >= 5 and inst in (0, 1) and inst not in changed and job[1] >= 1 and job[2] >= 1:
-            # A commit in mid-block, which must wait for the next block
-            dm_tol, time_tol, width_tol, quota, dump = cfg[inst]
-            new = (5 - dm_tol, (time_tol + 17) % 40, 3 - width_tol, max(1, quota // 3), dump // 2)
-            stream.append((CONFIG, inst) + new)
-            changed.add(inst)
-        stream.extend(job[3])
-        if seed >= 5 and inst == 2 and not burst_done and job[3][-1][0] == BLOCK_END:
-            # Peaks that are still queued when their instance restarts must
-            # vanish. They come after the block's closings, which a restart
-            # would cut short.
-            block = job[1] + 1
-            for index in range(6):
-                gaps[len(stream)] = 40 if index == 0 else 1
-                stream.append((PEAK, 2, block, index, block * 256 + 10 * index, 1, 5000))
-            gaps[len(stream)] = 1
-            stream.append((RESTART, 2, 0, 0, 0, 0, 0))
-            burst_done = True
+    while any(units.values()):
+        inst = int(rng.choice([i for i in range(NUM_INST) if units[i]]))
+        stream.extend(units[inst].pop(0))
 
     with open(outdir / "sifter_cfg.txt", "w") as handle:
         for row in cfg:
             handle.write(" ".join(str(value) for value in row) + "\n")
     with open(outdir / "sifter_events.txt", "w") as handle:
-        for position, event in enumerate(stream):
-            gap = 4 + (int(rng.integers(0, 6)) if rng.random() < 0.3 else 0)
-            if event[0] == RESTART:
-                gap = 60
-            gap = gaps.get(position, gap)
+        for gap, event in stream:
+            if gap is None:
+                gap = 4 + (int(rng.integers(0, 6)) if rng.random() < 0.3 else 0)
             handle.write(f"{gap} " + " ".join(str(value) for value in event) + "\n")
         handle.write("-1 0 0 0 0 0 0 0\n")
-    peaks = sum(1 for event in stream if event[0] == PEAK)
+    peaks = sum(1 for _, event in stream if event[0] == PEAK)
     print(f"gen: {len(stream)} events, {peaks} peaks")
 
 

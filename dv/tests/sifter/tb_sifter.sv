@@ -11,6 +11,7 @@ module tb_sifter;
   cor_peak_t event_beat;
   cor_inst_cfg_t inst_cfg[NUM_INST];
   logic [NUM_INST-1:0] inst_restart;
+  logic [NUM_INST-1:0] block_start;
   logic [QUEUE_LEVEL_W-1:0] cand_level[NUM_INST];
   cor_cand_t cand_head[NUM_INST];
   logic [NUM_INST-1:0] cand_pop;
@@ -29,6 +30,7 @@ module tb_sifter;
       .i_event(event_beat),
       .i_inst_cfg(inst_cfg),
       .i_inst_restart(inst_restart),
+      .i_block_start(block_start),
       .o_cand_level(cand_level),
       .o_cand_head(cand_head),
       .i_cand_pop(cand_pop),
@@ -42,6 +44,10 @@ module tb_sifter;
   );
 
   cor_tb_watchdog u_watchdog (.clk(clk));
+
+  localparam int KIND_RESTART = 5;
+  localparam int KIND_CONFIG = 6;
+  localparam int KIND_BLOCK_START = 7;
 
   always #1 clk = !clk;
 
@@ -109,17 +115,23 @@ module tb_sifter;
       end
       if (gap < 0) break;
 
+      // End a block start pulse unless another follows at once
+      if (kind != KIND_BLOCK_START || gap > 1) block_start <= '0;
+
       // Keep valid high between back-to-back events
-      if (gap > 1 || kind >= 3) begin
+      if (gap > 1 || kind >= KIND_RESTART) begin
         event_valid <= 1'b0;
         repeat (gap - 1) @(posedge clk);
       end
-      if (kind == 3) begin
+      if (kind == KIND_RESTART) begin
         inst_restart[inst] <= 1'b1;
         @(posedge clk);
         inst_restart <= '0;
         $display("tb_sifter: restart of instance %0d after %0d events", inst, count);
-      end else if (kind == 4) begin
+      end else if (kind == KIND_BLOCK_START) begin
+        block_start <= NUM_INST'(1) << inst;
+        @(posedge clk);
+      end else if (kind == KIND_CONFIG) begin
         // A commit: tolerances, quota and dump threshold in the event fields
         inst_cfg[inst].dm_tol <= 8'(block);
         inst_cfg[inst].time_tol <= 8'(dm);
@@ -143,6 +155,7 @@ module tb_sifter;
       if (count % 200 == 0) $display("tb_sifter: %0d events sent", count);
     end
     event_valid <= 1'b0;
+    block_start <= '0;
     $fclose(handle);
     $display("tb_sifter: %0d events sent in all", count);
   endtask
@@ -205,6 +218,7 @@ module tb_sifter;
     event_valid = 1'b0;
     event_beat = '0;
     inst_restart = '0;
+    block_start = '0;
     load_cfg();
 
     rst_n = 1'b0;
