@@ -12,7 +12,8 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 import boxcar_model as model  # noqa: E402
 
 SNR_LOSS = 0.05
-RESTART, CONFIG = 1, 2
+RESTART, CONFIG, BLOCK_START = 1, 2, 5
+STREAM_END = 3
 
 
 class Instance:
@@ -28,12 +29,14 @@ class Instance:
         self.fresh = True
         self.warm = 0
         self.segment = 0
+        self.starts = []
 
     def restart(self):
         self.seen = False
         self.fresh = True
         self.warm = 0
         self.segment += 1
+        self.starts = []
 
 
 def run_model(cfg, rows, actions):
@@ -44,13 +47,20 @@ def run_model(cfg, rows, actions):
     interleaved = []
     floats = []
     pending = list(actions)
+    early = [0]
 
     def apply(upto):
         while pending and pending[0][0] <= upto:
             action = pending.pop(0)
-            state = insts[action[2]]
+            inst = action[2]
+            state = insts[inst]
             if action[1] == RESTART:
+                # Every event of the old stream, then its stream end
+                old = expected.setdefault(inst, {}).setdefault(state.segment, [])
+                old.append(((STREAM_END, inst, 0, 0, 0, 0, 0), False))
                 state.restart()
+            elif action[1] == BLOCK_START:
+                state.starts.append(dict(state.cfg))
             elif action[1] == CONFIG:
                 state.cfg.update({"ndm": action[3], "dm0": action[4], "thresh": action[5], "shift": action[6],
                                   "warmup": action[7]})
@@ -71,9 +81,12 @@ def run_model(cfg, rows, actions):
             apply(first + 15)
             continue
 
-        # Block settings and the DM grid are taken at a block's first DM
+        # Block settings and the DM grid are those in force when the engine started the block
         if not state.seen or state.block != block:
-            grid = (state.cfg["ndm"], state.cfg["dm0"])
+            start_cfg = state.starts[block]
+            if start_cfg != state.cfg:
+                early[0] += 1
+            grid = (start_cfg["ndm"], start_cfg["dm0"])
             if state.seen and grid != state.grid:
                 state.fresh = True
                 state.warm = 0
@@ -81,20 +94,20 @@ def run_model(cfg, rows, actions):
             else:
                 grid_change = False
             state.seen, state.block, state.grid = True, block, grid
-            state.block_cfg = dict(state.cfg)
+            state.block_cfg = dict(start_cfg)
         else:
             grid_change = False
         peak_ok = not grid_change and state.warm >= state.block_cfg["warmup"]
         record = records.setdefault((inst, dm), model.Record())
 
         if any(stale):
-            # Rows finished before the first stale beat may have made peaks
+            # Rows finished before the first stale beat make their peaks
             cut = stale.index(1)
             scratch = copy.deepcopy(record)
             events, _ = model.search_dm(scratch, x, block, dm, inst, state.block_cfg, peak_ok, state.fresh)
             for event in events:
                 if event[0] == model.PEAK and (event[4] % 256) // 64 < cut // 4:
-                    out.append((event, True))
+                    out.append((event, False))
             apply(first + 15)
             continue
 
@@ -107,36 +120,23 @@ def run_model(cfg, rows, actions):
         out.extend((event, False) for event in events)
         interleaved.extend(events)
         apply(first + 15)
-    return expected, interleaved, floats, records
+    return expected, interleaved, floats, records, early[0]
 
 
-def compare_instance(inst, got, segments, first_block_event):
-    """The last segment must match exactly, earlier ones may lose a tail."""
-    failures = 0
-    if len(segments) == 1:
-        want = [event for event, _ in segments[0]]
-        if got != want:
-            failures += 1
-            print(f"check: FAIL instance {inst} events differ (design {len(got)}, model {len(want)})")
-            for index, (left, right) in enumerate(zip(got, want)):
-                if left != right:
-                    print(f"check:   first difference at {index}: design {left} model {right}")
-                    break
-        return failures
-    old = [event for event, _ in segments[0]]
-    new = [event for event, _ in segments[1]]
-    kept = len(got) - len(new)
-    print(f"check: instance {inst} kept {kept} of {len(old)} events of the stream it restarted, "
-          f"at least {first_block_event} required; {len(new)} events after the restart")
-    if kept < first_block_event or kept > len(old) or got[:kept] != old[:kept] or got[kept:] != new:
-        failures += 1
-        print(f"check: FAIL instance {inst} events around the restart")
-        for index in range(min(len(got), len(old))):
-            if got[index] != old[index]:
-                print(f"check:   first difference from the old stream at {index}: design {got[index]} "
-                      f"model {old[index]}")
+def compare_instance(inst, got, segments):
+    """Every event of every stream, each restart's stream end between them."""
+    want = [event for segment in segments for event, _ in segment]
+    restarts = sum(1 for event in want if event[0] == STREAM_END)
+    print(f"check: instance {inst}: design {len(got)} events, model {len(want)} over {len(segments)} streams, "
+          f"{restarts} stream ends")
+    if got != want:
+        print(f"check: FAIL instance {inst} events differ")
+        for index, (left, right) in enumerate(zip(got, want)):
+            if left != right:
+                print(f"check:   first difference at {index}: design {left} model {right}")
                 break
-    return failures
+        return 1
+    return 0
 
 
 def main():
@@ -152,12 +152,12 @@ def main():
         inst, cycle = (int(word) for word in line.split())
         restarts.setdefault(inst, cycle)
 
-    expected, interleaved, floats, records = run_model(cfg, rows, actions)
+    expected, interleaved, floats, records, early = run_model(cfg, rows, actions)
     failures = 0
     peaks = [event for event in interleaved if event[0] == model.PEAK]
     print(f"check: model {len(interleaved)} required events, {len(peaks)} peaks; design {len(got)} events")
 
-    if not actions:
+    if all(action[1] == BLOCK_START for action in actions):
         # Steady streams keep their order across instances as well
         if got != interleaved:
             failures += 1
@@ -168,22 +168,20 @@ def main():
                     break
     for inst, segments in sorted(expected.items()):
         mine = [event for event in got if event[1] == inst]
-        floor = 0
-        if len(segments) > 1:
-            # Events two blocks before the stale job have left the boxcar by then
-            keep_block = cfg["kill_block"] - 1
-            floor = sum(1 for event, _ in segments[0] if event[2] < keep_block)
-        failures += compare_instance(inst, mine, [segments[key] for key in sorted(segments)], floor)
+        failures += compare_instance(inst, mine, [segments[key] for key in sorted(segments)])
         if inst in restarts:
-            # Nothing of the old stream may leave after the restart clock
-            old = len(mine) - len(segments.get(1, []))
-            cycles = [row[7] for row in logged if row[1] == inst][:old]
-            late = [cycle for cycle in cycles if cycle > restarts[inst]]
-            print(f"check: instance {inst} restarted at clock {restarts[inst]}, "
-                  f"{len(late)} events of the old stream after it")
-            if late:
+            # The stream end follows its restart
+            ends = [row[7] for row in logged if row[1] == inst and row[0] == STREAM_END]
+            print(f"check: instance {inst} restarted at clock {restarts[inst]}, stream ends at {ends}")
+            if not ends or ends[0] <= restarts[inst]:
                 failures += 1
-                print("check: FAIL events of the restarted stream left after the restart")
+                print("check: FAIL stream end missing or ahead of its restart")
+    changes = sum(1 for action in actions if action[1] == CONFIG)
+    print(f"check: {changes} commits, {early} blocks searched with settings older than those in force at "
+          "their first row")
+    if cfg["seed"] > 4 and early == 0:
+        failures += 1
+        print("check: FAIL no commit lands between a block's start and its first row")
     if not peaks:
         failures += 1
         print("check: FAIL no peaks, the test checks nothing")

@@ -7,7 +7,15 @@ from pathlib import Path
 
 import numpy as np
 
-RESTART, CONFIG, READ_FAULT, WRITE_FAULT = 1, 2, 3, 4
+RESTART, CONFIG, READ_FAULT, WRITE_FAULT, BLOCK_START = 1, 2, 3, 4, 5
+
+
+def block_starts(actions, beat, inst, block, blocks):
+    """Start block 0 at its first beat, and every next block one block early."""
+    if block == 0:
+        actions.append([beat, BLOCK_START, inst, 0, 0, 0, 0, 0])
+    if block + 1 < blocks:
+        actions.append([beat, BLOCK_START, inst, 0, 0, 0, 0, 0])
 
 
 def steady(rng, seed):
@@ -42,8 +50,10 @@ def steady(rng, seed):
                 pulses.append((inst, 0, dm0, start, width, snr))
 
     beats = []
+    actions = []
     for block in range(blocks):
         for inst in insts:
+            block_starts(actions, len(beats), inst, block, blocks)
             for dm in range(ndm):
                 values = np.clip(np.round(series[(inst, dm)][block * 256:(block + 1) * 256]), -(1 << 19), (1 << 19) - 1)
                 for row in range(4):
@@ -52,7 +62,7 @@ def steady(rng, seed):
                         last_dm = int(row == 3 and part == 3)
                         last_block = int(last_dm and dm == ndm - 1)
                         beats.append([inst, block, dm, row, part, last_dm, last_block, 0] + list(chunk))
-    return cfg, beats, pulses, []
+    return cfg, beats, pulses, actions
 
 
 def block_series(rng, ndm, sigma, offset, pulse, earliest=0):
@@ -108,7 +118,8 @@ def scenario(rng, seed):
     for block in range(new_blocks):
         plan[first].append((1, block, stale_dm, None, block >= 2))
     for block in range(8):
-        clean = 2 <= block <= 3 or block >= 5
+        # The commit in block 3 reaches block 5 first, because block 4 was started before it
+        clean = 2 <= block <= 4 or block >= 6
         plan[second].append((0, block, ndm, None, clean))
 
     sigma = {inst: float(rng.uniform(20, 200)) * (1 << shift) for inst in plan}
@@ -135,6 +146,8 @@ def scenario(rng, seed):
             first_beat[(inst, segment, block)] = len(beats)
             if inst == first and segment == 1 and block == 0 and not restart_at_stale:
                 actions.append([len(beats), RESTART, first, 0, 0, 0, 0, 0])
+            segment_blocks = sum(1 for entry in plan[inst] if entry[0] == segment)
+            block_starts(actions, len(beats), inst, block, segment_blocks)
             if inst == first and segment == 0 and block == kill_block and seed == 6:
                 actions.append([len(beats), READ_FAULT, first, stale_dm, 0, 0, 0, 0])
             if inst == second and block == 2 and seed == 7:
@@ -150,8 +163,9 @@ def scenario(rng, seed):
                                 (dm, row, part) == (stale_dm - 1, 3, 3):
                             actions.append([len(beats), WRITE_FAULT, first, stale_dm - 1, 0, 0, 0, 0])
                         if inst == first and segment == 0 and restart_at_stale and \
-                                (block, dm, row, part) == (kill_block - 1, 0, 2, 0):
-                            # Every row of the stale block then peaks, so events queue at the restart
+                                (block, dm, row, part) == (kill_block - 2, 0, 2, 0):
+                            # Every row of the stale block then peaks, so events queue at the restart.
+                            # The commit lands before the engine starts that block.
                             actions.append([len(beats), CONFIG, first, ndm, 0, 256, shift, cfg["warmup"]])
                         if inst == change["inst"] and (block, dm, row, part) == (change["block"], change["dm"],
                                                                                  change["row"], change["part"]):

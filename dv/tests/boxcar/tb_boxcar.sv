@@ -14,6 +14,7 @@ module tb_boxcar;
   localparam int ACTION_CONFIG = 2;
   localparam int ACTION_READ_FAULT = 3;
   localparam int ACTION_WRITE_FAULT = 4;
+  localparam int ACTION_BLOCK_START = 5;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -23,6 +24,7 @@ module tb_boxcar;
   cor_drain_beat_t drain;
   cor_inst_cfg_t inst_cfg[NUM_INST];
   logic [NUM_INST-1:0] inst_restart;
+  logic [NUM_INST-1:0] block_start;
   cor_chan_active_t chan_active;
   logic rd_req_valid;
   logic rd_req_ready;
@@ -50,6 +52,7 @@ module tb_boxcar;
       .i_drain(drain),
       .i_inst_cfg(inst_cfg),
       .i_inst_restart(inst_restart),
+      .i_block_start(block_start),
       .i_chan_active(chan_active),
       .o_rd_req_valid(rd_req_valid),
       .i_rd_req_ready(rd_req_ready),
@@ -207,16 +210,25 @@ module tb_boxcar;
     $fclose(handle);
   endtask
 
-  // Apply the actions due before a beat, returning the restarts to pulse with it
-  task automatic apply_actions(int index, output logic [NUM_INST-1:0] restart);
-    restart = '0;
+  // Apply the actions due before a beat. A restart or block start takes a
+  // clock of its own, with no beat offered.
+  task automatic apply_actions(int index);
     while (next_action < num_actions && actions[next_action][0] <= index) begin
       int inst;
       inst = actions[next_action][2];
       case (actions[next_action][1])
         ACTION_RESTART: begin
-          restart[inst] = 1'b1;
-          $display("tb_boxcar: restart of instance %0d at beat %0d", inst, index);
+          inst_restart = NUM_INST'(1) << inst;
+          @(posedge clk);
+          @(negedge clk);
+          inst_restart = '0;
+          $display("tb_boxcar: restart of instance %0d before beat %0d", inst, index);
+        end
+        ACTION_BLOCK_START: begin
+          block_start = NUM_INST'(1) << inst;
+          @(posedge clk);
+          @(negedge clk);
+          block_start = '0;
         end
         ACTION_CONFIG: begin
           inst_cfg[inst].ndm = NDM_W'(actions[next_action][3]);
@@ -247,24 +259,20 @@ module tb_boxcar;
   // Drive the drain beats with random gaps, changing inputs only at the
   // falling edge and sampling ready at the rising edge
   task automatic play_drain();
-    logic [NUM_INST-1:0] restart;
     @(negedge clk);
     for (int index = 0; index < num_beats; index++) begin
       while (!rng.chance(valid_percent)) @(negedge clk);
-      apply_actions(index, restart);
+      apply_actions(index);
       drain = beats[index];
       drain_valid = 1'b1;
-      inst_restart = restart;
       @(posedge clk);
       while (!drain_ready) begin
         @(negedge clk);
-        inst_restart = '0;
         @(posedge clk);
       end
       if (drain.stale) stale_count++;
       @(negedge clk);
-      inst_restart = '0;
-      drain_valid  = 1'b0;
+      drain_valid = 1'b0;
       if ((index + 1) % 256 == 0)
         $display("tb_boxcar: %0d of %0d drain beats", index + 1, num_beats);
     end
@@ -432,6 +440,7 @@ module tb_boxcar;
     drain_valid = 1'b0;
     drain = '0;
     inst_restart = '0;
+    block_start = '0;
     chan_active = '0;
     chan_active.mode = MODE_256;
     rd_data = '0;
