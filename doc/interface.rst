@@ -505,13 +505,13 @@ sifter tolerances and block quota               starts
 pin quota, token bucket, dump span              at once
 ==============================================  ================================
 
-Every job of one block uses one configuration. A block that the engine has
-started before the commit finishes with the configuration it started with.
-The boxcar stage takes its fields and the DM grid at the block's first drained
-row, and the sifter takes its fields and the dump threshold at the block's
-first event. A commit that lands between the engine's start of a block and its
-first drained row therefore applies to that block already (see the known
-issues).
+Every job of one block uses one configuration. The engine starts a block when
+it grants the block's first job. The boxcar stage and the sifter take the DM
+grid, the thresholds, the boxcar shift, the warm-up count, the tolerances and
+the block quota in force in the clock after that grant, and search the whole
+block with them, however late its rows are drained. A block that the engine
+has started before the commit therefore finishes with the configuration it
+started with.
 
 Restart
 ~~~~~~~
@@ -528,18 +528,25 @@ the last old-mode frame.
    is still fetching issues no further reads, and the reads it has already
    issued complete. A job whose drain has started runs to its end, and its
    rows reach the boxcar stage marked stale. A stale row makes no peak,
-   candidate or trigger and writes back no record.
-2. The new stream starts at frame F0, the first frame start that reaches the
+   candidate or trigger and writes back no record. A row that the boxcar stage
+   takes in the clock of the restart counts as stale.
+2. The rows that the boxcar stage took before the restart are searched in
+   full, and their peaks reach the sifter, but their records are not written
+   back. A block whose last row was taken before the restart is closed at its
+   end, and its candidates go to the queue and the ring as usual. The open
+   clusters of a block that the restart cut are dropped once the last peak of
+   the old stream has reached the sifter, and they are not counted.
+3. The new stream starts at frame F0, the first frame start that reaches the
    detector after the restart. ``START_FRAME`` reads F0. Instance samples are
    numbered t = 0, 1, 2 and so on from F0. At a mode change the detector
    restarts the stream by itself at the first frame of the new epoch, which
    is then F0.
-3. The new stream writes its ring only after every read of the old stream's
+4. The new stream writes its ring only after every read of the old stream's
    jobs has completed, which took at most about 110 clocks in the runs
    measured. Its normalizer starts again at t = 0 as described under
    Normalizer, its SK windows and boxcar history start from zero, and peaks
    are suppressed for the warm-up count of blocks.
-4. Queued candidates, counters, the pinned span and the token bucket are kept.
+5. Queued candidates, counters, the pinned span and the token bucket are kept.
 
 Faults
 ~~~~~~
@@ -814,9 +821,10 @@ at all ones. The detector and the S/N scaling are not bit-exact. The S/N
 reported for a pulse must not fall more than 5% below the value that these
 formulas give in floating point on the same input.
 
-The threshold, the boxcar shift, the warm-up count and the DM grid are taken
-at the first drained row of each block. A block counts in ``BLOCK_COUNT``
-when its last drained row is accepted by the boxcar stage.
+The threshold, the boxcar shift, the warm-up count and the DM grid of a block
+are those in force when the engine started it (see Configuration changes). A
+block counts in ``BLOCK_COUNT`` when its last drained row is accepted by the
+boxcar stage.
 
 Sifter
 ~~~~~~
@@ -836,8 +844,10 @@ opens a cluster in the first free slot, and if all 16 are open, the weakest
 (lowest best S/N, then lowest slot) is closed first. At the end of DM trial d
 every cluster whose last DM plus ``D_tol`` is at most d closes, and every
 cluster closes at the end of the block. The order of candidates closed at one
-event is free. The tolerances, the block quota and the dump threshold are
-taken at the first event of each block.
+event is free. The tolerances, the block quota and the dump threshold of a
+block are those in force when the engine started it (see Configuration
+changes). A restart of the instance leaves its clusters to the rule under
+Restart, so the closing of a block that ended before the restart completes.
 
 A closed cluster becomes a candidate. Candidates beyond the block quota
 ``SIFT[31:24]`` of the block are dropped and counted in ``QUOTA_DROP_COUNT``.
@@ -1290,6 +1300,10 @@ gain or delay data write after ``CHAN_STATUS[0]``  held without a response until
 falls and before the epoch changes                 then written to the new shadow bank
 commit while a job of the instance runs            every block the engine has started finishes with
                                                    the old configuration
+commit between the engine's start of a block and   the block is searched with the configuration in
+its first drained row                              force when the engine started it
+restart while the sifter closes the clusters of a  the closing completes and its candidates are
+block that ended before the restart                queued
 restart, stop or fault while a job of the          the job issues no further reads, the reads it has
 instance runs                                      issued complete, and its results are discarded as
                                                    described under Restart, and a restarted stream

@@ -25,19 +25,29 @@ Not built yet
 Design shortfalls
 -----------------
 
-* The last sample of a stream is never emitted by the detector, because it
-  passes sample t on only during the first frame of sample t + 1.
+* At the top level the restart that a mode change causes reaches the detector
+  a few clocks after the last old-mode frame, before that frame's sample has
+  left the detector, so the last sample of the old mode is cut. The detector
+  test shows the sample passed on in full when the detector ends the stream at
+  the epoch change by itself.
+* Every accepted commit of a running instance restarts its stream at once,
+  where a restart is specified only for a change of N_t, N_f, the N_sk code or
+  the window, at the stream's next block boundary. A commit of thresholds,
+  tolerances or the DM grid therefore also drops the blocks in progress.
+* The engine loads its own copy of the DM grid a clock or two before it
+  grants a block's first job, and the boxcar stage takes the grid in the clock
+  after the grant. A DM-grid commit that becomes active within those clocks
+  makes the boxcar stage clear the history one block before the engine
+  changes the grid.
+* After a restart the boxcar stage starts no DM of any instance until the DM
+  in progress has been drained and every row it took before the restart has
+  left its pipeline, about 20 clocks after that DM's last row.
 * The fetch-heavy case N_DM = 1 (a delay of 4,095 samples, C = 16) takes 1,381
   engine clocks per block, 12% over the 1,228 that admission charges, because
   a new job waits one memory latency for the previous job's reads.
 * The boxcar stage takes about 25 clocks per DM trial (16 data beats and
   9 record clocks), 64% of the planned 16 samples per clock, so very small
   jobs can hold the engine back.
-* The boxcar and sifter settings are taken at the first drained row of a
-  block, so a commit that lands between the engine's start of a block and its
-  first drained row applies one block early.
-* The sifter drops the clusters whose block-end closing is in progress when
-  the instance restarts, because the restart clears the cluster slots at once.
 * The FFT stores about 1.03 Mbit at M = 4,096 for both polarizations, against
   0.75 Mbit estimated when it was planned. No requirement sets this figure, so
   only the area estimate is exceeded.

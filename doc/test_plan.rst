@@ -78,7 +78,9 @@ Unit tests
      - 1
    * - ``detect``
      - Power and integration for four contexts against the model, excision of
-       invalid and gap frames.
+       invalid and gap frames, and the last sample of a stream at a stop, a
+       restart and a mode change, passed on in full when its frames are
+       complete and dropped when a mode change cuts them.
      - detector and integrator
      - 1, 2
    * - ``normalize``
@@ -101,13 +103,18 @@ Unit tests
      - Peaks, stale-row markers and records against the integer model of the
        boxcar stage, with pulses injected into the drain beats. Seeds 1 to 4
        run plain streams, and seeds 5 to 8 run two instances, one restarted
-       with a stale job in its drain.
+       with a stale job in its drain, whose earlier rows still make their
+       peaks ahead of the stream end. Every block is started one block before
+       its first row, and in seeds 5 to 8 commits land in between.
      - boxcar stage, second-review case 6
      - 1 to 8
    * - ``sifter``
      - Queues, quota and queue drops and trigger requests against a
        clustering model, from a stream of peak events with per-instance
-       settings.
+       settings. Seeds 3 and 6 cut a block by a restart, whose clusters are
+       dropped at the stream end, and seeds 5 and 6 restart an instance
+       while its block end closes clusters and commit settings after the
+       engine has started the next block.
      - sifter, candidate queues
      - 1 to 6
 
