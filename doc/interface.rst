@@ -531,11 +531,12 @@ the last old-mode frame.
    candidate or trigger and writes back no record. A row that the boxcar stage
    takes in the clock of the restart counts as stale.
 2. The rows that the boxcar stage took before the restart are searched in
-   full, and their peaks reach the sifter, but their records are not written
-   back. A block whose last row was taken before the restart is closed at its
-   end, and its candidates go to the queue and the ring as usual. The open
-   clusters of a block that the restart cut are dropped once the last peak of
-   the old stream has reached the sifter, and they are not counted.
+   full, and their peaks reach the sifter. A record whose write-back has not
+   started by the restart is not written. A block whose last row was taken
+   before the restart is closed at its end, and its candidates go to the
+   queue and the ring as usual. The open clusters of a block that the restart
+   cut are dropped once the last peak of the old stream has reached the
+   sifter, and they are not counted.
 3. The new stream starts at frame F0, the first frame start that reaches the
    detector after the restart. ``START_FRAME`` reads F0. Instance samples are
    numbered t = 0, 1, 2 and so on from F0. At a mode change the detector
