@@ -140,8 +140,13 @@ search instance restarts its stream. An instance's own configuration changes
 at its block boundaries without touching the other instances. At a restart
 the engine drops the instance's jobs that have not started to drain and marks
 the rows of a job already draining as stale, so the boxcar stage makes no peak
-and writes back no record from them. The restarted stream writes its ring only
-after the old stream's reads have completed. A fault in one instance stops
+and writes back no record from them. Rows that the boxcar stage took before
+the restart are still searched, and the sifter closes their blocks before it
+drops the clusters of the block that the restart cut. Each block is searched
+with the settings in force when the engine started it, which the boxcar stage
+and the sifter keep per instance for the blocks started ahead of them. The
+restarted stream writes its ring only after the old stream's reads have
+completed. A fault in one instance stops
 that instance only.
 
 The ports, registers, formulas and ordering rules are given in the interface
