@@ -183,6 +183,7 @@ module cor_top
   logic [SK_WORD_CHANNELS-1:0] sk_inst_flags[NUM_INST];
   logic [SK_WORD_CHANNELS-1:0] sk_flags;
   logic [NUM_INST-1:0] block_done;
+  logic [NUM_INST-1:0] block_start;
   logic drain_valid;
   logic drain_ready;
   cor_drain_beat_t drain;
@@ -609,7 +610,8 @@ module cor_top
       .i_drain_ready   (drain_ready),
       .o_drain         (drain),
       .o_block_done    (block_done),
-      .o_fetch_busy    (fetch_busy)
+      .o_fetch_busy    (fetch_busy),
+      .o_block_start   (block_start)
   );
 
   // Boxcar detection
@@ -621,6 +623,7 @@ module cor_top
       .i_drain        (drain),
       .i_inst_cfg     (inst_cfg),
       .i_inst_restart (inst_restart),
+      .i_block_start  (block_start),
       .i_chan_active  (chan_active),
       .o_rd_req_valid (rd_req_valid[RD_HIST]),
       .i_rd_req_ready (rd_req_ready[RD_HIST]),
@@ -651,6 +654,7 @@ module cor_top
       .i_event           (peak_event),
       .i_inst_cfg        (inst_cfg),
       .i_inst_restart    (inst_restart),
+      .i_block_start     (block_start),
       .o_cand_level      (cand_level),
       .o_cand_head       (cand_head),
       .i_cand_pop        (cand_pop),
