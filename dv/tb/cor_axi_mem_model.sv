@@ -98,6 +98,10 @@ module cor_axi_mem_model
   logic [ADDR_W-1:0] error_low[MAX_ERROR_RANGES];
   logic [ADDR_W-1:0] error_high[MAX_ERROR_RANGES];
   logic [1:0] error_resp[MAX_ERROR_RANGES];
+  int unsigned read_error_ranges = 0;
+  logic [ADDR_W-1:0] read_error_low[MAX_ERROR_RANGES];
+  logic [ADDR_W-1:0] read_error_high[MAX_ERROR_RANGES];
+  logic [1:0] read_error_resp[MAX_ERROR_RANGES];
 
   // Statistics
   longint unsigned bytes_written;
@@ -178,6 +182,20 @@ module cor_axi_mem_model
 
   task automatic clear_error_ranges();
     error_ranges = 0;
+    read_error_ranges = 0;
+  endtask
+
+  // Error ranges that answer reads only, so that writes into them still land
+  task automatic add_read_error_range(input logic [ADDR_W-1:0] low, input logic [ADDR_W-1:0] high,
+                                      input logic [1:0] resp);
+    if (read_error_ranges >= MAX_ERROR_RANGES) begin
+      $error("mem: too many read error ranges");
+      return;
+    end
+    read_error_low[read_error_ranges]  = low;
+    read_error_high[read_error_ranges] = high;
+    read_error_resp[read_error_ranges] = resp;
+    read_error_ranges++;
   endtask
 
   // Backdoor access
@@ -229,6 +247,19 @@ module cor_axi_mem_model
     last_byte = addr + ADDR_W'((longint'(len) + 1) * BEAT_BYTES - 1);
     for (int r = 0; r < int'(error_ranges); r++) begin
       if (addr <= error_high[r] && last_byte >= error_low[r]) return error_resp[r];
+    end
+    return RESP_OKAY;
+  endfunction
+
+  // Response of one read beat, the write and read error ranges both apply
+  function automatic logic [1:0] read_resp(input logic [ADDR_W-1:0] addr);
+    logic [1:0] resp;
+    resp = range_resp(addr, '0);
+    if (resp != RESP_OKAY) return resp;
+    for (int r = 0; r < int'(read_error_ranges); r++) begin
+      if (addr <= read_error_high[r] && addr + ADDR_W'(BEAT_BYTES - 1) >= read_error_low[r]) begin
+        return read_error_resp[r];
+      end
     end
     return RESP_OKAY;
   endfunction
@@ -485,7 +516,7 @@ module cor_axi_mem_model
         o_rvalid <= 1'b1;
         o_rid <= read_active.id;
         o_rdata <= memory.exists(index) ? memory[index] : '0;
-        o_rresp <= range_resp(read_active.addr + ADDR_W'(read_beat * BEAT_BYTES), '0);
+        o_rresp <= read_resp(read_active.addr + ADDR_W'(read_beat * BEAT_BYTES));
         o_rlast <= (read_beat == int'(read_active.len));
       end
 

@@ -316,7 +316,9 @@ module tb_top
   // wait_frames N CLOCKS, chan_ready PERCENT PERIOD, chan_record FILE, chan_hold CLOCKS,
   // dump_ready PERCENT PERIOD, mem_latency READ WRITE JITTER, mem_backpressure READY VALID,
   // mem_error LOW HIGH RESP, dump BASE BYTES FILE, axil_timing DELAY READY, reset CLOCKS,
-  // reset_access CLOCKS ADDR DATA, expect_irq LEVEL, stats.
+  // reset_access CLOCKS ADDR DATA, expect_irq LEVEL, stats, dump_record FILE,
+  // dump_hold CLOCKS, wait_dump_beats N CLOCKS, mem_read_error LOW HIGH RESP,
+  // mem_clear_errors, clock NAME.
   task automatic run_line(input string line);
     string command;
     string name;
@@ -414,6 +416,35 @@ module tb_top
     end else if (command == "mem_error") begin
       void'($sscanf(line, "%s %h %h %h", command, arg0, arg1, arg2));
       u_mem.add_error_range(AXI_ADDR_W'(arg0), AXI_ADDR_W'(arg1), 2'(arg2));
+    end else if (command == "mem_read_error") begin
+      void'($sscanf(line, "%s %h %h %h", command, arg0, arg1, arg2));
+      u_mem.add_read_error_range(AXI_ADDR_W'(arg0), AXI_ADDR_W'(arg1), 2'(arg2));
+    end else if (command == "mem_clear_errors") begin
+      u_mem.clear_error_ranges();
+    end else if (command == "dump_record") begin
+      void'($sscanf(line, "%s %s", command, name));
+      u_dump_sink.close_record();
+      u_dump_sink.open_record({outdir, "/", name});
+    end else if (command == "dump_hold") begin
+      void'($sscanf(line, "%s %d", command, arg0));
+      u_dump_sink.hold_low(32'(arg0));
+    end else if (command == "wait_dump_beats") begin
+      void'($sscanf(line, "%s %d %d", command, arg0, arg1));
+      target = arg0;
+      start  = u_axil.edge_count;
+      while (u_dump_sink.beats < target) begin
+        @(posedge clk);
+        if (u_axil.edge_count - start > arg1) begin
+          fail($sformatf("%0d of %0d dump beats after %0d clocks", u_dump_sink.beats, target, arg1
+               ));
+          break;
+        end
+      end
+      $display("tb: %0d dump beats received", u_dump_sink.beats);
+    end else if (command == "clock") begin
+      void'($sscanf(line, "%s %s", command, name));
+      $fwrite(regs_fd, "%s %h\n", name, u_axil.edge_count);
+      $display("tb: %s at clock %0d", name, u_axil.edge_count);
     end else if (command == "dump") begin
       void'($sscanf(line, "%s %h %h %s", command, arg0, arg1, name));
       u_mem.dump_range(AXI_ADDR_W'(arg0), arg1, {outdir, "/", name});
@@ -443,6 +474,7 @@ module tb_top
       $fwrite(regs_fd, "chan_beats %0d\n", u_chan_sink.beats);
       $fwrite(regs_fd, "chan_frames %0d\n", u_chan_sink.frames);
       $fwrite(regs_fd, "dump_beats %0d\n", u_dump_sink.beats);
+      $fwrite(regs_fd, "dump_packets %0d\n", u_dump_sink.frames);
       $display("tb: memory %0d bytes written, %0d channel frames, %0d dump beats",
                u_mem.bytes_written, u_chan_sink.frames, u_dump_sink.beats);
     end else begin

@@ -14,6 +14,7 @@ TESTS = (
     "test_stream",
     "test_synthesis",
     "test_ring",
+    "test_trigger",
     "test_search",
     "test_search_sched",
     "test_search_pulse",
