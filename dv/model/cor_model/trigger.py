@@ -231,15 +231,25 @@ def span_slots(slots, first, end):
 
 @dataclass
 class Walk:
-    """Result of one pin walk."""
+    """Result of one pin walk.
+
+    older_lost is set when the span begins before the oldest slot the walk
+    reads, which counts as a lost slot ahead of the first packet.
+    """
 
     pinned: list
     lost: list
     cut: bool
     code: int
+    older_lost: bool = False
 
 
-def pin_walk(member, lost_seqs, quota):
+def walk_start(finished, nseg):
+    """First slot the walk reads, max(0, W - NSEG) for W slots finished at acceptance."""
+    return max(0, finished - nseg)
+
+
+def pin_walk(member, lost_seqs, quota, first=None, start_seq=0):
     """Pin the slots of a span oldest first.
 
     Arguments:
@@ -247,15 +257,20 @@ def pin_walk(member, lost_seqs, quota):
         lost_seqs: sequence numbers of slots that are overwritten, current
             or reserved when the walk reaches them.
         quota: PIN_QUOTA, the most segments the walk pins.
+        first: the span start S, to tell whether the span begins before the
+            oldest slot the walk reads.
+        start_seq: the first slot the walk reads (walk_start).
 
     Returns:
         A Walk. code is TRIG_NO_SLOT when no slot could be pinned.
     """
     lost_seqs = set(lost_seqs)
+    read = [slot for slot in member if slot.seq >= start_seq]
+    older_lost = first is not None and (not read or read[0].head_frame > first)
     pinned = []
     lost = []
     cut = False
-    for index, slot in enumerate(member):
+    for slot in read:
         if slot.seq in lost_seqs:
             lost.append(slot)
             continue
@@ -263,7 +278,7 @@ def pin_walk(member, lost_seqs, quota):
             cut = True
             break
         pinned.append(slot)
-    return Walk(pinned, lost, cut, TRIG_OK if pinned else TRIG_NO_SLOT)
+    return Walk(pinned, lost, cut, TRIG_OK if pinned else TRIG_NO_SLOT, older_lost)
 
 
 def pinnable(slot_seq, writer_slot, live_slots):
@@ -329,8 +344,14 @@ def span_packets(instance, trigger_number, first, end, member, walk, segments=No
     packets = []
     lost = {slot.seq for slot in walk.lost}
     count = len(walk.pinned)
+    previous = None
     for index, slot in enumerate(walk.pinned):
-        lost_before = any(seq < slot.seq for seq in lost)
+        # A lost slot shows in the next packet only
+        if previous is None:
+            lost_before = walk.older_lost or any(seq < slot.seq for seq in lost)
+        else:
+            lost_before = any(previous < seq < slot.seq for seq in lost)
+        previous = slot.seq
         last = index == count - 1
         segment = None if segments is None else segments.get(slot.seq)
         words = header_words(instance, trigger_number, slot, first, end, segment, index == 0, last,

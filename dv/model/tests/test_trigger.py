@@ -147,6 +147,24 @@ def main():
                  not trigger.pinnable(10, 10, 8) and trigger.pinnable(9, 10, 8)
                  and trigger.pinnable(4, 10, 8) and not trigger.pinnable(3, 10, 8))
 
+    # The walk starts NSEG slots behind the writer, older frames count as lost
+    checks.check("walk starts NSEG slots behind", trigger.walk_start(20, 16) == 4
+                 and trigger.walk_start(3, 16) == 0)
+    walk = trigger.pin_walk(member, set(), 10, first=10, start_seq=seqs[1])
+    checks.check("a span older than the slots read loses its start",
+                 walk.older_lost and [slot.seq for slot in walk.pinned] == seqs[1:])
+    packets = trigger.span_packets(0, 0, 10, 100, member, walk)
+    checks.check("the older part shows in the first packet only",
+                 packets[0].header[0] & trigger.HEAD_LOST
+                 and not any(p.header[0] & trigger.HEAD_LOST for p in packets[1:]))
+    walk = trigger.pin_walk(member, {seqs[1]}, 10, first=10)
+    packets = trigger.span_packets(0, 0, 10, 100, member, walk)
+    checks.check("a lost slot in the middle shows in the next packet only",
+                 [bool(p.header[0] & trigger.HEAD_LOST) for p in packets]
+                 == [False, True] + [False] * (len(packets) - 2))
+    walk = trigger.pin_walk(trigger.span_slots(slots, -5, 20)[0], set(), 4, first=-5)
+    checks.check("a span from before frame 0 loses its start", walk.older_lost)
+
     # Packets and their headers
     walk = trigger.pin_walk(member, {seqs[0]}, 10)
     packets = trigger.span_packets(2, 7, 10, 100, member, walk, {seq: seq % 8 for seq in seqs})

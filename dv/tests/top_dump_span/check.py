@@ -91,6 +91,21 @@ def main():
     other = [key for key in groups if key not in ((0, 0), (2, 0))]
     verdict.check(not other, f"no packet of another span ({other})")
 
+    # A shared slot sent by C after A's release and a whole pass of the writer
+    last_a = max((k for k, packet in enumerate(packets) if packet.instance == 0), default=None)
+    late = [packet.seq for k, packet in enumerate(packets)
+            if last_a is not None and k > last_a and packet.instance == 2 and packet.seq in shared]
+    verdict.check(bool(late), f"C sent shared slots {late} after A's span was released")
+    start = regs.get("RING_SLOT_WRAP_START")
+    end = regs.get("RING_SLOT_WRAP_END")
+    live = gen.NSEG - len(pinned_seqs.get(2, []))
+    verdict.check(start is not None and end is not None and end - start >= live,
+                  f"the writer moved from slot {start} to {end} during the hold, past all "
+                  f"{live} unpinned segments")
+    status = regs.get("C_WRAP_END_TRIG_STATUS")
+    verdict.check(status is not None and status & ds.TRIG_HELD,
+                  f"C still held its span after the hold (TRIG_STATUS {status})")
+
     # Round robin between A and C while both had segments to send
     order = [packet.instance for packet in packets]
     verdict.info(f"packet order {order}")
@@ -106,6 +121,8 @@ def main():
     for index, label in ((0, "A"), (1, "B"), (2, "C")):
         ds.block_count_rate(verdict, regs, index, f"{label}_BLOCKS_RELEASE",
                             f"{label}_BLOCKS_DUMPED", "CLOCK_RELEASE", "CLOCK_DUMPED")
+        ds.block_count_rate(verdict, regs, index, f"{label}_BLOCKS_WRAP_START",
+                            f"{label}_BLOCKS_WRAP_END", "CLOCK_WRAP_START", "CLOCK_WRAP_END")
     for index in (0, 2):
         count = regs.get(f"inst{index}_BLOCK_COUNT")
         verdict.check(count == spans[index]["blocks"],

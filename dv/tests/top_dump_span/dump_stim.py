@@ -122,7 +122,7 @@ def group_packets(packets):
 
 
 def check_span(verdict, label, got, first, end, instance, number, model_slots, exact_slots,
-               quota, lost=None, segments=None):
+               quota, lost=None, segments=None, start_seq=0):
     """Check one span's packets against the model's walk.
 
     lost is the set of slot sequence numbers the walk must lose, or a
@@ -135,7 +135,7 @@ def check_span(verdict, label, got, first, end, instance, number, model_slots, e
     if callable(lost):
         lost = lost(seqs, [packet.seq for packet in got])
     lost = set(lost or ())
-    walk = trigger.pin_walk(member, lost, quota)
+    walk = trigger.pin_walk(member, lost, quota, first=first, start_seq=start_seq)
     want = trigger.span_packets(instance, number, first, end, member, walk, segments)
     verdict.info(f"{label}: span {first} to {end}, slots {seqs}, lost {sorted(lost)}, "
                  f"pinned {[slot.seq for slot in walk.pinned]}, cut {walk.cut}")

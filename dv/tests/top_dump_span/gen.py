@@ -12,7 +12,7 @@ import dump_stim as ds  # noqa: E402
 from dump_stim import io, search, ss  # noqa: E402
 
 NSEG = 16
-BLOCKS = 7
+BLOCKS = 12
 SNR = 20.0
 
 # Quotas: A's is cut to 0 while it holds its span, B's raise is refused until both spans are gone
@@ -27,6 +27,9 @@ HOLD_CLOCKS = 6000
 PIN_CLOCKS = 200000
 DUMP_CLOCKS = 80000
 
+# Hold after A's dump, long enough for the writer to pass every unpinned segment
+WRAP_HOLD_CLOCKS = 70000
+
 
 def instances():
     """A and C see the pulse and dump around it, B is quiet and is reconfigured, D stays idle."""
@@ -35,7 +38,7 @@ def instances():
                   dm_tol=3, time_tol=8, width_tol=2, block_quota=16)
     a = ss.Instance(search.SearchConfig(ndm=8, dm0=0, dm_step=768, nt=1, nf=2, **common),
                     ss.window_of(0), pin_quota=QUOTA_A, token_rate=0xFFFF, token_depth=6,
-                    dump_pre=40, dump_post=30)
+                    dump_pre=40, dump_post=0)
     b = ss.Instance(search.SearchConfig(ndm=2, dm0=0, dm_step=256, nt=1, nf=4, **quiet),
                     ss.window_of(1), pin_quota=0)
     c = ss.Instance(search.SearchConfig(ndm=12, dm0=0, dm_step=512, nt=1, nf=2, **common),
@@ -148,9 +151,25 @@ def main():
     script.add("dump_ready", READY_PERCENT, READY_PERIOD)
     script.add("wait_dump_beats", HOLD_AT_BEAT, DUMP_CLOCKS)
     script.add("dump_hold", HOLD_CLOCKS)
-    for index in (0, 2):
-        script.poll(ds.inst_reg(index, ss.INST_IRQ_STATUS), ds.IRQ_DUMP_DONE, ds.IRQ_DUMP_DONE,
-                    DUMP_CLOCKS)
+    script.poll(ds.inst_reg(0, ss.INST_IRQ_STATUS), ds.IRQ_DUMP_DONE, ds.IRQ_DUMP_DONE,
+                DUMP_CLOCKS)
+
+    # Shared segments stay pinned by C while the writer passes every other segment
+    script.log("sink held after A's dump while the writer wraps the ring")
+    script.add("dump_hold", WRAP_HOLD_CLOCKS + 2000)
+    script.read(io.RING_SLOT, "RING_SLOT_WRAP_START")
+    script.add("clock", "CLOCK_WRAP_START")
+    for index, tag in ((0, "A"), (1, "B"), (2, "C")):
+        script.read(ds.inst_reg(index, ss.BLOCK_COUNT), f"{tag}_BLOCKS_WRAP_START")
+    ds.read_trigger_state(script, 2, "C_WRAP_START")
+    script.add("wait_clocks", WRAP_HOLD_CLOCKS)
+    script.read(io.RING_SLOT, "RING_SLOT_WRAP_END")
+    script.add("clock", "CLOCK_WRAP_END")
+    for index, tag in ((0, "A"), (1, "B"), (2, "C")):
+        script.read(ds.inst_reg(index, ss.BLOCK_COUNT), f"{tag}_BLOCKS_WRAP_END")
+    ds.read_trigger_state(script, 2, "C_WRAP_END")
+    script.poll(ds.inst_reg(2, ss.INST_IRQ_STATUS), ds.IRQ_DUMP_DONE, ds.IRQ_DUMP_DONE,
+                DUMP_CLOCKS)
     script.add("clock", "CLOCK_DUMPED")
     for index, tag in ((0, "A"), (1, "B"), (2, "C")):
         script.read(ds.inst_reg(index, ss.BLOCK_COUNT), f"{tag}_BLOCKS_DUMPED")
