@@ -33,6 +33,9 @@ RING_FAULT = 1 << 2
 RESP_SLVERR = 2
 
 SEG_LOG2 = 16
+
+# Clocks from a commit write to its decision, plus the poll's read interval
+REFILL_SLACK = 400
 SEG_BYTES = 1 << SEG_LOG2
 FRAME_CLOCKS = ss.M // 4
 BLOCK_CLOCKS = search.BLOCK * FRAME_CLOCKS
