@@ -305,6 +305,7 @@ class Packet:
     last_of_span: bool
     seq: int
     segment: int = None
+    error_beats: frozenset = frozenset()
 
     @property
     def beats(self):
@@ -478,7 +479,8 @@ def compare_packet(got, want, tolerance=1, reference=None):
     Data bytes that the model knows must lie within tolerance LSB of it
     (the 8-bit requantizer may round the other way). reference, when given,
     holds the exact bytes the same slot must hold (the channel stream), and
-    the data must equal it wherever it is known.
+    the data must equal it wherever it is known. Data beats listed in the
+    model's error_beats must be zero and marked with the read error bit.
     """
     problems = list(got.errors)
     for index, (word_got, word_want) in enumerate(zip(got.header, want.header)):
@@ -493,13 +495,22 @@ def compare_packet(got, want, tolerance=1, reference=None):
         return problems
     if bool(got.beats[0].user & USER_LAST_OF_SPAN) != want.last_of_span:
         problems.append(f"last-of-span tuser {bool(got.beats[0].user & USER_LAST_OF_SPAN)}")
-    errors = [index for index, beat in enumerate(got.beats) if beat.user & USER_READ_ERROR]
-    if errors:
-        problems.append(f"read error marked on beats {errors[:4]}")
+    errors = {index - 1 for index, beat in enumerate(got.beats) if beat.user & USER_READ_ERROR}
+    if errors != set(want.error_beats):
+        unexpected = sorted(errors - set(want.error_beats))
+        missing = sorted(set(want.error_beats) - errors)
+        problems.append(f"read error marks on data beats {unexpected[:4]} not expected, "
+                        f"missing on {missing[:4]}")
+    for beat in sorted(want.error_beats):
+        if any(got.data[DUMP_BEAT_BYTES * beat:DUMP_BEAT_BYTES * (beat + 1)]):
+            problems.append(f"data beat {beat} of a failed read is not zero")
+            break
+    failed = {beat * DUMP_BEAT_BYTES + k for beat in want.error_beats
+              for k in range(DUMP_BEAT_BYTES)}
     bad = 0
     first_bad = None
     for index in range(len(want.data)):
-        if not want.known[index]:
+        if not want.known[index] or index in failed:
             continue
         step = ((got.data[index] - want.data[index] + 128) & 0xFF) - 128
         if abs(step) > tolerance:
@@ -511,7 +522,7 @@ def compare_packet(got, want, tolerance=1, reference=None):
     if reference is not None:
         data, known = reference
         differ = [index for index in range(len(want.data))
-                  if known[index] and got.data[index] != data[index]]
+                  if known[index] and index not in failed and got.data[index] != data[index]]
         if differ:
             problems.append(f"{len(differ)} data bytes differ from the channel stream, first "
                             f"at byte {differ[0]}")

@@ -125,7 +125,7 @@ def group_packets(packets):
 
 
 def check_span(verdict, label, got, first, end, instance, number, model_slots, exact_slots,
-               quota, lost=None, segments=None, start_seq=0):
+               quota, lost=None, segments=None, start_seq=0, sent=None, error_beats=None):
     """Check one span's packets against the model's walk.
 
     lost is the set of slot sequence numbers the walk must lose, or a
@@ -140,6 +140,10 @@ def check_span(verdict, label, got, first, end, instance, number, model_slots, e
     lost = set(lost or ())
     walk = trigger.pin_walk(member, lost, quota, first=first, start_seq=start_seq)
     want = trigger.span_packets(instance, number, first, end, member, walk, segments)
+    if sent is not None:
+        want = want[:sent]
+    for packet in want:
+        packet.error_beats = frozenset((error_beats or {}).get(packet.seq, ()))
     verdict.info(f"{label}: span {first} to {end}, slots {seqs}, lost {sorted(lost)}, "
                  f"pinned {[slot.seq for slot in walk.pinned]}, cut {walk.cut}")
     verdict.check([packet.seq for packet in got] == [packet.seq for packet in want],
