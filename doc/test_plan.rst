@@ -197,6 +197,40 @@ Top-level tests
        quota-cut sequence.
      - review finding 6
      - 1, 2
+   * - ``top_dump_span``
+     - Two instances pin overlapping spans that wrap the ring end while a
+       third is reconfigured. The pinned counts in ``TRIG_STATUS``, a quota
+       cut accepted and a quota raise refused while the segments are held,
+       a shared segment dumped by the second instance after a whole pass of
+       the writer, every header word and data byte against the model and the
+       channel stream, round-robin order, random and long ``tready`` stalls
+       with ``RING_DROP_COUNT`` 0 and every block searched at the block rate.
+     - ring wrap and pin corner cases, review finding 6, dump backpressure
+     - 1, 2
+   * - ``top_dump_tokens``
+     - A burst of triggers one block apart against a bucket that refills two
+       tokens in 1.5 block periods, with refusals by ``TRIG_TOKENS`` and the
+       trigger numbers of the accepted spans, refill time from empty against
+       the rate, a lowered depth cutting the level, ``TRIG_QUOTA``, an empty
+       bucket, ``TRIG_BUSY`` while a span is held, ``TRIG_NO_SLOT`` for a
+       span already overwritten and ``TRIG_RING_OFF`` after a ring stop.
+     - token buckets, refusal codes
+     - 1, 2
+   * - ``top_dump_edges``
+     - Triggers whose oldest slot is the writer's next segment, with the ring
+       enabled at three offsets within the segment, each span's first pinned
+       slot within the writer's position and its data intact, and a span
+       across a change to M = 768 with an early-closed segment, segments
+       starting inside a frame and a cut at the pin quota.
+     - review finding 5, header at M = 768
+     - 1, 2
+   * - ``top_dump_faults``
+     - An error response on a dump read (marked zero beats, the packet at
+       full length, the ring fault and the released span), a restart and a
+       fault of the instance holding a span, which is still dumped, and a
+       ring stop while a packet is sent.
+     - dump errors, ring stop
+     - 1, 2
    * - ``top_search_history``
      - Record prefetches behind unanswered write-backs with delayed
        responses, record order at the memory port, and candidates across
@@ -283,14 +317,6 @@ These tests and proofs are planned and have no folder yet.
      - One instance flooded at 100 times its candidate quota, the others'
        candidate latency grows by at most one block and they lose nothing.
      - isolation target
-   * - ``top_trigger_wrap``
-     - A trigger span that wraps the ring end, dump packets and header fields
-       against the model.
-     - ring wrap corner case, second-review case 5
-   * - ``top_pins``
-     - Two instances pinning overlapping segments while a third is
-       reconfigured, and the quota-cut sequence of the first review.
-     - pin corner case, review finding 6
    * - ``top_restart``
      - Commit restarts and a mode change with jobs in flight at the top
        level, no results from the discarded job, no ring write before its

@@ -59,6 +59,12 @@ module cor_tb_stream_sink
     if (record_fd == 0) $error("sink: cannot open %s", path);
   endtask
 
+  // Count beats and packets again from zero
+  task automatic restart_counts();
+    beats  = 0;
+    frames = 0;
+  endtask
+
   task automatic close_record();
     if (record_fd != 0) $fclose(record_fd);
     record_fd = 0;

@@ -425,6 +425,7 @@ module tb_top
       void'($sscanf(line, "%s %s", command, name));
       u_dump_sink.close_record();
       u_dump_sink.open_record({outdir, "/", name});
+      u_dump_sink.restart_counts();
     end else if (command == "dump_hold") begin
       void'($sscanf(line, "%s %d", command, arg0));
       u_dump_sink.hold_low(32'(arg0));

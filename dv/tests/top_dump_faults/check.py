@@ -52,7 +52,7 @@ def main():
         for index, inst in phase.insts.items():
             prefix = f"{name}{index}"
             label = f"{name} instance {index}"
-            candidate = design_trigger(verdict, regs, f"{prefix}_END", inst, label)
+            candidate = design_trigger(verdict, regs, prefix, inst, label)
             if candidate is None:
                 continue
             model_candidate, _, _, _ = gen.model_span(model, inst, table, frames)

@@ -114,7 +114,7 @@ def main():
         script.lines.extend(setup.lines)
         script.add("mem_latency", 100, 100, 8)
         script.add("dump_ready", 0, 0)
-        ss.ring_setup(script, NSEG, ds.SEG_LOG2)
+        ds.ring_setup(script, NSEG)
         script.write(io.IRQ_STATUS, 0xFF)
         for index, inst in phase.insts.items():
             ss.write_instance(script, index, inst)

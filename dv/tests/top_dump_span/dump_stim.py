@@ -46,6 +46,16 @@ def inst_reg(index, offset):
     return ss.inst_reg(index, offset)
 
 
+# Enabling the ring clears its 1,024-entry segment table before slot 0 starts
+RING_CLEAR_CLOCKS = 1100
+
+
+def ring_setup(script, nseg):
+    """Ring of nseg segments, enabled and cleared before the stream starts."""
+    ss.ring_setup(script, nseg, SEG_LOG2)
+    script.add("wait_clocks", RING_CLEAR_CLOCKS)
+
+
 def read_trigger_state(script, index, tag):
     """TRIG_STATUS, TOKEN_LEVEL and the counters of the trigger path, tagged."""
     script.read(inst_reg(index, TRIG_STATUS), f"{tag}_TRIG_STATUS")

@@ -27,6 +27,9 @@ HOLD_CLOCKS = 6000
 PIN_CLOCKS = 200000
 DUMP_CLOCKS = 80000
 
+# Clocks after the stream for the last block to be searched
+END_CLOCKS = 40000
+
 # Hold after A's dump, long enough for the writer to pass every unpinned segment
 WRAP_HOLD_CLOCKS = 70000
 
@@ -111,7 +114,7 @@ def main():
     script = ss.channel_setup(config, table)
     script.add("mem_latency", 100, 100, 8)
     script.add("dump_ready", 0, 0)
-    ss.ring_setup(script, NSEG, ds.SEG_LOG2)
+    ds.ring_setup(script, NSEG)
     for index, inst in enumerate(insts):
         ss.write_instance(script, index, inst)
         ss.commit(script, index, ss.COMMIT_OK, ss.STATE_RUNNING)
@@ -177,13 +180,10 @@ def main():
     script.log("B's quota raised again once both spans are gone, accepted")
     ss.commit(script, 1, ss.COMMIT_OK, ss.STATE_RUNNING)
 
-    # End of the stream
+    # End of the stream, judged by the check
     script.add("wait_adc")
     script.add("dump_ready", 100, 0)
-    for index, inst in ((0, a), (2, c)):
-        blocks = ss.expected_blocks(frames, inst.cfg, 0)
-        script.poll(ds.inst_reg(index, ss.BLOCK_COUNT), blocks, 0xFFFFFFFF, 100000)
-    script.add("wait_clocks", 3000)
+    script.add("wait_clocks", END_CLOCKS)
     script.read(io.RING_DROP_COUNT, "RING_DROP_COUNT")
     script.read(io.RING_STATUS, "RING_STATUS")
     for index in (0, 2):

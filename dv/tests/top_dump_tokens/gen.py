@@ -125,7 +125,7 @@ def main():
         script.lines.extend(setup.lines)
         script.add("mem_latency", 100, 100, 8)
         script.add("dump_ready", 100, 0)
-        ss.ring_setup(script, phase.nseg, ds.SEG_LOG2)
+        ds.ring_setup(script, phase.nseg)
         for index, inst in phase.insts.items():
             ss.write_instance(script, index, inst)
             script.add("clock", f"{phase.name}{index}_COMMIT_CLOCK")
