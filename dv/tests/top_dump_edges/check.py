@@ -62,7 +62,8 @@ def check_reserved(verdict, outdir, regs, seed):
     reached = 0
     for k, candidate in enumerate(found):
         label = f"reserved trigger {k}"
-        problems = ss.match(candidate, triggers[k]) if k < len(triggers) else ["no model trigger"]
+        problems = (ds.trigger_match(candidate, triggers[k], pulses, inst.cfg)
+                    if k < len(triggers) else ["no model trigger"])
         verdict.check(not problems, f"{label}: candidate {ss.describe(candidate)} against model")
         first, end, count = search.trigger_span(candidate, inst.cfg, 0, inst.dump_pre,
                                                 inst.dump_post, ss.M, ds.SEG_LOG2)
@@ -143,7 +144,7 @@ def check_mode(verdict, outdir, regs, seed):
     if not found:
         return
     candidate = found[0]
-    verdict.check(not ss.match(candidate, triggers[0]),
+    verdict.check(not ds.trigger_match(candidate, triggers[0], pulses, inst.cfg),
                   f"mode: candidate {ss.describe(candidate)} against model "
                   f"{ss.describe(triggers[0])}")
     first, end, count = search.trigger_span(candidate, inst.cfg, 0, inst.dump_pre,

@@ -56,7 +56,7 @@ def main():
             if candidate is None:
                 continue
             model_candidate, _, _, _ = gen.model_span(model, inst, table, frames)
-            problems = ss.match(candidate, model_candidate)
+            problems = ds.trigger_match(candidate, model_candidate, pulses, inst.cfg)
             verdict.check(not problems, f"{label}: trigger candidate {ss.describe(candidate)} "
                           f"against model {ss.describe(model_candidate)}")
             first, end, count = search.trigger_span(candidate, inst.cfg, 0, inst.dump_pre,

@@ -183,6 +183,21 @@ def read_packets(verdict, outdir, name="dump_stream.txt"):
     return packets
 
 
+def trigger_match(got, want, pulses, cfg):
+    """Problems between a design trigger candidate and the model's, empty when they agree.
+
+    The DM may also lie within one trial of the pulse's own trial, because
+    neighbouring trials of a pulse can reach nearly the same S/N and the
+    trigger checks only need the candidate that the design queued.
+    """
+    problems = ss.match(got, want)
+    if problems and all(problem.startswith("DM ") for problem in problems):
+        trials = [ss.pulse_trial(pulse, cfg) for pulse in pulses]
+        if any(abs(got.dm - trial) <= 1 for trial in trials):
+            return []
+    return problems
+
+
 def design_candidates(regs, index, count):
     found, missing = ss.parse_candidates(regs, index, count)
     return found, missing

@@ -27,7 +27,7 @@ def design_candidates(regs, prefix, index, count):
     return found, True
 
 
-def trigger_candidates(verdict, label, found, inst, model_triggers):
+def trigger_candidates(verdict, label, found, inst, model_triggers, pulses):
     """The design's candidates at the dump threshold, one per model trigger, in sample order."""
     over = sorted((item for item in found
                    if item.snr * (1 << search.SNR_FRAC_BITS) >= inst.cfg.dump_thresh),
@@ -36,7 +36,7 @@ def trigger_candidates(verdict, label, found, inst, model_triggers):
                   f"{label}: {len(over)} design candidates at the dump threshold, model "
                   f"{len(model_triggers)}")
     for got, want in zip(over, model_triggers):
-        problems = ss.match(got, want)
+        problems = ds.trigger_match(got, want, pulses, inst.cfg)
         verdict.check(not problems, f"{label}: trigger candidate {ss.describe(got)} against "
                       f"model {ss.describe(want)}" + (f": {'; '.join(problems)}" if problems else ""))
     return over
@@ -113,7 +113,8 @@ def main():
             found[index], complete = design_candidates(regs, prefix, index,
                                                        len(phase.pulse_blocks) + 4)
             verdict.check(complete, f"{label}: candidate reads present")
-            over[index] = trigger_candidates(verdict, label, found[index], inst, model_triggers)
+            over[index] = trigger_candidates(verdict, label, found[index], inst, model_triggers,
+                                             pulses)
 
         if phase.name == "burst":
             codes = gen.expected_codes(len(phase.pulse_blocks))
