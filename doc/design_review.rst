@@ -77,8 +77,11 @@ fix that the design meets only in part is listed in the known issues.
      - The writer reserves its next segment one slot ahead, the reservation and
        every pin pass through one read-modify-write sequencer, and a reserved
        or current segment counts as overwritten for pinning.
-     - Not built yet. Pins are planned with ``ring_pins`` and
-       ``formal_pins``.
+     - ``ring_trig`` triggers on the slot that the next reservation takes at
+       each clock offset from 40 before to 4 after the segment end, sees both
+       outcomes and checks every dumped byte. The sequencer and the writer
+       assert that no pin lands on the current or reserved segment and that
+       no pinned segment is written. ``formal_pins`` is not built yet.
    * - 6
      - With 16 segments and quotas 7, 0 and 7, instance C pinned 7, then C's
        quota was cut to 0 and B's raised to 7, both accepted. A pinned 7 and B
@@ -87,8 +90,8 @@ fix that the design meets only in part is listed in the known issues.
      - In the quota sum each instance counts the larger of its quota and the
        segments it holds pinned now.
      - ``regs`` refuses the second commit with the pinned counts driven by
-       the test. The sequence cannot be shown at the top level until pins
-       are built (``top_pins``).
+       the test, and ``top_search_pins`` refuses it at the top level while a
+       real span is pinned and accepts it once the span has been dumped.
    * - 7
      - At M = 256 a count jump at the 10th beat of a hop put samples from both
        sides into 16 frames, and only 15 were flagged.
