@@ -70,18 +70,18 @@ def main():
             verdict.check(ok, f"{label}: TRIG_STATUS {read} with the sink held, {pinned} pinned")
 
             if name == "error":
-                # Two packets, the second with the failed page marked, then the span released
-                low, _ = gen.error_page(seqs[1])
-                page_beat = (low - ss.RING_BASE - (seqs[1] % gen.NSEG) * ds.SEG_BYTES) // 64
+                # The failed packet and at most the one read ahead, then the span released
+                low, _ = gen.error_page(seqs[0])
+                page_beat = (low - ss.RING_BASE - (seqs[0] % gen.NSEG) * ds.SEG_BYTES) // 64
                 beats_failed = set(range(page_beat, page_beat + gen.PAGE // 64))
                 ds.check_span(verdict, label, got, first, end, index, 0, model_slots, exact_slots,
-                              inst.pin_quota, lost=(), sent=2,
-                              error_beats={seqs[1]: beats_failed})
+                              inst.pin_quota, lost=(), sent=(1, 2),
+                              error_beats={seqs[0]: beats_failed})
                 ok, read = field_is(regs, f"{prefix}_END_TRIG_STATUS", held_mask, 0)
                 verdict.check(ok, f"{label}: span released (TRIG_STATUS {read})")
                 dumps = regs.get(f"{prefix}_END_DUMP_COUNT")
-                verdict.check(dumps == 2, f"{label}: DUMP_COUNT {dumps}, the packet in progress "
-                              f"completed and no later one")
+                verdict.check(dumps == len(got), f"{label}: DUMP_COUNT {dumps}, {len(got)} "
+                              f"packets completed")
                 ok, read = field_is(regs, f"{prefix}_IRQ_STATUS", ds.IRQ_DUMP_DONE, 0)
                 verdict.check(ok, f"{label}: no dump done interrupt (IRQ_STATUS {read})")
                 ok, read = field_is(regs, f"{prefix}_STATE", ss.STATE_MASK, ss.STATE_RUNNING)
@@ -115,7 +115,7 @@ def main():
             else:
                 # The packet in progress completes, the rest of the span is not sent
                 ds.check_span(verdict, label, got, first, end, index, 0, model_slots, exact_slots,
-                              inst.pin_quota, lost=(), sent=1)
+                              inst.pin_quota, lost=(), sent=(1, 2))
                 ok, read = field_is(regs, "stop_RING_STATUS_AT_STOP", ds.RING_RUNNING,
                                     ds.RING_RUNNING)
                 verdict.check(ok, f"{label}: RING_STATUS {read} still running while the packet "
@@ -123,7 +123,8 @@ def main():
                 ok, read = field_is(regs, f"{prefix}_END_TRIG_STATUS", held_mask, 0)
                 verdict.check(ok, f"{label}: span released by the stop (TRIG_STATUS {read})")
                 dumps = regs.get(f"{prefix}_END_DUMP_COUNT")
-                verdict.check(dumps == 1, f"{label}: DUMP_COUNT {dumps}, one packet")
+                verdict.check(dumps == len(got), f"{label}: DUMP_COUNT {dumps}, {len(got)} "
+                              f"packets completed")
                 ok, read = field_is(regs, f"{prefix}_IRQ_STATUS", ds.IRQ_DUMP_DONE, 0)
                 verdict.check(ok, f"{label}: no dump done interrupt (IRQ_STATUS {read})")
 

@@ -22,7 +22,7 @@ PIN_CLOCKS = 200000
 DUMP_CLOCKS = 60000
 PAGE = 4096
 
-# The failed page lies in the second packet, this many pages into its segment
+# The failed page lies in the first packet, this many pages into its segment
 ERROR_PAGE = 5
 
 # The stop comes this many beats into the first packet, while the sink takes 40%
@@ -159,8 +159,8 @@ def main():
 
 
 def run_error(script, seqs):
-    """An error response on a page of the second packet's segment."""
-    low, high = error_page(seqs[1])
+    """An error response on a page of the first packet's segment."""
+    low, high = error_page(seqs[0])
     script.log(f"dump reads of {low:x} to {high:x} answer SLVERR")
     script.add("mem_read_error", f"{low:x}", f"{high:x}", ds.RESP_SLVERR)
     script.add("dump_ready", 100, 0)

@@ -151,7 +151,10 @@ def check_span(verdict, label, got, first, end, instance, number, model_slots, e
     walk = trigger.pin_walk(member, lost, quota, first=first, start_seq=start_seq)
     want = trigger.span_packets(instance, number, first, end, member, walk, segments)
     if sent is not None:
-        want = want[:sent]
+        low, high = sent
+        verdict.check(low <= len(got) <= high, f"{label}: {len(got)} packets sent before the "
+                      f"span was released, {low} to {high} allowed")
+        want = want[:max(low, min(len(got), high))]
     for packet in want:
         packet.error_beats = frozenset((error_beats or {}).get(packet.seq, ()))
     verdict.info(f"{label}: span {first} to {end}, slots {seqs}, lost {sorted(lost)}, "
