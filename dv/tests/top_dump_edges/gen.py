@@ -35,7 +35,7 @@ MODE_BLOCKS = 4
 MODE_PULSE_BLOCK = 2
 MODE_OFFSET = 200
 NEW_M = 768
-MODE_QUOTA = 5
+MODE_QUOTA = 6
 
 
 def cfg(**fields):
@@ -47,12 +47,12 @@ def cfg(**fields):
 
 def reserved_inst():
     return ss.Instance(cfg(ndm=8, dm_step=768, nf=2), ss.window_of(0), pin_quota=2,
-                       token_rate=0xFFFF, token_depth=2, dump_pre=30, dump_post=0)
+                       token_rate=0xFFFF, token_depth=2, dump_pre=0, dump_post=24)
 
 
 def mode_inst():
     return ss.Instance(cfg(ndm=8, dm_step=768, nf=2), ss.window_of(0), pin_quota=MODE_QUOTA,
-                       token_rate=0xFFFF, token_depth=MODE_QUOTA, dump_pre=0, dump_post=160)
+                       token_rate=0xFFFF, token_depth=MODE_QUOTA, dump_pre=0, dump_post=260)
 
 
 def stimulus(seed, number, blocks, pulse_blocks, offset):
