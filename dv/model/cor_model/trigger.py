@@ -473,11 +473,12 @@ def parse_dump_stream(beats):
     return packets, len(beats) - start
 
 
-def compare_packet(got, want, tolerance=1, reference=None):
+def compare_packet(got, want, tolerance=2, reference=None):
     """Problems between a received packet and the model's, empty when they agree.
 
-    Data bytes that the model knows must lie within tolerance LSB of it
-    (the 8-bit requantizer may round the other way). reference, when given,
+    Data bytes that the model knows must lie within tolerance LSB of it,
+    because the FFT is not bit-exact and the 8-bit requantizer may round
+    the other way. reference, when given,
     holds the exact bytes the same slot must hold (the channel stream), and
     the data must equal it wherever it is known. Data beats listed in the
     model's error_beats must be zero and marked with the read error bit.
