@@ -106,10 +106,12 @@ def main():
     verdict.check(status is not None and status & ds.TRIG_HELD,
                   f"C still held its span after the hold (TRIG_STATUS {status})")
 
-    # Round robin between A and C while both had segments to send
+    # Round robin between A and C while both had segments to send. The packet after the
+    # first was chosen when the first started, which may have been before the other span
+    # was pinned, so only later repeats count.
     order = [packet.instance for packet in packets]
     verdict.info(f"packet order {order}")
-    repeats = [k for k in range(len(order) - 1)
+    repeats = [k for k in range(1, len(order) - 1)
                if order[k] == order[k + 1] and any(item != order[k] for item in order[k + 1:])]
     verdict.check(not repeats, f"one packet per turn while both instances had packets "
                   f"(repeats at {repeats})")
