@@ -68,3 +68,23 @@ Verification
   release.
 * Timing has been estimated by synthesis for single units only, not measured
   after layout.
+* The top-level dump tests cannot place a trigger on a chosen clock, because
+  a trigger follows the search of its block. ``top_dump_edges`` meets the
+  writer's next segment at three segment phases set by the ring enable, and
+  it bounds each span's first pinned slot by the writer's slot at block
+  readiness and at a read shortly after the walk. The clock-by-clock offsets
+  are covered by ``ring_trig`` only.
+* ``TRIG_INST_OFF`` and ``TRIG_FIFO_FULL`` are not provoked at the top level.
+  The first needs a stop in the few clocks between a candidate and its check,
+  and the second is not expected in operation.
+* The dump tests compare the dumped bytes exactly with the recorded channel
+  stream and within 2 LSB with the model, because the FFT is not bit-exact.
+  Their channel sink therefore never stalls, so that the stream holds every
+  frame the ring writes.
+* The round-robin check of ``top_dump_span`` lets the first instance send a
+  second packet before the other's first, because the packet read ahead is
+  chosen when the one before it starts, and the recording has no clock
+  stamps to tell when the other span was pinned.
+* The later phases of ``top_dump_tokens``, ``top_dump_faults`` and
+  ``top_dump_edges`` bring back the tables loaded before a reset by swapping
+  banks, which relies on the table contents being kept across a reset.
