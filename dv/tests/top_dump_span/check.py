@@ -125,6 +125,10 @@ def main():
                             f"{label}_BLOCKS_DUMPED", "CLOCK_RELEASE", "CLOCK_DUMPED")
         ds.block_count_rate(verdict, regs, index, f"{label}_BLOCKS_WRAP_START",
                             f"{label}_BLOCKS_WRAP_END", "CLOCK_WRAP_START", "CLOCK_WRAP_END")
+    for index in range(3):
+        start = regs.get(f"inst{index}_START_FRAME")
+        verdict.check(start == 0, f"instance {index}: START_FRAME {start}, 0 because commits that "
+                      f"change only the pin quota or the DM grid do not restart the stream")
     for index in (0, 2):
         count = regs.get(f"inst{index}_BLOCK_COUNT")
         verdict.check(count == spans[index]["blocks"],
