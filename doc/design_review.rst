@@ -81,7 +81,10 @@ fix that the design meets only in part is listed in the known issues.
        each clock offset from 40 before to 4 after the segment end, sees both
        outcomes and checks every dumped byte. The sequencer and the writer
        assert that no pin lands on the current or reserved segment and that
-       no pinned segment is written. ``formal_pins`` is not built yet.
+       no pinned segment is written. At the top level ``top_dump_edges``
+       reaches the writer's next segment at three segment phases and checks
+       the first pinned slot against the writer's position and every dumped
+       byte. ``formal_pins`` is not built yet.
    * - 6
      - With 16 segments and quotas 7, 0 and 7, instance C pinned 7, then C's
        quota was cut to 0 and B's raised to 7, both accepted. A pinned 7 and B
@@ -90,8 +93,9 @@ fix that the design meets only in part is listed in the known issues.
      - In the quota sum each instance counts the larger of its quota and the
        segments it holds pinned now.
      - ``regs`` refuses the second commit with the pinned counts driven by
-       the test, and ``top_search_pins`` refuses it at the top level while a
-       real span is pinned and accepts it once the span has been dumped.
+       the test, and ``top_search_pins`` and ``top_dump_span`` refuse it at
+       the top level while real spans are pinned and accept it once they have
+       been dumped.
    * - 7
      - At M = 256 a count jump at the 10th beat of a hop put samples from both
        sides into 16 frames, and only 15 were flagged.
@@ -153,8 +157,10 @@ fix that the design meets only in part is listed in the known issues.
      - first_frame is the first frame that starts in the segment, and
        frame_offset and valid_bytes come from the segment table into the
        header. A segment closed early sends only its valid bytes.
-     - Not built yet. The dump reader is planned with ``ring_dump`` and
-       ``top_trigger_wrap``.
+     - ``top_dump_edges`` checks the header and data of a segment closed
+       early by a mode change and of M = 768 segments that start inside a
+       frame against the model, and ``top_dump_span`` those of a span that
+       wraps the ring end.
    * - 13
      - A job in progress at an instance restart kept reading the ring that the
        restarted stream was writing, and its peaks, triggers and record

@@ -21,6 +21,15 @@ Not built yet
 Design shortfalls
 -----------------
 
+* A commit that changes only ``PIN_QUOTA`` restarts the instance's stream,
+  although the pin quota takes effect at once without a restart.
+  ``START_FRAME`` moves to the commit and the instance loses a block, so
+  ``top_dump_span`` fails.
+* A ring stop or an error response on a dump read does not release the spans
+  once the packet being sent and the one read ahead have completed. The rest
+  of the span is sent and its dump done interrupt rises, so
+  ``top_dump_faults`` fails.
+
 * The last sample of a stream is never emitted by the detector, because it
   passes sample t on only during the first frame of sample t + 1.
 * The fetch-heavy case N_DM = 1 (a delay of 4,095 samples, C = 16) takes 1,381

@@ -261,6 +261,9 @@ Top-level tests
      - reset rules
      - 1, 2
 
+``top_dump_span`` and ``top_dump_faults`` fail against the current design for
+the reasons given in the known issues.
+
 Other checks
 ------------
 
