@@ -26,6 +26,7 @@ def design_trigger(verdict, regs, index, inst, label):
 def main():
     outdir, seed = sys.argv[1], int(sys.argv[2])
     verdict = io.Verdict("top_dump_span")
+    ds.require_files(verdict, outdir, ["regs_out.txt", "chan.txt", "dump_stream.txt"])
     insts, config, table, pulses, frames, model, beats, spans = gen.expected_spans(seed)
     regs = io.read_regs(outdir)
     packets = ds.read_packets(verdict, outdir)

@@ -126,6 +126,15 @@ def lost_boundary_ok(member, pinned, writer_low, writer_high, live):
     return low <= first <= high
 
 
+def require_files(verdict, outdir, names):
+    """Fail the check at once when an input file of the run is missing."""
+    missing = [name for name in names if not os.path.exists(os.path.join(outdir, name))]
+    for name in missing:
+        verdict.check(False, f"{name} is missing")
+    if missing:
+        verdict.finish()
+
+
 def group_packets(packets):
     """Packets per (instance, trigger number), in arrival order."""
     spans = {}

@@ -76,6 +76,7 @@ def check_packets(verdict, label, packets, accepted, inst, index, model_slots, e
 def main():
     outdir, seed = sys.argv[1], int(sys.argv[2])
     verdict = io.Verdict("top_dump_tokens")
+    ds.require_files(verdict, outdir, ["regs_out.txt"] + [f"{kind}_{phase.name}.txt" for phase in gen.phases() for kind in ("chan", "dump")])
     regs = io.read_regs(outdir)
     for number, phase in enumerate(gen.phases()):
         verdict.info(f"phase {phase.name}")
