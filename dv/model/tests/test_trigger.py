@@ -66,7 +66,8 @@ def main():
     checks.check("refill and charge in one clock both apply", bucket.level == 2 << 28,
                  f"{bucket.level:#x}")
     bucket.clock(charge=2)
-    checks.check("a charge of the whole level keeps the refill of its clock", bucket.level == 0x8000,
+    checks.check("a charge of the whole level keeps the refill of its clock",
+                 bucket.level == 0x8000,
                  f"{bucket.level:#x}")
     bucket.level = 0
     checks.check("clocks to three tokens", bucket.clocks_to(3) == 3 * (1 << 28) // 0x8000)
@@ -89,7 +90,8 @@ def main():
     frames = frames_of(60, length, epoch_change=45)
     slots = trigger.slot_stream(frames, seg_log2)
     per_seg = seg // length
-    checks.check("slot 0 starts with frame 0", slots[0].head_frame == 0 and slots[0].first_frame == 0
+    checks.check("slot 0 starts with frame 0",
+                 slots[0].head_frame == 0 and slots[0].first_frame == 0
                  and slots[0].frame_offset == 0)
     checks.check("slot 0 tail frame straddles", slots[0].tail_frame == per_seg
                  and not slots[0].tail_done, f"{slots[0].tail_frame} {slots[0].tail_done}")
@@ -107,9 +109,7 @@ def main():
                  and not slots[3].closed)
 
     # A segment in which no frame starts
-    tail = frames_of(43, length, epoch_change=43 - 0) + frames_of(2, length, first=43)
-    tail = [(n, 1 if n < 43 else 2, data) for n, _, data in tail]
-    slots = trigger.slot_stream(tail, seg_log2)
+    slots = trigger.slot_stream(frames_of(45, length, epoch_change=43), seg_log2)
     short = slots[2]
     checks.check("slot holding only a frame tail has no frame start",
                  short.no_start and short.entry_first_frame() == 0

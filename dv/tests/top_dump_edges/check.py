@@ -175,7 +175,8 @@ def check_mode(verdict, outdir, regs, seed):
 def main():
     outdir, seed = sys.argv[1], int(sys.argv[2])
     verdict = io.Verdict("top_dump_edges")
-    ds.require_files(verdict, outdir, ["regs_out.txt"] + [f"{kind}_{name}.txt" for name in ("reserved", "mode") for kind in ("chan", "dump")])
+    ds.require_files(verdict, outdir, ["regs_out.txt"] + [
+        f"{kind}_{name}.txt" for name in ("reserved", "mode") for kind in ("chan", "dump")])
     regs = io.read_regs(outdir)
     verdict.info("phase reserved")
     check_reserved(verdict, outdir, regs, seed)

@@ -1,7 +1,6 @@
 #!/usr/bin/env python3
 """Dump edge test: spans reaching the writer's next segment, and a span across a mode change."""
 
-import dataclasses
 import os
 import sys
 
@@ -10,7 +9,7 @@ sys.path.insert(0, os.path.join(HERE, "..", "top_dump_span"))
 sys.path.insert(0, os.path.join(HERE, "..", "top_dump_tokens"))
 
 import dump_stim as ds  # noqa: E402
-from dump_stim import io, search, ss, trigger  # noqa: E402
+from dump_stim import io, search, ss  # noqa: E402
 from cor_model import channelizer  # noqa: E402
 
 SNR = 20.0

@@ -38,7 +38,8 @@ def field_is(regs, tag, mask, value):
 def main():
     outdir, seed = sys.argv[1], int(sys.argv[2])
     verdict = io.Verdict("top_dump_faults")
-    ds.require_files(verdict, outdir, ["regs_out.txt"] + [f"{kind}_{phase.name}.txt" for phase in gen.phases() for kind in ("chan", "dump")])
+    ds.require_files(verdict, outdir, ["regs_out.txt"] + [
+        f"{kind}_{phase.name}.txt" for phase in gen.phases() for kind in ("chan", "dump")])
     regs = io.read_regs(outdir)
     held_mask = ds.TRIG_HELD | ds.TRIG_PINNED_MASK
     for number, phase in enumerate(gen.phases()):

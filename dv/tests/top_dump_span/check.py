@@ -118,7 +118,8 @@ def main():
                   f"(repeats at {repeats})")
 
     # Quota decisions and counts
-    verdict.check(regs.get("RING_DROP_COUNT") == 0, f"RING_DROP_COUNT {regs.get('RING_DROP_COUNT')}")
+    drops = regs.get("RING_DROP_COUNT")
+    verdict.check(drops == 0, f"RING_DROP_COUNT {drops}")
     status = regs.get("RING_STATUS", 0)
     verdict.check(status & 0x7 == ds.RING_RUNNING, f"RING_STATUS {status:#x}, running, no fault")
     for index, label in ((0, "A"), (1, "B"), (2, "C")):

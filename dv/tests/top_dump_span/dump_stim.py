@@ -3,8 +3,6 @@
 import os
 import sys
 
-import numpy as np
-
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, "..", "top_search_pulse"))
 
@@ -231,4 +229,4 @@ def block_count_rate(verdict, regs, index, tag_start, tag_end, clock_start, cloc
                   f"clocks, at least {delivered - 1} at the block rate")
 
 
-__all__ = ["ss", "io", "search", "trigger", "np"]
+__all__ = ["ss", "io", "search", "trigger"]

@@ -38,7 +38,8 @@ def trigger_candidates(verdict, label, found, inst, model_triggers, pulses):
     for got, want in zip(over, model_triggers):
         problems = ds.trigger_match(got, want, pulses, inst.cfg)
         verdict.check(not problems, f"{label}: trigger candidate {ss.describe(got)} against "
-                      f"model {ss.describe(want)}" + (f": {'; '.join(problems)}" if problems else ""))
+                      f"model {ss.describe(want)}"
+                      + (f": {'; '.join(problems)}" if problems else ""))
     return over
 
 
@@ -76,7 +77,8 @@ def check_packets(verdict, label, packets, accepted, inst, index, model_slots, e
 def main():
     outdir, seed = sys.argv[1], int(sys.argv[2])
     verdict = io.Verdict("top_dump_tokens")
-    ds.require_files(verdict, outdir, ["regs_out.txt"] + [f"{kind}_{phase.name}.txt" for phase in gen.phases() for kind in ("chan", "dump")])
+    ds.require_files(verdict, outdir, ["regs_out.txt"] + [
+        f"{kind}_{phase.name}.txt" for phase in gen.phases() for kind in ("chan", "dump")])
     regs = io.read_regs(outdir)
     for number, phase in enumerate(gen.phases()):
         verdict.info(f"phase {phase.name}")
