@@ -178,6 +178,7 @@ def main():
     ds.require_files(verdict, outdir, ["regs_out.txt"] + [
         f"{kind}_{name}.txt" for name in ("reserved", "mode") for kind in ("chan", "dump")])
     regs = io.read_regs(outdir)
+    verdict.info(f"run ended at clock {regs.get('END_CLOCK')}")
     verdict.info("phase reserved")
     check_reserved(verdict, outdir, regs, seed)
     verdict.info("phase mode")

@@ -184,6 +184,7 @@ def main():
     script.add("wait_adc")
     read_end(script, "mode", 1)
     script.add("stats")
+    script.add("clock", "END_CLOCK")
     script.save(outdir)
     print(f"gen: {len(script.lines)} script lines", flush=True)
 

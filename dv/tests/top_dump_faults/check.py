@@ -41,6 +41,7 @@ def main():
     ds.require_files(verdict, outdir, ["regs_out.txt"] + [
         f"{kind}_{phase.name}.txt" for phase in gen.phases() for kind in ("chan", "dump")])
     regs = io.read_regs(outdir)
+    verdict.info(f"run ended at clock {regs.get('END_CLOCK')}")
     held_mask = ds.TRIG_HELD | ds.TRIG_PINNED_MASK
     for number, phase in enumerate(gen.phases()):
         name = phase.name

@@ -154,6 +154,7 @@ def main():
             script.write(io.RING_CTRL, 1)
             script.poll(io.RING_STATUS, ds.RING_RUNNING, 0x7, ss.RING_START_CLOCKS)
         script.add("stats")
+    script.add("clock", "END_CLOCK")
     script.save(outdir)
     print(f"gen: {len(script.lines)} script lines", flush=True)
 

@@ -29,6 +29,7 @@ def main():
     ds.require_files(verdict, outdir, ["regs_out.txt", "chan.txt", "dump_stream.txt"])
     insts, config, table, pulses, frames, model, beats, spans = gen.expected_spans(seed)
     regs = io.read_regs(outdir)
+    verdict.info(f"run ended at clock {regs.get('END_CLOCK')}")
     packets = ds.read_packets(verdict, outdir)
     groups = ds.group_packets(packets)
     verdict.info(f"dump stream spans {sorted(groups)}")

@@ -191,6 +191,7 @@ def main():
     for index in range(3):
         ss.read_counters(script, index)
     script.add("stats")
+    script.add("clock", "END_CLOCK")
     script.save(outdir)
     print(f"gen: {len(script.lines)} script lines", flush=True)
 

@@ -80,6 +80,7 @@ def main():
     ds.require_files(verdict, outdir, ["regs_out.txt"] + [
         f"{kind}_{phase.name}.txt" for phase in gen.phases() for kind in ("chan", "dump")])
     regs = io.read_regs(outdir)
+    verdict.info(f"run ended at clock {regs.get('END_CLOCK')}")
     for number, phase in enumerate(gen.phases()):
         verdict.info(f"phase {phase.name}")
         config, table, pulses, frames, model, beats = gen.phase_stimulus(seed, number, phase)

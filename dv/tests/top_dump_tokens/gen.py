@@ -131,7 +131,8 @@ def main():
             script.add("clock", f"{phase.name}{index}_COMMIT_CLOCK")
             ss.commit(script, index, ss.COMMIT_OK, ss.STATE_RUNNING)
 
-        # Refill from empty, timed against the rate
+        # Refill from empty, timed against the rate, while the stream starts
+        script.add("adc", f"beats_{phase.name}.txt")
         for index, inst in phase.insts.items():
             if inst.token_rate:
                 script.poll(ds.inst_reg(index, ds.TOKEN_LEVEL), inst.token_depth,
@@ -147,6 +148,7 @@ def main():
         else:
             run_lost(script, phase, frames, prefix)
         script.add("stats")
+    script.add("clock", "END_CLOCK")
     script.save(outdir)
     print(f"gen: {len(script.lines)} script lines", flush=True)
 
@@ -190,7 +192,6 @@ def read_end(script, phase, frames, prefix):
 
 def run_burst(script, phase, frames, prefix):
     """Triggers one block apart against a bucket that refills two tokens in 1.5 blocks."""
-    script.add("adc", f"beats_{phase.name}.txt")
     script.add("wait_adc")
     read_end(script, phase, frames, prefix)
 
@@ -208,7 +209,6 @@ def run_burst(script, phase, frames, prefix):
 def run_busy(script, phase, frames, prefix):
     """A span held by a stalled sink refuses the next triggers as busy."""
     script.add("dump_ready", 0, 0)
-    script.add("adc", f"beats_{phase.name}.txt")
     script.log("sink held until the triggers of blocks 3 and 4 have been refused")
     script.poll(ds.inst_reg(0, ds.TRIG_STATUS), ds.TRIG_HELD, ds.TRIG_HELD, DECIDE_CLOCKS)
     script.poll(ds.inst_reg(0, ss.TRIG_REFUSED_COUNT), 2, 0xFFFFFFFF, DECIDE_CLOCKS)
@@ -222,7 +222,6 @@ def run_busy(script, phase, frames, prefix):
 
 def run_lost(script, phase, frames, prefix):
     """A span overwritten before its trigger, then a trigger while the ring is stopped."""
-    script.add("adc", f"beats_{phase.name}.txt")
     script.poll(ds.inst_reg(0, ss.TRIG_REFUSED_COUNT), 1, 0xFFFFFFFF, DECIDE_CLOCKS)
     ds.read_trigger_state(script, 0, f"{prefix}_NO_SLOT")
     script.log("ring stopped before the second trigger")
