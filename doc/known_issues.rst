@@ -30,7 +30,6 @@ Design shortfalls
   once the packet being sent and the one read ahead have completed. The rest
   of the span is sent and its dump done interrupt rises, so
   ``top_dump_faults`` fails.
-
 * The last sample of a stream is never emitted by the detector, because it
   passes sample t on only during the first frame of sample t + 1.
 * The fetch-heavy case N_DM = 1 (a delay of 4,095 samples, C = 16) takes 1,381
