@@ -193,7 +193,7 @@ module cor_ring_sched
           state_r <= i_stop ? SCHED_PICK : SCHED_SEND;
         end
         default: begin
-          if (i_cmd_ready) begin
+          if (i_cmd_ready || i_stop) begin
             state_r <= SCHED_PICK;
           end
         end
@@ -245,7 +245,7 @@ module cor_ring_sched
 
   assign o_rd_valid = state_r == SCHED_ENTRY;
   assign o_rd_segment = slot_r.segment;
-  assign o_cmd_valid = state_r == SCHED_SEND;
+  assign o_cmd_valid = (state_r == SCHED_SEND) && !i_stop;
 
   // Release every span once the stream is quiet after a stop
   assign o_idle = (state_r == SCHED_PICK) && i_mover_idle;
@@ -271,9 +271,9 @@ module cor_ring_sched
   a_last_after_walk :
   assert property (@(posedge clk) disable iff (!rst_n) o_cmd_valid && o_cmd.last_of_span |-> i_walk_done[o_cmd.inst]);
 
-  // The command holds until the mover takes it
+  // The command holds until the mover takes it or the ring stops
   a_cmd_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || i_stop)
       o_cmd_valid && !i_cmd_ready |=> o_cmd_valid && $stable(
       o_cmd
   ));
