@@ -213,6 +213,42 @@ Top-level tests
        normal run against the model.
      - reset rules
      - 1, 2
+   * - ``top_iso_fault``
+     - Error responses on one instance's filterbank writes, record reads,
+       record writes or window fetches in mid-stream, one kind per seed and
+       two instances at once in seed 5. The faulted instance stops with
+       cause 2 and its own interrupt, its queue keeps the candidates of its
+       finished blocks, and after a clear and a commit its restarted stream
+       matches the model. The other instances match the model over the whole
+       stream, and the channel stream and the ring bytes match the model.
+     - fault isolation
+     - 1 to 5
+   * - ``top_iso_config``
+     - One instance changes its DM grid, then its threshold, boxcar shift and
+       sifter settings, then its integration and channel decimation, each
+       commit landing right after the engine has started one of its blocks.
+       Each change must apply from the next block, and the restart from the
+       stream's next block boundary, against a per-block model. A reference
+       pass without the changes gives the other three instances' candidates,
+       which must be equal word for word and arrive within one block period.
+     - configuration isolation
+     - 1, 2
+   * - ``top_iso_mode``
+     - A mode change from 4,096 to 768 channels while a job of instance 0
+       runs. Every instance restarts at the first frame of the new mode, the
+       job in progress is dropped, no record, fetch or candidate of the old
+       mode follows the restart, and the candidates of the new mode match the
+       model.
+     - mode change corner case, restart at a mode change
+     - 1, 2
+   * - ``top_iso_flood``
+     - One instance at about 100 times its block quota of candidates while
+       three others search dispersed pulses, run once with and once without
+       the flood. The others' candidate latency from the end of their block
+       is printed for both runs, may grow by at most one block period, and
+       their candidates are equal in both runs and match the model.
+     - flood target
+     - 1, 2
 
 ``top_search_pins`` fails until pins and dumps are built.
 
@@ -244,7 +280,7 @@ channel output within -60 dBc of the double-precision model      ``top_chan_accu
 reconstruction at 40 dB SNR or better in band, M = 768 and       ``top_reconstruct``
 4,096
 pulses at S/N 10 within one DM trial, S/N loss at most 5%        ``top_search_pulse``
-flooded instance: others' latency grows at most one block,       ``top_flood``, not built
+flooded instance: others' latency grows at most one block,       ``top_iso_flood``
 nothing lost
 full input rate at admitted load, ring writes on, zero drops     ``top_search_rate``
 ===============================================================  ======================
@@ -279,10 +315,6 @@ These tests and proofs are planned and have no folder yet.
      - Packet format, header fields, a segment closed early, tkeep, tid,
        round-robin between instances, stalls on ``tready``.
      - second-review case 5
-   * - ``top_flood``
-     - One instance flooded at 100 times its candidate quota, the others'
-       candidate latency grows by at most one block and they lose nothing.
-     - isolation target
    * - ``top_trigger_wrap``
      - A trigger span that wraps the ring end, dump packets and header fields
        against the model.
@@ -296,10 +328,10 @@ These tests and proofs are planned and have no folder yet.
        level, no results from the discarded job, no ring write before its
        reads end.
      - second-review case 6
-   * - ``top_fault``
-     - Window violation and error responses on one instance, the others and the
-       channelizer unaffected, clear and restart.
-     - fault isolation
+   * - ``top_fault_window``
+     - A window violation and an overrun fault at the top level, and two
+       instances faulting in one clock with different causes.
+     - fault causes 1 and 3
 
 Each property below is to be proved at small sizes with SymbiYosys and also
 written as a concurrent assertion that runs in simulation. A bounded proof

@@ -12,6 +12,7 @@ module cor_axi_mem_model
     parameter int MAX_READS = 16,
     parameter int MAX_WRITES = 8,
     parameter int MAX_ERROR_RANGES = 8,
+    parameter int MAX_ERROR_RULES = 8,
     parameter int SEED_SALT = 77
 ) (
     input logic clk,
@@ -84,6 +85,25 @@ module cor_axi_mem_model
     longint unsigned due;
   } response_t;
 
+  typedef struct {
+    int unsigned direction;
+    int unsigned id;
+    logic [ADDR_W-1:0] low;
+    logic [ADDR_W-1:0] high;
+    logic [1:0] resp;
+    int unsigned skip;
+    int unsigned count;
+    int unsigned seen;
+    int unsigned hits;
+    longint unsigned first_hit;
+    bit enabled;
+  } error_rule_t;
+
+  localparam int unsigned RULE_READ = 0;
+  localparam int unsigned RULE_WRITE = 1;
+  localparam int unsigned RULE_BOTH = 2;
+  localparam int unsigned RULE_ANY_ID = 1 << ID_W;
+
   // Storage, one entry per written beat
   logic [DATA_W-1:0] memory[beat_index_t];
 
@@ -98,6 +118,11 @@ module cor_axi_mem_model
   logic [ADDR_W-1:0] error_low[MAX_ERROR_RANGES];
   logic [ADDR_W-1:0] error_high[MAX_ERROR_RANGES];
   logic [1:0] error_resp[MAX_ERROR_RANGES];
+
+  // Error rules, each matching one direction, one ID (or any) and one address range, and
+  // failing COUNT matching bursts (0 for all) after letting the first SKIP through
+  int unsigned error_rules = 0;
+  error_rule_t rules[MAX_ERROR_RULES];
 
   // Statistics
   longint unsigned bytes_written;
@@ -115,6 +140,7 @@ module cor_axi_mem_model
   write_beat_t wdata_queue[$];
   response_t bresp_queue[$];
   request_t read_active;
+  logic [1:0] read_rule_resp;
   bit read_busy;
   int unsigned read_beat;
   int unsigned write_beat;
@@ -179,6 +205,74 @@ module cor_axi_mem_model
   task automatic clear_error_ranges();
     error_ranges = 0;
   endtask
+
+  // Add a rule: direction 0 read, 1 write, 2 both, ID 2^ID_W for any ID
+  task automatic add_error_rule(input int unsigned direction, input int unsigned id,
+                                input logic [ADDR_W-1:0] low, input logic [ADDR_W-1:0] high,
+                                input logic [1:0] resp, input int unsigned skip,
+                                input int unsigned count);
+    if (error_rules >= MAX_ERROR_RULES) begin
+      $error("mem: too many error rules");
+      return;
+    end
+    rules[error_rules] = '{
+        direction: direction,
+        id: id,
+        low: low,
+        high: high,
+        resp: resp,
+        skip: skip,
+        count: count,
+        seen: 0,
+        hits: 0,
+        first_hit: 0,
+        enabled: 1'b1
+    };
+    error_rules++;
+    $display(
+        "mem: error rule %0d, direction %0d, ID %0d, %h to %h, response %0d, skip %0d, count %0d",
+        error_rules - 1, direction, id, low, high, resp, skip, count);
+  endtask
+
+  // Stop injecting, keeping the rules' hit counts readable
+  task automatic clear_error_rules();
+    for (int r = 0; r < int'(error_rules); r++) rules[r].enabled = 1'b0;
+    error_ranges = 0;
+    $display("mem: error injection cleared");
+  endtask
+
+  function automatic int unsigned rule_hits(input int unsigned rule);
+    return (rule < error_rules) ? rules[rule].hits : 0;
+  endfunction
+
+  function automatic longint unsigned rule_first_hit(input int unsigned rule);
+    return (rule < error_rules) ? rules[rule].first_hit : 0;
+  endfunction
+
+  // Response of a burst under the rules, counting the burst against every rule it matches
+  function automatic logic [1:0] rule_resp(input bit is_write, input logic [ID_W-1:0] id,
+                                           input logic [ADDR_W-1:0] addr,
+                                           input logic [LEN_W-1:0] len);
+    logic [ADDR_W-1:0] last_byte;
+    logic [1:0] resp;
+    bit direction_match;
+    resp = RESP_OKAY;
+    last_byte = addr + ADDR_W'((longint'(len) + 1) * BEAT_BYTES - 1);
+    for (int r = 0; r < int'(error_rules); r++) begin
+      direction_match = rules[r].direction == RULE_BOTH ||
+          rules[r].direction == (is_write ? RULE_WRITE : RULE_READ);
+      if (!rules[r].enabled || !direction_match) continue;
+      if (rules[r].id != RULE_ANY_ID && rules[r].id != int'(id)) continue;
+      if (addr > rules[r].high || last_byte < rules[r].low) continue;
+      rules[r].seen++;
+      if (rules[r].seen <= rules[r].skip) continue;
+      if (rules[r].count != 0 && rules[r].hits >= rules[r].count) continue;
+      rules[r].hits++;
+      if (rules[r].hits == 1) rules[r].first_hit = now;
+      if (resp == RESP_OKAY) resp = rules[r].resp;
+    end
+    return resp;
+  endfunction
 
   // Backdoor access
   task automatic poke(input logic [ADDR_W-1:0] addr, input logic [DATA_W-1:0] data);
@@ -345,6 +439,7 @@ module cor_axi_mem_model
       wdata_queue.delete();
       bresp_queue.delete();
       read_busy = 1'b0;
+      read_rule_resp = RESP_OKAY;
       read_beat = 0;
       write_beat = 0;
       write_resp = RESP_OKAY;
@@ -394,7 +489,11 @@ module cor_axi_mem_model
       while (write_queue.size() > 0 && wdata_queue.size() > 0) begin
         beat = wdata_queue.pop_front();
         request = write_queue[0];
-        if (write_beat == 0) write_resp = range_resp(request.addr, request.len);
+        if (write_beat == 0) begin
+          write_resp = range_resp(request.addr, request.len);
+          if (write_resp == RESP_OKAY)
+            write_resp = rule_resp(1'b1, request.id, request.addr, request.len);
+        end
         index  = beat_index_t'((request.addr >> BEAT_LOG2) + ADDR_W'(write_beat));
         merged = memory.exists(index) ? memory[index] : '0;
         for (int b = 0; b < BEAT_BYTES; b++) begin
@@ -474,6 +573,7 @@ module cor_axi_mem_model
         if (pick >= 0) begin
           read_active = read_queue[pick];
           read_queue.delete(pick);
+          read_rule_resp = rule_resp(1'b0, read_active.id, read_active.addr, read_active.len);
           read_busy = 1'b1;
           read_beat = 0;
         end
@@ -485,7 +585,9 @@ module cor_axi_mem_model
         o_rvalid <= 1'b1;
         o_rid <= read_active.id;
         o_rdata <= memory.exists(index) ? memory[index] : '0;
-        o_rresp <= range_resp(read_active.addr + ADDR_W'(read_beat * BEAT_BYTES), '0);
+        o_rresp <= (read_rule_resp != RESP_OKAY) ? read_rule_resp : range_resp(
+            read_active.addr + ADDR_W'(read_beat * BEAT_BYTES), '0
+        );
         o_rlast <= (read_beat == int'(read_active.len));
       end
 

@@ -272,7 +272,78 @@ module tb_top
   // Script state
   string outdir;
   int regs_fd;
+  int cand_fd;
   int unsigned script_errors;
+
+  // Clock count, and the clock of the last ADC beat
+  longint unsigned clock_count;
+  longint unsigned last_beat_clock;
+  longint unsigned beats_seen;
+  initial begin
+    clock_count = 0;
+    last_beat_clock = 0;
+    beats_seen = 0;
+    cand_fd = 0;
+  end
+  always @(posedge clk) begin
+    clock_count++;
+    if (u_adc.beats_sent != beats_seen) begin
+      beats_seen = u_adc.beats_sent;
+      last_beat_clock = clock_count;
+    end
+  end
+
+  // Rising edges of the instance interrupts, kept until the script takes them
+  logic [NUM_INST-1:0] irq_inst_r;
+  bit irq_rise_pending[NUM_INST];
+  longint unsigned irq_rise_clock[NUM_INST];
+  longint unsigned irq_rise_beats[NUM_INST];
+  longint unsigned irq_rise_beat_clock[NUM_INST];
+  int unsigned cand_logged[NUM_INST];
+  logic [NUM_INST-1:0] watch_mask;
+  initial begin
+    watch_mask = '0;
+    irq_inst_r = '0;
+    for (int i = 0; i < NUM_INST; i++) begin
+      irq_rise_pending[i] = 1'b0;
+      cand_logged[i] = 0;
+    end
+  end
+  always @(posedge clk) begin
+    for (int i = 0; i < NUM_INST; i++) begin
+      if (irq_inst[i] === 1'b1 && irq_inst_r[i] !== 1'b1 && !irq_rise_pending[i]) begin
+        irq_rise_pending[i] = 1'b1;
+        irq_rise_clock[i] = clock_count;
+        irq_rise_beats[i] = beats_seen;
+        irq_rise_beat_clock[i] = last_beat_clock;
+      end
+    end
+    irq_inst_r <= irq_inst;
+  end
+
+  // Address watch for wait_addr, direction 0 read and 1 write
+  bit addr_watch_on;
+  bit addr_watch_hit;
+  int unsigned addr_watch_direction;
+  logic [AXI_ID_W-1:0] addr_watch_id;
+  logic [AXI_ADDR_W-1:0] addr_watch_low;
+  logic [AXI_ADDR_W-1:0] addr_watch_high;
+  initial begin
+    addr_watch_on  = 1'b0;
+    addr_watch_hit = 1'b0;
+  end
+  always @(posedge clk) begin
+    if (addr_watch_on && !addr_watch_hit) begin
+      if (addr_watch_direction == 0 && arvalid && arready && arid == addr_watch_id &&
+          araddr >= addr_watch_low && araddr <= addr_watch_high) begin
+        addr_watch_hit = 1'b1;
+      end
+      if (addr_watch_direction == 1 && awvalid && awready && awid == addr_watch_id &&
+          awaddr >= addr_watch_low && awaddr <= addr_watch_high) begin
+        addr_watch_hit = 1'b1;
+      end
+    end
+  end
 
   // Reset for a number of clocks, starting at a clock edge
   task automatic apply_reset(input int unsigned clocks);
@@ -310,13 +381,67 @@ module tb_top
     $display("tb: reset of %0d clocks, first-clock access completed", clocks);
   endtask
 
+  // Take the pending interrupt rise of instance i: clear the candidate status bit, then read
+  // and pop every queued candidate into the candidate log with the clock of the rise
+  task automatic take_candidates(input int unsigned i);
+    logic [31:0] level;
+    logic [31:0] words[4];
+    logic [AXIL_ADDR_W-1:0] base;
+    longint unsigned rise_clock;
+    longint unsigned rise_beats;
+    longint unsigned rise_beat_clock;
+    base = AXIL_ADDR_W'(32'h1000 + 32'h100 * i);
+    rise_clock = irq_rise_clock[i];
+    rise_beats = irq_rise_beats[i];
+    rise_beat_clock = irq_rise_beat_clock[i];
+    irq_rise_pending[i] = 1'b0;
+    u_axil.write(base + AXIL_ADDR_W'(32'hA0), 32'h1);
+    u_axil.read(base + AXIL_ADDR_W'(32'h60), level);
+    for (int k = 0; k < int'(level[8:0]); k++) begin
+      for (int w = 0; w < 4; w++) u_axil.read(base + AXIL_ADDR_W'(32'h64 + 4 * w), words[w]);
+      u_axil.write(base + AXIL_ADDR_W'(32'h74), 32'h1);
+      $fwrite(cand_fd, "cand %0d %0d %0d %0d %0d %h %h %h %h\n", i, cand_logged[i], rise_clock,
+              rise_beats, rise_beat_clock, words[0], words[1], words[2], words[3]);
+      cand_logged[i]++;
+    end
+    $display("tb: instance %0d interrupt at clock %0d, %0d candidates taken", i, rise_clock,
+             level[8:0]);
+
+    // Take a candidate that set the bit again in the clock of the clear as a new rise
+    @(posedge clk);
+    if (irq_inst[i] === 1'b1 && !irq_rise_pending[i]) begin
+      irq_rise_pending[i] = 1'b1;
+      irq_rise_clock[i] = clock_count;
+      irq_rise_beats[i] = beats_seen;
+      irq_rise_beat_clock[i] = last_beat_clock;
+    end
+  endtask
+
+  // Take every pending rise of the watched instances, or wait one clock if there is none
+  task automatic service_watch();
+    int unsigned taken;
+    taken = 0;
+    for (int i = 0; i < NUM_INST; i++) begin
+      if (watch_mask[i] && irq_rise_pending[i]) begin
+        take_candidates(i);
+        taken++;
+      end
+    end
+    if (taken == 0) @(posedge clk);
+  endtask
+
   // Run one script line. Addresses and data are hex, counts decimal, names are files in the
   // output folder. Commands: log TEXT, write ADDR DATA, read ADDR NAME, expect ADDR DATA MASK,
   // poll ADDR DATA MASK CLOCKS, adc FILE, wait_adc, wait_beats N, wait_clocks N,
   // wait_frames N CLOCKS, chan_ready PERCENT PERIOD, chan_record FILE, chan_hold CLOCKS,
   // dump_ready PERCENT PERIOD, mem_latency READ WRITE JITTER, mem_backpressure READY VALID,
   // mem_error LOW HIGH RESP, dump BASE BYTES FILE, axil_timing DELAY READY, reset CLOCKS,
-  // reset_access CLOCKS ADDR DATA, expect_irq LEVEL, stats.
+  // reset_access CLOCKS ADDR DATA, expect_irq LEVEL, stats. Isolation tests add:
+  // mem_rule DIR ID LOW HIGH RESP SKIP COUNT (DIR 0 read, 1 write, 2 both, ID 16 any, COUNT 0
+  // all), mem_error_clear, mark NAME, wait_addr DIR ID LOW HIGH CLOCKS, expect_irq_inst MASK
+  // VALUE, wait_phase PERIOD PHASE (wait for an ADC beat count equal to PHASE modulo PERIOD),
+  // cand_watch MASK CLOCKS (log every candidate of the instances in MASK with the clock
+  // of its interrupt rise into cand_log.txt, and keep doing so in wait_adc and wait_addr).
   task automatic run_line(input string line);
     string command;
     string name;
@@ -363,7 +488,7 @@ module tb_top
       join_none
       wait (u_adc.busy);
     end else if (command == "wait_adc") begin
-      wait (!u_adc.busy);
+      while (u_adc.busy) service_watch();
       @(posedge clk);
     end else if (command == "wait_beats") begin
       void'($sscanf(line, "%s %d", command, arg0));
@@ -422,6 +547,7 @@ module tb_top
       u_axil.set_timing(32'(arg0), 32'(arg1));
     end else if (command == "reset") begin
       void'($sscanf(line, "%s %d", command, arg0));
+      for (int i = 0; i < NUM_INST; i++) irq_rise_pending[i] = 1'b0;
       apply_reset(32'(arg0));
       @(posedge clk);
     end else if (command == "reset_access") begin
@@ -435,7 +561,69 @@ module tb_top
       end else begin
         $display("tb: o_irq_global = %0d as expected", arg0[0]);
       end
+    end else if (command == "mem_rule") begin
+      void'($sscanf(
+          line, "%s %d %d %h %h %h %d %d", command, arg0, arg1, arg2, arg3, data, start, target
+      ));
+      u_mem.add_error_rule(32'(arg0), 32'(arg1), AXI_ADDR_W'(arg2), AXI_ADDR_W'(arg3), 2'(data),
+                           32'(start), 32'(target));
+    end else if (command == "mem_error_clear") begin
+      u_mem.clear_error_rules();
+    end else if (command == "mark") begin
+      void'($sscanf(line, "%s %s", command, name));
+      $fwrite(regs_fd, "%s_clock %h\n", name, clock_count);
+      $fwrite(regs_fd, "%s_beats %h\n", name, beats_seen);
+      $display("tb: mark %s at clock %0d, beat %0d", name, clock_count, beats_seen);
+    end else if (command == "wait_addr") begin
+      void'($sscanf(line, "%s %d %h %h %h %d", command, arg0, arg1, arg2, arg3, target));
+      addr_watch_direction = 32'(arg0);
+      addr_watch_id = AXI_ID_W'(arg1);
+      addr_watch_low = AXI_ADDR_W'(arg2);
+      addr_watch_high = AXI_ADDR_W'(arg3);
+      addr_watch_hit = 1'b0;
+      addr_watch_on = 1'b1;
+      start = clock_count;
+      while (!addr_watch_hit) begin
+        service_watch();
+        if (clock_count - start > target) begin
+          fail($sformatf("no burst of ID %0d in %h to %h after %0d clocks", arg1, arg2, arg3, target
+               ));
+          break;
+        end
+      end
+      addr_watch_on = 1'b0;
+      $display("tb: burst of ID %0d in %h to %h at clock %0d", arg1, arg2, arg3, clock_count);
+    end else if (command == "wait_phase") begin
+      void'($sscanf(line, "%s %d %d", command, arg0, arg1));
+      while (u_adc.busy && (beats_seen % arg0) != arg1) service_watch();
+      $display("tb: beat %0d reached, phase %0d of %0d", beats_seen, arg1, arg0);
+    end else if (command == "expect_irq_inst") begin
+      void'($sscanf(line, "%s %h %h", command, arg0, arg1));
+      repeat (2) @(posedge clk);
+      if ((irq_inst & NUM_INST'(arg0)) !== (NUM_INST'(arg1) & NUM_INST'(arg0))) begin
+        fail($sformatf(
+             "o_irq_inst is %b, expected %b under mask %b",
+             irq_inst,
+             NUM_INST'(arg1),
+             NUM_INST'(arg0)
+             ));
+      end else begin
+        $display("tb: o_irq_inst = %b as expected under mask %b", irq_inst, NUM_INST'(arg0));
+      end
+    end else if (command == "cand_watch") begin
+      void'($sscanf(line, "%s %h %d", command, arg0, target));
+      if (cand_fd == 0) cand_fd = $fopen({outdir, "/cand_log.txt"}, "w");
+      watch_mask = NUM_INST'(arg0);
+      start = clock_count;
+      while (clock_count - start < target) service_watch();
+      $display("tb: candidate watch of %0d clocks ended", target);
     end else if (command == "stats") begin
+      for (int r = 0; r < int'(u_mem.error_rules); r++) begin
+        $fwrite(regs_fd, "mem_rule%0d_hits %0d\n", r, u_mem.rule_hits(r));
+        $fwrite(regs_fd, "mem_rule%0d_first %0d\n", r, u_mem.rule_first_hit(r));
+      end
+      $fwrite(regs_fd, "mem_clock %0d\n", clock_count);
+      $fwrite(regs_fd, "mem_now %0d\n", u_mem.now);
       $fwrite(regs_fd, "mem_bytes_written %0d\n", u_mem.bytes_written);
       $fwrite(regs_fd, "mem_write_bursts %0d\n", u_mem.write_bursts);
       $fwrite(regs_fd, "mem_reads_peak %0d\n", u_mem.reads_peak);
@@ -491,6 +679,7 @@ module tb_top
     u_chan_sink.close_record();
     u_dump_sink.close_record();
     $fclose(regs_fd);
+    if (cand_fd != 0) $fclose(cand_fd);
 
     // Verdict from every checker
     if (script_errors == 0 && u_mem.error_count == 0 && u_axil.error_count == 0 &&
