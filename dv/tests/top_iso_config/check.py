@@ -87,8 +87,10 @@ def main():
                        [item.candidate for item in changed], [item.candidate for item in reference])
         period = iso.block_clocks(cfg)
         for k, (before, after) in enumerate(zip(reference, changed)):
-            late_a = before.rise_clock - iso.block_end_clock(before, cfg, start_a)
-            late_b = after.rise_clock - iso.block_end_clock(after, cfg, start_b)
+            late_a = before.rise_clock - iso.block_end_clock(
+                before, cfg, start_a, regs.get(f"{gen.PASSES[0]}_beats", 0))
+            late_b = after.rise_clock - iso.block_end_clock(
+                after, cfg, start_b, regs.get(f"{gen.PASSES[1]}_beats", 0))
             verdict.info(f"instance {index} candidate {k}: {late_a} clocks after its block end "
                          f"in the reference pass, {late_b} in the changed pass")
             verdict.check(abs(late_b - late_a) <= period,
@@ -113,8 +115,16 @@ def main():
         count = regs.get(f"{name}_change{number}_BLOCK_COUNT")
         verdict.info(f"change {number} ({change.what}) after the engine started block "
                      f"{change.block}, BLOCK_COUNT {count} once committed")
+    # The first stream's block after the one started before the restart commit needs the
+    # samples up to the restart boundary, so it may or may not be started before the restart
     restarted = gen.CHANGES[-1]
-    old_blocks = restarted.block + 1
+    old_blocks = regs.get(f"{name}_old_BLOCK_COUNT")
+    verdict.check(old_blocks in (restarted.block + 1, restarted.block + 2),
+                  f"instance {gen.CHANGED}: first stream searched {old_blocks} blocks, expected "
+                  f"{restarted.block + 1} or {restarted.block + 2}")
+    if old_blocks is None:
+        verdict.finish()
+        return
     cfgs = [gen.grid_before(block) for block in range(old_blocks)]
     items = in_pass(logged.get(gen.CHANGED, []), name)
     split = restart_clock + iso.block_clocks(restarted.cfg)

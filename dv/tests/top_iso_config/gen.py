@@ -12,10 +12,12 @@ import iso_stim as iso  # noqa: E402
 import search_stim as ss  # noqa: E402
 from search_stim import io, search  # noqa: E402
 
-FRAMES = 2700
+FRAMES = 2880
 SNR = 16.0
 CHANGED = 3
-WATCH_TAIL = 30000
+WATCH_TAIL = 15000
+FETCH_CLOCKS = 200000
+OLD_END_CLOCKS = 30000
 PASSES = ("reference", "changed")
 
 COMMON = dict(nsk=256, norm_log2=5, dump_thresh=0xFFFF, box_shift=0, time_tol=8, warmup=1)
@@ -33,11 +35,12 @@ class Change:
 
 
 # The DM grid first, then the boxcar and sifter settings, then integration and decimation,
-# which restart the stream
+# which restart the stream. The restarted grid has no delay, so that its second block is
+# ready after 512 samples rather than 768 and the test stays near 400,000 clocks.
 GRID = replace(FIRST, ndm=24, dm_step=320)
 RULES = replace(GRID, snr_thresh=0xFF00, box_shift=1, dm_tol=1, time_tol=4, block_quota=4)
-RESTART = replace(RULES, nt=2, nf=4, snr_thresh=6 << 8, box_shift=0, dm_tol=3, time_tol=8,
-                  block_quota=16)
+RESTART = replace(RULES, nt=2, nf=4, ndm=4, dm_step=0, snr_thresh=6 << 8, box_shift=0,
+                  dm_tol=3, time_tol=8, block_quota=16)
 CHANGES = [
     Change(1, GRID, "DM grid"),
     Change(3, RULES, "threshold, boxcar shift and sifter settings"),
@@ -62,7 +65,7 @@ def pulses(seed):
     """Pulses in blocks 1, 3 and 4 of the first stream and in the restarted stream."""
     shift = 2 * ((seed * 5) % 12)
     return [ss.Pulse(frame=frame + shift, delay=16.0, width=8, snr=SNR)
-            for frame in (400, 900, 1150, 1700, 2300)]
+            for frame in (400, 900, 1150, 1700, 2450, 2650)]
 
 
 def stimulus(seed):
@@ -83,12 +86,16 @@ def fetch_tile(change, previous):
 
 
 def grid_before(block):
-    """Configuration of the changed instance's block ``block`` in the changed pass."""
+    """Configuration of the changed instance's block ``block`` in the changed pass.
+
+    Integration and decimation stay those of the first stream, because they change only
+    with the restart.
+    """
     cfg = FIRST
     for change in CHANGES:
         if change.block < block:
             cfg = change.cfg
-    return cfg
+    return replace(cfg, nt=FIRST.nt, nf=FIRST.nf)
 
 
 def main():
@@ -108,12 +115,14 @@ def main():
             script.add("reset", 64)
         script.add("mark", name)
         script.add("mem_latency", 100, 100, 8)
+        script.add("axil_timing", 0, 100)
         iso.configure(script, instances(), config, table, irq_enable=iso.IRQ_CAND)
         script.add("cand_watch", "f", 0)
         script.add("adc", "beats.txt")
         for number, change in enumerate(CHANGES):
             low, high = fetch_tile(change, grid_before(change.block - 1))
-            script.add("wait_addr", iso.RULE_READ, iso.ID_FETCH, f"{low:x}", f"{high:x}", 40000)
+            script.add("wait_addr", iso.RULE_READ, iso.ID_FETCH, f"{low:x}", f"{high:x}",
+                       FETCH_CLOCKS)
             script.add("mark", f"{name}_change{number}")
             cfg = change.cfg if name == "changed" else FIRST
             inst = ss.Instance(cfg, ss.window_of(CHANGED))
@@ -122,6 +131,10 @@ def main():
                 script.write(ss.inst_reg(CHANGED, offset), value)
             ss.commit(script, CHANGED, ss.COMMIT_OK, ss.STATE_RUNNING)
             script.read(ss.inst_reg(CHANGED, ss.BLOCK_COUNT), f"{name}_change{number}_BLOCK_COUNT")
+
+        # Blocks of the first stream, counted once its last started job has ended
+        script.add("cand_watch", "f", OLD_END_CLOCKS)
+        script.read(ss.inst_reg(CHANGED, ss.BLOCK_COUNT), f"{name}_old_BLOCK_COUNT")
         script.add("wait_adc")
         script.add("cand_watch", "f", WATCH_TAIL)
         for index in range(4):

@@ -33,7 +33,10 @@ def main():
     # Flood instance
     flood = gen.instances(True)[gen.FLOOD].cfg
     quota = regs.get(f"flood{gen.FLOOD}_QUOTA_DROP_COUNT", 0)
-    queued = len(iso.parse_tagged(regs, f"flood{gen.FLOOD}_queue", gen.READS))
+    queued = regs.get(f"flood{gen.FLOOD}_CAND_LEVEL", 0)
+    heads = iso.parse_tagged(regs, f"flood{gen.FLOOD}_queue", gen.READS)
+    verdict.check(len(heads) == min(queued, gen.READS),
+                  f"flood instance: {len(heads)} candidates read of {queued} queued")
     blocks = regs.get(f"flood{gen.FLOOD}_BLOCK_COUNT", 0)
     live = max(blocks - flood.warmup, 1)
     rate = (quota + queued) / live / gen.FLOOD_QUOTA
@@ -73,7 +76,9 @@ def main():
                                               blocks=expected)
             ss.match_sets(verdict, f"instance {index} {name}", [item.candidate for item in items],
                           result.queued, threshold)
-            values = [item.rise_clock - iso.block_end_clock(item, cfg, start) for item in items]
+            first_beat = regs.get(f"{name}_beats", 0)
+            values = [item.rise_clock - iso.block_end_clock(item, cfg, start, first_beat)
+                      for item in items]
             latency[(index, name)] = values
             verdict.info(f"instance {index} {name}: latency in clocks from block end "
                          f"{values}")

@@ -227,11 +227,15 @@ def read_counters(script, index, prefix):
         script.read(ss.inst_reg(index, offset), f"{prefix}{index}_{name}")
 
 
-def block_end_clock(logged, cfg, start_frame):
-    """Clock at which the last sample of the candidate's block entered the design."""
+def block_end_clock(logged, cfg, start_frame, first_beat=0):
+    """Clock at which the last sample of the candidate's block entered the design.
+
+    The harness counts ADC beats over every playback, so ``first_beat`` is the count at which
+    the playback of this stream began.
+    """
     block = logged.candidate.sample // search.BLOCK
     last_frame = start_frame + (search.BLOCK * (block + 1)) * cfg.nt - 1
-    return logged.clock_of_beat(beat_of_frame_end(last_frame))
+    return logged.clock_of_beat(first_beat + beat_of_frame_end(last_frame))
 
 
 def block_clocks(cfg, m=ss.M):
