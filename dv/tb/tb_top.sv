@@ -293,6 +293,34 @@ module tb_top
     end
   end
 
+  // Groups of read bursts in one address range, a group starting after a quiet gap, so that
+  // the script can count the jobs of one instance by their window fetches
+  bit group_on;
+  logic [AXI_ID_W-1:0] group_id;
+  logic [AXI_ADDR_W-1:0] group_low;
+  logic [AXI_ADDR_W-1:0] group_high;
+  longint unsigned group_gap;
+  longint unsigned group_last;
+  int unsigned group_count;
+  int group_fd;
+  initial begin
+    group_fd = 0;
+    group_on = 1'b0;
+    group_count = 0;
+  end
+  always @(posedge clk) begin
+    if (group_on && arvalid && arready && arid == group_id && araddr >= group_low &&
+        araddr <= group_high) begin
+      if (group_fd != 0) $fwrite(group_fd, "%0d %h %0d\n", clock_count, araddr, arlen);
+      if (group_count == 0 || clock_count - group_last > group_gap) begin
+        group_count++;
+        $display("tb: read group %0d of ID %0d at clock %0d, address %h", group_count, group_id,
+                 clock_count, araddr);
+      end
+      group_last = clock_count;
+    end
+  end
+
   // Rising edges of the instance interrupts, kept until the script takes them
   logic [NUM_INST-1:0] irq_inst_r;
   bit irq_rise_pending[NUM_INST];
@@ -439,7 +467,8 @@ module tb_top
   // reset_access CLOCKS ADDR DATA, expect_irq LEVEL, stats. Isolation tests add:
   // mem_rule DIR ID LOW HIGH RESP SKIP COUNT (DIR 0 read, 1 write, 2 both, ID 16 any, COUNT 0
   // all), mem_error_clear, mark NAME, wait_addr DIR ID LOW HIGH CLOCKS, expect_irq_inst MASK
-  // VALUE, wait_phase PERIOD PHASE (wait for an ADC beat count equal to PHASE modulo PERIOD),
+  // VALUE, group_watch ID LOW HIGH GAP (count groups of read bursts separated by more than GAP
+  // clocks, and log the bursts into read_groups.txt), wait_groups COUNT CLOCKS, wait_phase PERIOD PHASE (wait for an ADC beat count equal to PHASE modulo PERIOD),
   // cand_watch MASK CLOCKS (log every candidate of the instances in MASK with the clock
   // of its interrupt rise into cand_log.txt, and keep doing so in wait_adc and wait_addr).
   task automatic run_line(input string line);
@@ -593,6 +622,26 @@ module tb_top
       end
       addr_watch_on = 1'b0;
       $display("tb: burst of ID %0d in %h to %h at clock %0d", arg1, arg2, arg3, clock_count);
+    end else if (command == "group_watch") begin
+      void'($sscanf(line, "%s %d %h %h %d", command, arg0, arg1, arg2, arg3));
+      group_id = AXI_ID_W'(arg0);
+      group_low = AXI_ADDR_W'(arg1);
+      group_high = AXI_ADDR_W'(arg2);
+      group_gap = arg3;
+      group_count = 0;
+      group_on = 1'b1;
+      if (group_fd == 0) group_fd = $fopen({outdir, "/read_groups.txt"}, "w");
+    end else if (command == "wait_groups") begin
+      void'($sscanf(line, "%s %d %d", command, arg0, target));
+      start = clock_count;
+      while (group_count < arg0) begin
+        service_watch();
+        if (clock_count - start > target) begin
+          fail($sformatf("%0d of %0d read groups after %0d clocks", group_count, arg0, target));
+          break;
+        end
+      end
+      $display("tb: read group %0d reached at clock %0d", arg0, clock_count);
     end else if (command == "wait_phase") begin
       void'($sscanf(line, "%s %d %d", command, arg0, arg1));
       while (u_adc.busy && (beats_seen % arg0) != arg1) service_watch();
@@ -680,6 +729,7 @@ module tb_top
     u_dump_sink.close_record();
     $fclose(regs_fd);
     if (cand_fd != 0) $fclose(cand_fd);
+    if (group_fd != 0) $fclose(group_fd);
 
     // Verdict from every checker
     if (script_errors == 0 && u_mem.error_count == 0 && u_axil.error_count == 0 &&

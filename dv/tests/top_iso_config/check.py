@@ -97,6 +97,18 @@ def main():
                           f"instance {index} candidate {k}: arrival moved by {late_b - late_a} "
                           f"clocks, at most one block period {period}")
 
+    # Only the last change restarts the stream, and a commit of unchanged values none
+    for name in gen.PASSES:
+        for number, change in enumerate(gen.CHANGES):
+            value = regs.get(f"{name}_change{number}_START_FRAME")
+            before = "the first commit" if number == 0 else f"change {number - 1}"
+            verdict.check(value == 0, f"{name} pass: START_FRAME {value} before change {number}, "
+                          f"the stream not restarted by {before}")
+        value = regs.get(f"{name}_old_START_FRAME")
+        if name == gen.PASSES[0]:
+            verdict.check(value == 0, f"{name} pass: START_FRAME {value} after the commits of "
+                          f"unchanged values")
+
     # Changed instance in the reference pass
     prefix = f"{gen.PASSES[0]}{gen.CHANGED}_"
     start = regs.get(prefix + "START_FRAME", 0)

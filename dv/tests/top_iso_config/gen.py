@@ -17,6 +17,7 @@ SNR = 16.0
 CHANGED = 3
 WATCH_TAIL = 15000
 FETCH_CLOCKS = 200000
+JOB_GAP = 4000
 OLD_END_CLOCKS = 30000
 PASSES = ("reference", "changed")
 
@@ -72,19 +73,6 @@ def stimulus(seed):
     return ss.channel_config(), ss.delay_table(), pulses(seed), FRAMES
 
 
-def fetch_tile(change, previous):
-    """First and last byte of a fetch that only the job of ``change.block`` makes.
-
-    The tile lies past the window of the block before, which the grid of that block bounds,
-    and it belongs to the first channel block of the changed instance.
-    """
-    block = change.block
-    tile = (search.BLOCK * block - 1 + search.delay_max(previous)) // search.TILE + 1
-    channels = previous.channels(ss.M)
-    low = ss.window_of(CHANGED) + search.TILE * channels * (tile % search.RING_TILES)
-    return low, low + search.BEAT_BYTES * 8 - 1
-
-
 def grid_before(block):
     """Configuration of the changed instance's block ``block`` in the changed pass.
 
@@ -118,12 +106,16 @@ def main():
         script.add("axil_timing", 0, 100)
         iso.configure(script, instances(), config, table, irq_enable=iso.IRQ_CAND)
         script.add("cand_watch", "f", 0)
+
+        # Count the changed instance's jobs by their window fetches, one group per block
+        base = ss.window_of(CHANGED)
+        script.add("group_watch", iso.ID_FETCH, f"{base:x}", f"{base + ss.WINDOW_SIZE - 1:x}",
+                   JOB_GAP)
         script.add("adc", "beats.txt")
         for number, change in enumerate(CHANGES):
-            low, high = fetch_tile(change, grid_before(change.block - 1))
-            script.add("wait_addr", iso.RULE_READ, iso.ID_FETCH, f"{low:x}", f"{high:x}",
-                       FETCH_CLOCKS)
+            script.add("wait_groups", change.block + 1, FETCH_CLOCKS)
             script.add("mark", f"{name}_change{number}")
+            script.read(ss.inst_reg(CHANGED, ss.START_FRAME), f"{name}_change{number}_START_FRAME")
             cfg = change.cfg if name == "changed" else FIRST
             inst = ss.Instance(cfg, ss.window_of(CHANGED))
             script.log(f"{name}: {change.what} after the engine started block {change.block}")
@@ -135,6 +127,7 @@ def main():
         # Blocks of the first stream, counted once its last started job has ended
         script.add("cand_watch", "f", OLD_END_CLOCKS)
         script.read(ss.inst_reg(CHANGED, ss.BLOCK_COUNT), f"{name}_old_BLOCK_COUNT")
+        script.read(ss.inst_reg(CHANGED, ss.START_FRAME), f"{name}_old_START_FRAME")
         script.add("wait_adc")
         script.add("cand_watch", "f", WATCH_TAIL)
         for index in range(4):

@@ -56,9 +56,10 @@ def main():
     for index, inst in enumerate(gen.instances()):
         cfg = inst.cfg
         prefix = f"inst{index}_"
+        what = "the job in progress dropped" if index == 0 else "no block of the old mode"
         verdict.check(regs.get(f"restart{index}_BLOCK_COUNT") == 0,
                       f"instance {index}: BLOCK_COUNT {regs.get(f'restart{index}_BLOCK_COUNT')} "
-                      f"at the restart, the job in progress dropped")
+                      f"at the restart, {what}")
         verdict.check(regs.get(f"restart{index}_CAND_LEVEL") == 0,
                       f"instance {index}: no candidate from the old mode")
         start = regs.get(prefix + "START_FRAME")

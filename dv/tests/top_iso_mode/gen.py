@@ -107,7 +107,8 @@ def main():
 
     # Commit in the middle of a hop row once instance 0's first job fetches
     base = ss.window_of(0)
-    script.add("wait_addr", iso.RULE_READ, iso.ID_FETCH, f"{base:x}", f"{base + 511:x}", 400000)
+    script.add("group_watch", iso.ID_FETCH, f"{base:x}", f"{base + ss.WINDOW_SIZE - 1:x}", 4000)
+    script.add("wait_groups", 1, 400000)
     script.add("mark", "fetch")
     script.add("wait_phase", channelizer.hop_beats(OLD_M), channelizer.hop_beats(OLD_M) // 2)
     script.add("mark", "commit")
