@@ -45,6 +45,14 @@ Design shortfalls
   instead of the planned one slot per clock, because each operation is a read,
   a modify and a write through one sequencer.
 
+* Every accepted commit of a running instance restarts its stream, even a
+  commit that changes no field marked restart or no field at all.
+  ``START_FRAME`` moves to the first frame after the commit, the window fetch
+  starts again at ring tile 0, and the blocks that the engine has not started
+  are lost. A change of the DM grid, the thresholds or the sifter settings
+  therefore does not take effect from the next block the engine starts, and
+  ``top_iso_config`` fails.
+
 Mutants
 -------
 
@@ -68,3 +76,23 @@ Verification
   release.
 * Timing has been estimated by synthesis for single units only, not measured
   after layout.
+* The fault isolation test ``top_iso_fault`` raises only error responses
+  (cause 2). No accepted configuration makes the design issue a burst outside
+  its window, and an overrun needs the window reads of a block held off for
+  about 16,384 instance samples, which is over a million clocks. Two
+  instances therefore fault a few thousand clocks apart in seed 5, but never
+  in one clock with different causes.
+* ``top_iso_mode`` runs about 590,000 clocks, beyond the 400,000 of the other
+  top-level tests. A block of an instance takes 262,144 clocks at M = 4,096,
+  a job must be in progress when the change lands, and the 24,576
+  coefficients of M = 4,096 are loaded before the stream starts.
+  ``top_iso_config`` runs about 420,000 clocks because it plays its stream
+  twice, once as the reference.
+* The isolation tests accept channel values within 2 LSB of the model, one
+  more than the channelizer tests, because their noise and pulses drive the
+  requantizer into its clamp, where the FFT's rounding, which is not
+  bit-exact, can move a value by 2.
+* The candidate arrival times of ``top_iso_flood`` and ``top_iso_config`` are
+  the clocks at which an instance interrupt rose. The first candidate of a
+  group is timed exactly, and the others that the harness takes with it get
+  the same clock.

@@ -250,7 +250,19 @@ Top-level tests
      - flood target
      - 1, 2
 
-``top_search_pins`` fails until pins and dumps are built.
+``top_search_pins`` fails until pins and dumps are built. ``top_iso_config``
+fails because every commit of a running instance restarts its stream (see the
+known issues).
+
+The isolation tests use these harness commands of ``dv/tb/tb_top.sv``. An
+error rule gives an error response to the bursts of one direction, one ID and
+one address range, after letting a number of them through, and counts the
+bursts it matched, so a rule with an OKAY response checks that no such burst
+was issued. A read group watch counts an instance's jobs by the groups of its
+window fetches. A candidate watch pops the candidates of chosen instances and
+logs each with the clock at which the instance interrupt rose and the ADC
+beat count of that clock, from which the check takes the latency from the end
+of the candidate's block.
 
 Other checks
 ------------
