@@ -37,14 +37,42 @@ def delays(inst, table):
     return (bottom[:, None] * fraction[None, :] + (1 << 23)) >> 24
 
 
-def dedispersed(ring, delay, block):
-    """S(d, t) for the 256 samples of a block, summed channel by channel."""
+def dedispersed(ring, delay, block, flags, nsk):
+    """S(d, t) for the 256 samples of a block, summed channel by channel.
+
+    A sample reads as 0 where its channel is flagged in its SK window of nsk
+    samples, the flags being kept for the last 64 windows.
+    """
     times = 256 * block + np.arange(256)
     total = np.zeros((delay.shape[0], 256), dtype=np.int64)
     for channel in range(ring.shape[0]):
         index = times[None, :] + delay[:, channel][:, None]
-        total += ring[channel][index % RING_SAMPLES]
+        kept = ~flags[(index // nsk) % flags.shape[0], channel]
+        total += ring[channel][index % RING_SAMPLES] * kept
     return total
+
+
+def charged_clocks(inst):
+    """Engine clocks that admission charges for one block of the instance."""
+    delay_max = -(-(inst["dm0"] + (inst["ndm"] - 1) * inst["step"]) // 256)
+    tiles = -(-(delay_max + 256) // 16) + 1
+    work = sum(max(128 * size, 9 * tiles) for size in job_sizes(inst["ndm"]))
+    return work * inst["channels"] / 32
+
+
+def check_rate(outdir, instances):
+    """Engine clocks per block from each instance's first grant, against its charge."""
+    failures = 0
+    for line in (outdir / "rate.txt").read_text().splitlines():
+        index, blocks, first, last = (int(value) for value in line.split())
+        clocks = (last - first) / blocks
+        charge = charged_clocks(instances[index])
+        print(f"check: instance {index}: {clocks:.1f} engine clocks per block over {blocks} "
+              f"blocks, {charge:.1f} charged")
+        if clocks > charge:
+            print(f"check: instance {index}: the engine takes longer than admission charges")
+            failures += 1
+    return failures
 
 
 def signed_sum(text):
@@ -118,6 +146,8 @@ def main():
             queue_drops[inst] = queue_drops.get(inst, 0) + 1
     grants = split_epochs((outdir / "grants.txt").read_text().splitlines(), "G", instances, {})
     failures = 0
+    if scenario.get("rate_check"):
+        failures += check_rate(outdir, instances)
 
     for index, inst in instances.items():
         ring = np.load(outdir / f"ring{index}.npy").astype(np.int64)
@@ -128,7 +158,17 @@ def main():
                   f"{inst['delay_exact']}")
             failures += 1
         jobs = expected_jobs(inst)
-        sums = {block: dedispersed(ring, delay, block) for block in range(inst["blocks"])}
+        flags = np.load(outdir / f"sk{index}.npy")
+        nsk = 256 << inst["sk_code"]
+        sums = {block: dedispersed(ring, delay, block, flags, nsk) for block in range(inst["blocks"])}
+        unflagged = np.zeros_like(flags)
+        zeroed = sum(int((sums[block] != dedispersed(ring, delay, block, unflagged, nsk)).sum())
+                     for block in range(min(inst["blocks"], 2)))
+        print(f"check: instance {index}: SK window {nsk}, {int(flags.sum())} window channels "
+              f"flagged, {zeroed} sums of the first blocks changed by the flags")
+        if flags.any() and zeroed == 0:
+            print(f"check: instance {index}: the flags change no sum, so the zeroing is not tested")
+            failures += 1
         inst_grants = grants.get(index, [[]])
         inst_drains = drains.get(index, [[]])
         print(f"check: instance {index}: {len(jobs)} jobs expected per stream, "
