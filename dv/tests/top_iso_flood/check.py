@@ -42,7 +42,7 @@ def main():
     rate = (quota + queued) / live / gen.FLOOD_QUOTA
     verdict.info(f"flood instance: {blocks} blocks, {queued} candidates queued, {quota} dropped "
                  f"by the quota, {rate:.0f} times its quota")
-    verdict.check(rate >= 90, f"flood instance driven at {rate:.0f} times its quota")
+    verdict.check(rate >= 100, f"flood instance driven at {rate:.0f} times its quota")
     verdict.check(queued <= gen.FLOOD_QUOTA * blocks,
                   f"flood instance queued {queued}, at most its quota per block")
     quiet = regs.get(f"quiet{gen.FLOOD}_QUOTA_DROP_COUNT")
