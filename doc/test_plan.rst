@@ -227,7 +227,8 @@ Top-level tests
      - Error responses on one instance's filterbank writes, record reads,
        record writes or window fetches in mid-stream, one kind per seed and
        two instances at once in seed 5. The faulted instance stops with
-       cause 2 and its own interrupt, its queue keeps the candidates of its
+       cause 2 and its own interrupt, makes no burst once its issued
+       transactions have completed, its queue keeps the candidates of its
        finished blocks, and after a clear and a commit its restarted stream
        matches the model. The other instances match the model over the whole
        stream, and the channel stream and the ring bytes match the model.
@@ -237,10 +238,11 @@ Top-level tests
      - One instance changes its DM grid, then its threshold, boxcar shift and
        sifter settings, then its integration and channel decimation, each
        commit landing right after the engine has started one of its blocks.
-       Each change must apply from the next block, and the restart from the
-       stream's next block boundary, against a per-block model. A reference
-       pass without the changes gives the other three instances' candidates,
-       which must be equal word for word and arrive within one block period.
+       Each change must apply from the next block, and only the last one
+       restarts the stream, at its next block boundary, against a per-block
+       model. A reference pass, whose commits repeat the active values, gives
+       the other three instances' candidates, which must be equal word for
+       word and arrive within one block period.
      - configuration isolation
      - 1, 2
    * - ``top_iso_mode``
@@ -252,7 +254,7 @@ Top-level tests
      - mode change corner case, restart at a mode change
      - 1, 2
    * - ``top_iso_flood``
-     - One instance at about 100 times its block quota of candidates while
+     - One instance at 100 times its block quota of candidates or more while
        three others search dispersed pulses, run once with and once without
        the flood. The others' candidate latency from the end of their block
        is printed for both runs, may grow by at most one block period, and

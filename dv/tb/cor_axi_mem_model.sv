@@ -12,7 +12,7 @@ module cor_axi_mem_model
     parameter int MAX_READS = 16,
     parameter int MAX_WRITES = 8,
     parameter int MAX_ERROR_RANGES = 8,
-    parameter int MAX_ERROR_RULES = 8,
+    parameter int MAX_ERROR_RULES = 16,
     parameter int SEED_SALT = 77
 ) (
     input logic clk,

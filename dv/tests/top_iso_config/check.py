@@ -158,8 +158,11 @@ def main():
                                    None if count is None else count - old_blocks, frames, cfg,
                                    start)
     verdict.info(f"instance {gen.CHANGED}: restarted at frame {start}, {blocks} blocks")
-    verdict.check(start > 256 * restarted.block, f"instance {gen.CHANGED}: F0 {start} after "
-                  f"the restart")
+    verdict.check(start > search.BLOCK * restarted.block, f"instance {gen.CHANGED}: F0 {start} "
+                  f"after the restart")
+    boundary = search.BLOCK * gen.FIRST.nt
+    verdict.check(start % boundary == 0, f"instance {gen.CHANGED}: restarted at frame {start}, "
+                  f"a block boundary of the first stream (a multiple of {boundary})")
     _, _, result, _ = ss.model_search(model, start, cfg, table, integer=True, blocks=blocks)
     verdict.check(len(result.queued) >= 1, "restarted stream has model candidates")
     ss.match_sets(verdict, f"instance {gen.CHANGED} restarted stream", new, result.queued,

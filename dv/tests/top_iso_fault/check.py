@@ -42,6 +42,16 @@ def main():
         hits = regs.get(f"mem_rule{rule}_hits")
         verdict.check(hits is not None and hits >= 1,
                       f"instance {fault.index}: {hits} error responses on its {fault.traffic}")
+    rule = len(gen.PLAN[seed])
+    for fault in gen.PLAN[seed]:
+        for direction, ident, _, _ in gen.quiet_rules(fault.index, insts[fault.index]):
+            hits = regs.get(f"mem_rule{rule}_hits")
+            verdict.check(hits == 0, f"instance {fault.index}: {hits} bursts of ID {ident} while "
+                          f"faulted")
+            rule += 1
+    hits = regs.get(f"mem_rule{rule}_hits")
+    verdict.check(hits is not None and hits >= 1, f"instance {gen.control(seed)}: {hits} "
+                  f"filterbank writes while running, in the same clocks")
     offset = regs.get("mem_clock", 0) - regs.get("mem_now", 0)
     for rule, fault in enumerate(gen.PLAN[seed]):
         first = regs.get(f"mem_rule{rule}_first", 0) + offset

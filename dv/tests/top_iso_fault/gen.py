@@ -12,12 +12,14 @@ import iso_stim as iso  # noqa: E402
 import search_stim as ss  # noqa: E402
 from search_stim import io, search  # noqa: E402
 
-FRAMES = 2600
+FRAMES = 2800
 FAULT_FRAME = 900
 SNR = 16.0
 FAULT_CLOCKS = 60000
-FINISH_CLOCKS = 20000
+FINISH_CLOCKS = 40000
 PRE_READS = 24
+IN_FLIGHT_CLOCKS = 400
+STOPPED_CLOCKS = 10000
 
 
 @dataclass
@@ -79,6 +81,22 @@ def rule_of(fault, inst):
     return iso.RULE_READ, iso.ID_FETCH, ring_low, ring_high
 
 
+def quiet_rules(index, inst):
+    """Rules that count every burst of an instance, one per client."""
+    base = inst.window_base
+    last = base + inst.window_size - 1
+    return [(iso.RULE_WRITE, 1 + index, base, last),
+            (iso.RULE_WRITE, iso.ID_RECORD_WRITE, base, last),
+            (iso.RULE_READ, iso.ID_FETCH, base, last),
+            (iso.RULE_READ, iso.ID_RECORD_READ, base, last)]
+
+
+def control(seed):
+    """First instance that the seed does not fault."""
+    faulted = {fault.index for fault in PLAN[seed]}
+    return min(index for index in range(4) if index not in faulted)
+
+
 def main():
     outdir, seed = sys.argv[1], int(sys.argv[2])
     insts, config, table, chosen, frames = stimulus(seed)
@@ -123,6 +141,18 @@ def main():
     script.add("expect_irq_inst", "f", f"{fault_mask:x}")
     script.add("mem_error_clear")
 
+    # Once its issued transactions have completed, a faulted instance makes no burst at all
+    script.add("wait_clocks", IN_FLIGHT_CLOCKS)
+    for fault in faults:
+        for direction, ident, low, high in quiet_rules(fault.index, insts[fault.index]):
+            script.add("mem_rule", direction, ident, f"{low:x}", f"{high:x}", 0, 0, 0)
+
+    # The same count on a running instance shows that the wait is long enough to see bursts
+    direction, ident, low, high = quiet_rules(control(seed), insts[control(seed)])[0]
+    script.add("mem_rule", direction, ident, f"{low:x}", f"{high:x}", 0, 0, 0)
+    script.add("wait_clocks", STOPPED_CLOCKS)
+    script.add("mem_error_clear")
+
     # Software restart: take the queue, clear the fault and commit again
     for fault in faults:
         index = fault.index
@@ -135,10 +165,6 @@ def main():
     script.add("expect_irq_inst", "f", "0")
 
     script.add("wait_adc")
-    for index, inst in enumerate(insts):
-        if index not in faulted:
-            low, _ = iso.block_range(frames, inst.cfg, 0)
-            script.poll(ss.inst_reg(index, ss.BLOCK_COUNT), low, 0xFFFFFFFF, 200000)
     script.add("wait_clocks", FINISH_CLOCKS)
     for index in range(len(insts)):
         ss.read_counters(script, index)
