@@ -91,9 +91,9 @@ Verification
   about 16,384 instance samples, which is over a million clocks. Two
   instances therefore fault a few thousand clocks apart in seed 5, but never
   in one clock with different causes.
-* ``top_iso_mode`` runs 570,000 to 610,000 clocks, beyond the 400,000 of the other
-  top-level tests. A block of an instance takes 262,144 clocks at M = 4,096,
-  a job must be in progress when the change lands, and the 24,576
+* ``top_iso_mode`` runs 570,000 to 610,000 clocks, beyond the 400,000 of the
+  other top-level tests. A block of an instance takes 262,144 clocks at
+  M = 4,096, a job must be in progress when the change lands, and the 24,576
   coefficients of M = 4,096 are loaded before the stream starts.
   ``top_iso_config`` runs about 420,000 clocks because it plays its stream
   twice, once as the reference.
