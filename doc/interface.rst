@@ -546,7 +546,10 @@ the stream running.
    cut are dropped once the last peak of the old stream has reached the
    sifter, and they are not counted.
 3. The new stream starts at frame F0, the first frame start that reaches the
-   detector after the restart. ``START_FRAME`` reads F0. Instance samples are
+   detector after the restart. ``START_FRAME`` reads F0. After a commit
+   restart, the frames that reach the detector while the old block's last
+   tile is written to the ring belong to neither stream, so F0 lies a few
+   frames past the old stream's block boundary. Instance samples are
    numbered t = 0, 1, 2 and so on from F0. At a mode change the detector
    restarts the stream by itself at the first frame of the new epoch, which
    is then F0.

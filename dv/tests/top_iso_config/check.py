@@ -13,6 +13,11 @@ import iso_stim as iso  # noqa: E402
 import search_stim as ss  # noqa: E402
 from search_stim import io, search  # noqa: E402
 
+# A frame takes M/4 clocks, and the last tile of a block reaches the ring well within
+# RESTART_CLOCKS at the test's memory latency
+FRAME_CLOCKS = ss.M // 4
+RESTART_CLOCKS = 1024
+
 
 def staged_search(model, start, cfgs, table):
     """Search one stream with a configuration per block.
@@ -160,9 +165,14 @@ def main():
     verdict.info(f"instance {gen.CHANGED}: restarted at frame {start}, {blocks} blocks")
     verdict.check(start > search.BLOCK * restarted.block, f"instance {gen.CHANGED}: F0 {start} "
                   f"after the restart")
+    # The restart follows the ring write of the old block's last tile, and F0 is the first
+    # frame start after it, so F0 lies a few frames past a block boundary of the old stream
     boundary = search.BLOCK * gen.FIRST.nt
-    verdict.check(start % boundary == 0, f"instance {gen.CHANGED}: restarted at frame {start}, "
-                  f"a block boundary of the first stream (a multiple of {boundary})")
+    late = start % boundary
+    limit = RESTART_CLOCKS // FRAME_CLOCKS + 1
+    verdict.check(late <= limit, f"instance {gen.CHANGED}: restarted at frame {start}, {late} "
+                  f"frames after a block boundary of the first stream (a multiple of {boundary}), "
+                  f"at most {limit} allowed")
     _, _, result, _ = ss.model_search(model, start, cfg, table, integer=True, blocks=blocks)
     verdict.check(len(result.queued) >= 1, "restarted stream has model candidates")
     ss.match_sets(verdict, f"instance {gen.CHANGED} restarted stream", new, result.queued,
