@@ -67,8 +67,9 @@ Unit tests
        every refusal reason with loads from the test's own formula, the
        fetch-bound refusal, window overlap at instance commit, ring enable and
        mode commit, the quota-cut refusal with pinned counts driven by the
-       test, accesses in the first clock after reset, back-to-back accesses,
-       random initial state.
+       test, trigger status, token level, dump and kurtosis flag counters and
+       the dump done interrupt driven by the test, accesses in the first clock
+       after reset, back-to-back accesses, random initial state.
      - review finding 6, second-review cases 2 and 3
      - 1 to 3
    * - ``regs_header``
@@ -113,6 +114,21 @@ Unit tests
 
 Top-level tests
 ---------------
+
+Every top-level test runs with the port checks of ``rtl/cor_top_checks.sv``,
+which ``cor_top`` instantiates outside synthesis. They check every handshake
+at the ports of the block. A valid stays high with a stable payload until
+ready on the memory channels, both streams and the control port. Every valid
+and ready output is low in reset and in the first clock after it. The n-th
+write data burst has the length of the n-th write address, and read data
+ends with last on the final beat of its burst. A write response or read
+data carries only an ID that has a write or read outstanding, counted per ID,
+and a write response comes only after the data of its burst. Bursts are
+INCR of full beats, stay inside a 4 KB page and carry the IDs of the memory
+port table, and the outstanding reads and writes stay within the caps of the
+port and of each client. The control port answers OKAY, once per accepted
+access and one access of each kind at a time. A dump packet carries one
+instance ID and full byte enables.
 
 .. list-table::
    :header-rows: 1

@@ -11,4 +11,5 @@ rtl/cor_fifo.sv
 -f rtl/cor_detect.f
 -f rtl/cor_dedisp.f
 -f rtl/cor_boxcar.f
+rtl/cor_top_checks.sv
 rtl/cor_top.sv
