@@ -11,7 +11,7 @@ LIST_DIR := $(BUILD)/lists
 
 include tools/tools.mk
 
-.PHONY: all lint elab test gen-check lists clean
+.PHONY: all lint elab synth test gen-check lists clean
 
 all: lint elab test
 
@@ -65,6 +65,10 @@ elab: lists
 	  $(ELAB) $$top $(LIST_DIR)/cor_top.f $(BUILD)/elab/$$top || status=1; \
 	done; \
 	exit $$status
+
+# Synthesize the whole design at full size and time it at the slow corner
+synth: lists
+	$(SYNTH) $(LIST_DIR)/cor_top.f syn/cor_top.sdc $(BUILD)/synth
 
 # Check that the committed FFT constant package matches its generator
 gen-check:

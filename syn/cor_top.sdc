@@ -10,9 +10,8 @@ set output_delay_min 20
 create_clock -name clk -period $clock_period [get_ports clk]
 set_clock_uncertainty 40 [get_clocks clk]
 
-# Data ports
+# Data ports and reset
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk]]
-set data_inputs [lsearch -inline -all -not -exact $data_inputs [get_ports rst_n]]
 set_input_delay -max $input_delay_max -clock clk $data_inputs
 set_input_delay -min $input_delay_min -clock clk $data_inputs
 set_output_delay -max $output_delay_max -clock clk [all_outputs]
@@ -20,6 +19,10 @@ set_output_delay -min $output_delay_min -clock clk [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2 [all_outputs]
 
-# The reset net has no buffer tree before placement, so its fanout would fail
-# setup by far. Its timing is taken from the routed design instead.
-set_false_path -from [get_ports rst_n]
+# Time the reset port from placement on only. Before placement its net has no
+# buffer tree, so its fanout would fail setup by far. The layout steps set
+# COR_RESET_TIMED, which drops this exception, so the routed design times the
+# reset port under the input delays above.
+if {![info exists ::env(COR_RESET_TIMED)]} {
+  set_false_path -from [get_ports rst_n]
+}
