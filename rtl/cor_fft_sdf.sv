@@ -152,17 +152,18 @@ module cor_fft_sdf
     assign feedback = delayed_r;
   end else begin : g_delay_ram
     logic [RAM_ADDR_W-1:0] write_addr_r;
-    logic [RAM_ADDR_W-1:0] read_addr;
+    logic [RAM_ADDR_W-1:0] read_addr_r;
 
     // Read two places ahead of the write pointer, which returns each word
-    // DELAY - 1 clocks after its write
-    assign read_addr = write_addr_r + RAM_ADDR_W'(2);
-
+    // DELAY - 1 clocks after its write. The read pointer is a register of its
+    // own, so the macros' read address pins see no adder.
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         write_addr_r <= '0;
+        read_addr_r  <= RAM_ADDR_W'(2);
       end else begin
         write_addr_r <= write_addr_r + 1'b1;
+        read_addr_r  <= read_addr_r + 1'b1;
       end
     end
 
@@ -175,9 +176,16 @@ module cor_fft_sdf
         .i_wr_addr(write_addr_r),
         .i_wr_data(stored_r),
         .i_rd_en(1'b1),
-        .i_rd_addr(read_addr),
+        .i_rd_addr(read_addr_r),
         .o_rd_data(feedback)
     );
+
+`ifndef SYNTHESIS
+    // The read pointer stays two places ahead of the write pointer
+    a_read_ahead :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        read_addr_r == write_addr_r + RAM_ADDR_W'(2));
+`endif
   end
 
   // Track the frame at the output
