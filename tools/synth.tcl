@@ -52,6 +52,5 @@ report_wns > $outdir/wns.txt
 report_tns > $outdir/tns.txt
 report_cell_usage > $outdir/cells.txt
 report_memories > $outdir/memories.txt
-report_checks -group_path_count 5000 -format end > $outdir/endpoints.txt
-report_checks -path_count 20 > $outdir/paths.txt
+report_checks -group_path_count 5000 > $outdir/paths.txt
 write_netlist $outdir/cor_top.v

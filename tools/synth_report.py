@@ -85,19 +85,25 @@ def parse_instances(path):
     return instances
 
 
-def parse_endpoints(text):
-    """Endpoints of report_checks, worst first, with their slack."""
-    endpoints = []
+def parse_paths(text):
+    """Paths of report_checks, worst first: endpoint, slack and the path's lines."""
+    paths = []
     for line in text.splitlines():
-        if not line.strip() or line.startswith("#"):
-            continue
-        match = re.match(r"Endpoint (\S+), slack (-?[\d.]+)", line)
-        if not match:
-            raise ReportError(f"endpoints.txt: cannot parse: {line[:120]}")
-        endpoints.append((match.group(1), float(match.group(2))))
-    if not endpoints:
-        raise ReportError("endpoints.txt: no endpoint")
-    return endpoints
+        if line.startswith("Endpoint "):
+            match = re.match(r"Endpoint (\S+), slack (-?[\d.]+)$", line)
+            if not match:
+                raise ReportError(f"paths.txt: cannot parse: {line[:120]}")
+            paths.append((match.group(1), float(match.group(2)), [line]))
+        elif line.strip() and not line.startswith("#"):
+            if not paths:
+                raise ReportError(f"paths.txt: a line before the first endpoint: {line[:120]}")
+            paths[-1][2].append(line)
+    if not paths:
+        raise ReportError("paths.txt: no path")
+    for endpoint, _, lines in paths:
+        if not any(re.match(r"\s*-?[\d.]+\s+slack", line) for line in lines):
+            raise ReportError(f"paths.txt: the path to {endpoint} has no slack line")
+    return paths
 
 
 def parse_estimate(log):
@@ -141,10 +147,7 @@ def main():
         estimate = parse_estimate(log)
         modules = parse_cells(read(folder, "cells.txt"))
         memories = read(folder, "memories.txt")
-        endpoints = parse_endpoints(read(folder, "endpoints.txt"))
-        paths = read(folder, "paths.txt")
-        if "slack" not in paths:
-            raise ReportError("paths.txt: no path with a slack")
+        paths = parse_paths(read(folder, "paths.txt"))
         estimate_paths = parse_estimate_paths(read(folder, "estimate.txt"))
         if not (folder / f"{TOP}.v").is_file():
             raise ReportError(f"{TOP}.v is missing")
@@ -161,13 +164,13 @@ def main():
     # Group the listed endpoints by unit instance
     worst = {}
     failing = defaultdict(int)
-    for pin, slack in endpoints:
+    for pin, slack, lines in paths:
         unit = unit_of(pin, instances)
         if unit not in worst or slack < worst[unit][1]:
-            worst[unit] = (pin, slack)
+            worst[unit] = (pin, slack, lines)
         if slack < 0:
             failing[unit] += 1
-    listed_all = endpoints[-1][1] >= 0
+    listed_all = paths[-1][1] >= 0
 
     # Memories that no wrapper maps to a macro and that exceed the macro threshold
     large = []
@@ -186,24 +189,25 @@ def main():
         "Slack and failing endpoints by unit are timed by ideal clock and fan-out wires, before buffering.",
         f"{'unit':34} {'module':24} {'area um2':>10} {'flops':>7} {'macros':>6} {'slack ps':>9} {'failing':>8}",
     ]
-    rows = sorted(instances.items(), key=lambda item: worst.get(item[0], ("", float("inf")))[1])
+    rows = sorted(instances.items(), key=lambda item: worst.get(item[0], ("", float("inf"), None))[1])
     for instance, module in rows:
         entry = modules[module]
-        slack = worst.get(instance, (None, None))[1]
+        slack = worst.get(instance, (None, None, None))[1]
         count = failing.get(instance, 0)
-        shown = f"{slack:9.1f}" if slack is not None else f"{'unlisted':>9}"
+        shown = f"{slack:9.1f}" if slack is not None else f"{'>' + format(paths[-1][1], '.1f'):>9}"
         more = "" if listed_all or count == 0 else "+"
         lines.append(f"{instance:34} {module:24} {entry['area']:10.1f} {entry['flops']:7d} {entry['macros']:6d} "
                      f"{shown} {str(count) + more:>8}")
     top = modules[TOP]
     lines.append(f"{TOP + ' glue':34} {TOP:24} {top['area']:10.1f} {top['flops']:7d} {top['macros']:6d}")
     lines.append("")
-    lines.append(f"{len(endpoints)} worst endpoints listed" +
+    lines.append(f"{len(paths)} worst endpoints listed" +
                  ("" if listed_all else ", a count with + has more failing endpoints past the list"))
-    lines.append("Worst endpoint of each unit, before buffering:")
+    lines.append("Worst path of each unit, before buffering:")
     for instance, _ in rows:
         if instance in worst and worst[instance][1] < 0:
-            lines.append(f"  {worst[instance][1]:9.1f}  {worst[instance][0]}")
+            lines.append("")
+            lines.extend(f"  {line}" for line in worst[instance][2])
     if large:
         lines.append("Memories built from registers over 4,096 bits:")
         lines.extend(f"  {entry}" for entry in large)
