@@ -19,8 +19,9 @@ Not built yet
 * Coverage run. It needs the units above to reach its cover points.
 * Layout, equivalence of the routed netlists and the gate-level test. They run
   for a release only.
-* Timing of the whole design after synthesis. Only units have been
-  synthesized so far.
+* The dump reader, token buckets and spectral kurtosis flags do not drive
+  the registers yet, so ``TRIG_STATUS``, ``TOKEN_LEVEL``, ``DUMP_COUNT`` and
+  ``SK_FLAG_COUNT`` read 0 and the dump done interrupt never rises.
 
 Design shortfalls
 -----------------
@@ -45,6 +46,30 @@ Design shortfalls
   instead of the planned one slot per clock, because each operation is a read,
   a modify and a write through one sequencer.
 
+Timing
+------
+
+``make synth`` meets the 2,222 ps clock at the slow corner only by the layout
+estimate of synthesis, with 14 ps to spare. Timed by ideal clock and fan-out
+wires before any buffering, the worst negative slack is -495.9 ps. Most of
+those paths end behind nets of high fan-out that layout buffers, and the rest
+are carry chains that synthesis built as ripple adders because the estimate
+met the clock. The worst of them by unit are the requantizer's output FIFO
+pointers, the sifter's cluster match, the normalizer's statistics rounding and
+the boxcar's variance square. Only a routed design can settle these figures.
+
+* The sifter's cluster array (14,272 bits) is inferred as a memory. Synthesis
+  builds it from registers, but the layout flow refuses a memory over 4,096
+  bits, so it has to become a register array or move behind a RAM wrapper.
+* The reset port is a false path before placement only. The layout steps must
+  set ``COR_RESET_TIMED`` in the environment, and no layout step exists yet.
+* The control port's ready outputs depend combinationally on the master's
+  response ready (``awready`` and ``wready`` on ``bready``, ``arready`` on
+  ``rready``), which keeps accesses back to back but leaves a path from input
+  to output port.
+* The memory manager gates its write valid with ``rst_n``, a path from the
+  reset port to an output port that is timed only after placement.
+
 Mutants
 -------
 
@@ -66,5 +91,11 @@ Verification
 * No line or branch coverage has been measured.
 * The simulator's random start state is a trial feature of its current
   release.
-* Timing has been estimated by synthesis for single units only, not measured
-  after layout.
+* Timing of the whole design has been estimated by synthesis
+  (``make synth``), not measured after layout.
+* The splits of the register block and of the boxcar core were checked by the
+  ``regs``, ``regs_header``, ``boxcar`` and top-level tests, not by an
+  equivalence proof.
+* No test exercises the port checks of the dump stream or those for write
+  data ahead of its address, because the dump reader is not built and the
+  memory manager sends write data only after its address.

@@ -70,8 +70,8 @@ mutation table in `dv/mutants/mutants.tsv`.
 
 ## Measured results
 
-Every figure below is printed by the check scripts of `make test`; the test
-that measures it is named in the table. The last full run passed every test
+Every figure below is printed by the check scripts of `make test` or by
+`make synth`; the test or target that measures it is named in the table. The last full run passed every test
 except the one listed in `dv/known_failures.txt`.
 
 | Target | Requirement | Measured | Test |
@@ -84,6 +84,13 @@ except the one listed in `dv/known_failures.txt`.
 | Output FIFO at M = 4,096 with single-clock stalls | no drop | no drop | `top_output_drops` |
 | Candidate queue flooded with 300 candidates | drops counted, nothing reordered | 256 kept, 44 counted | `top_search_queue` |
 | Mutants | every one killed, at most two waived | 28 of 30 killed, 2 waived as equivalent | `make mutants` |
+| Full-design synthesis at the slow corner | one 450 MHz clock (2,222 ps) | 896,334 cells, 168,804 registers, 2,354 macros, 818,205 um2 of which 686,653 in macros; worst slack +14 ps by the layout estimate, -495.9 ps before buffering (see `doc/known_issues.rst`) | `make synth` |
 
 `make lint` and `make elab` pass with no warning on the top level and on every
 unit.
+
+`make synth` synthesizes the whole design at full size with the ASAP7 macros
+behind the RAM wrappers and times it at the slow corner with the port delays
+of `syn/cor_top.sdc`. It writes a summary of area, flops, macros and worst
+paths by unit to `build/synth/summary.txt`. It is not part of `.ci/run`. The
+tools behind each step are listed in `tools/README.rst`.
