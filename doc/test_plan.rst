@@ -245,10 +245,34 @@ Target            Check                                                         
 ``make test``     every test above in both simulators                            built
 ``make mutants``  one-line faults from ``dv/mutants/mutants.tsv``, each caught   built
                   by its test or proved equivalent, at most two waived
+``make synth``    the whole design synthesized at full size and timed at the     built
+                  slow corner, outside CI
 coverage          90% of lines and branches, and every cover point below         not built yet
 ``make pnr``      routed netlists with no DRC violation or negative slack at     not built yet
                   both corners, equivalence to the RTL, gate-level smoke test
 ================  =============================================================  ==============
+
+Run time
+--------
+
+``.ci/run`` must finish within 30 minutes on 8 cores, where it runs 6 jobs,
+and stops at 120 minutes on machines of 2 cores. It prints its own run time,
+and the test runner prints the time of every build and run. From the times
+that the runner logged for these tests on a shared 8-core machine under heavy
+load, ``make test`` takes about 4,000 to 5,000 seconds of builds and runs:
+the Verilator build of the top testbench about 300 seconds, a top-level run
+10 to 100 seconds, a unit run a few seconds. That is about 11 to 14 minutes
+at 6 jobs and 34 to 42 minutes at 2 jobs. Five top-level tests
+(``top_cw_overflow``, ``top_gaps``, ``top_mode_change``,
+``top_output_drops``, ``top_search_queue``) had no logged run and count at 60
+to 120 seconds a run. The whole of ``.ci/run`` has not been timed in one run.
+
+A test can run on some simulators only, through the key ``sims=`` of its
+``test.cfg`` (for example ``sims=verilator``), which the runner announces at
+the start of each run. No test needs it at the figures above, so every test
+runs on both simulators. The first candidates, should the budget tighten, are
+the tests with the longest runs in Verilator, ``top_search_reset``
+and ``top_search_pulse``.
 
 Targets
 -------

@@ -51,6 +51,7 @@ class Test:
         self.cycles = int(self.keys.get("cycles", "1000000"))
         self.timeout = int(self.keys.get("timeout", str(DEFAULT_TIMEOUT)))
         self.plusargs = self.keys.get("plusargs", "")
+        self.sims = self.keys.get("sims", "").split() or None
         if self.top and not self.files:
             raise ValueError(f"{cfg_path}: top= needs files=")
         if not self.top and not self.check:
@@ -134,8 +135,9 @@ class Runner:
         self.results = []
         self.results_lock = threading.Lock()
         self.builds = {}
+        self.seconds = 0.0
 
-    def record(self, test, sim, seed, passed, detail, log_path):
+    def record(self, test, sim, seed, passed, detail, log_path, seconds=0.0):
         label = f"{test.name} [{sim} seed {seed}]"
         where = os.path.relpath(log_path, ROOT) if log_path else "-"
         if passed:
@@ -147,12 +149,13 @@ class Runner:
             detail = f"{detail}; listed: {self.known[test.name]}"
         else:
             state = "FAIL"
-        line = f"{state:<5} {label}"
+        line = f"{state:<5} {label} {seconds:.0f} s"
         if not passed:
             line += f": {detail} (log {where})"
         report(line)
         with self.results_lock:
             self.results.append((test.name, sim, seed, passed))
+            self.seconds += seconds
 
     def format_map(self, test, sim, seed, outdir, build_dir):
         values = {
@@ -187,12 +190,13 @@ class Runner:
         return code == 0, f"check exited {code}"
 
     def run_check_seed(self, test, seed):
+        start = time.monotonic()
         outdir = self.build_root / test.name / CHECK_ONLY / f"seed{seed}"
         outdir.mkdir(parents=True, exist_ok=True)
         ok, detail = self.generate(test, seed, outdir, outdir)
         if ok:
             ok, detail = self.check(test, seed, outdir, outdir)
-        self.record(test, CHECK_ONLY, seed, ok, detail, outdir / "check.log")
+        self.record(test, CHECK_ONLY, seed, ok, detail, outdir / "check.log", time.monotonic() - start)
 
     def build_dir(self, test, sim):
         """Tests with the same top and file list share one build per simulator."""
@@ -210,8 +214,13 @@ class Runner:
                 build_dir.mkdir(parents=True, exist_ok=True)
                 values = self.format_map(test, sim, 0, build_dir, build_dir)
                 report(f"build {test.top} [{sim}]")
+                start = time.monotonic()
                 code, _ = run_command(config["build"].format(**values), build_dir / "build.log",
                                       self.args.build_timeout)
+                seconds = time.monotonic() - start
+                report(f"built {test.top} [{sim}] in {seconds:.0f} s")
+                with self.results_lock:
+                    self.seconds += seconds
                 entry[1] = code
         code = entry[1]
         if code != 0:
@@ -221,6 +230,7 @@ class Runner:
         return True
 
     def run_seed(self, test, sim, seed):
+        start = time.monotonic()
         config = self.simulators[sim]
         build_dir = self.build_dir(test, sim) if config["build"] else self.build_root / test.name / sim
         outdir = self.build_root / test.name / sim / f"seed{seed}"
@@ -236,7 +246,7 @@ class Runner:
             ok, detail = self.check(test, seed, outdir, outdir)
             if not ok:
                 log_path = outdir / "check.log"
-        self.record(test, sim, seed, ok, detail, log_path)
+        self.record(test, sim, seed, ok, detail, log_path, time.monotonic() - start)
 
     @staticmethod
     def judge(config, code, text):
@@ -290,6 +300,12 @@ def main():
             if not (tests_dir / name / "test.cfg").is_file():
                 print(f"FAIL  {name}: no {args.tests_dir}/{name}/test.cfg")
                 errors += 1
+    for test in list(tests):
+        unknown = [sim for sim in test.sims or [] if sim not in simulators]
+        if unknown:
+            print(f"FAIL  {test.name}: sims= names unknown simulator {' '.join(unknown)}")
+            errors += 1
+            tests.remove(test)
     sims = list(simulators)
     if args.sim:
         unknown = [sim for sim in args.sim if sim not in simulators]
@@ -302,20 +318,28 @@ def main():
     if args.list:
         for test in tests:
             kind = "check only" if not test.top else f"top {test.top}"
-            print(f"{test.name}: {kind}, seeds {' '.join(map(str, test.seeds))}")
+            only = f", {' '.join(test.sims)} only" if test.top and test.sims else ""
+            print(f"{test.name}: {kind}, seeds {' '.join(map(str, test.seeds))}{only}")
         print(f"simulators: {' '.join(sims)}")
         return 0
 
-    # Run every test on every simulator and seed
+    # Run every test on every simulator and seed, or on those its sims= key names
     runner = Runner(args, simulators, known)
+    test_sims = {test.name: [sim for sim in sims if not test.sims or sim in test.sims] for test in tests}
     print(f"running {len(tests)} tests on {', '.join(sims)} with {args.jobs} jobs", flush=True)
+    for test in tests:
+        if test.top and test.sims and test_sims[test.name]:
+            print(f"note  {test.name} runs on {', '.join(test_sims[test.name])} only (sims= in its test.cfg)",
+                  flush=True)
+        elif test.top and test.sims:
+            print(f"note  {test.name} skipped, its sims= names none of the selected simulators", flush=True)
     start = time.monotonic()
     # Builds go first because they take longest, and each one releases its seeds
     with ThreadPoolExecutor(max_workers=max(args.jobs, 1)) as pool:
         pending = set()
         builds = {}
         for test in tests:
-            for sim in sims if test.top else []:
+            for sim in test_sims[test.name] if test.top else []:
                 if simulators[sim]["build"]:
                     future = pool.submit(runner.build, test, sim)
                     builds[future] = (test, sim)
@@ -324,7 +348,7 @@ def main():
             if not test.top:
                 pending.update(pool.submit(runner.run_check_seed, test, seed) for seed in test.seeds)
                 continue
-            for sim in sims:
+            for sim in test_sims[test.name]:
                 if not simulators[sim]["build"]:
                     pending.update(pool.submit(runner.run_seed, test, sim, seed) for seed in test.seeds)
         while pending:
@@ -348,7 +372,7 @@ def main():
     failing_names = {result[0] for result in failed_runs}
     fixed = sorted({result[0] for result in runner.results if result[0] in known and result[0] not in failing_names})
     elapsed = time.monotonic() - start
-    print(f"finished in {elapsed:.0f} s")
+    print(f"finished in {elapsed:.0f} s, {runner.seconds:.0f} s of builds and runs")
     for name in sorted({result[0] for result in known_runs}):
         print(f"known failure: {name}: {known[name]}")
     for name in fixed:
