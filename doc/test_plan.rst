@@ -258,21 +258,20 @@ Run time
 ``.ci/run`` must finish within 30 minutes on 8 cores, where it runs 6 jobs,
 and stops at 120 minutes on machines of 2 cores. It prints its own run time,
 and the test runner prints the time of every build and run. From the times
-that the runner logged for these tests on a shared 8-core machine under heavy
-load, ``make test`` takes about 4,000 to 5,000 seconds of builds and runs:
-the Verilator build of the top testbench about 300 seconds, a top-level run
-10 to 100 seconds, a unit run a few seconds. That is about 11 to 14 minutes
-at 6 jobs and 34 to 42 minutes at 2 jobs. Five top-level tests
-(``top_cw_overflow``, ``top_gaps``, ``top_mode_change``,
-``top_output_drops``, ``top_search_queue``) had no logged run and count at 60
-to 120 seconds a run. The whole of ``.ci/run`` has not been timed in one run.
+that the runner logged for every top-level test and most unit tests on a
+shared 8-core machine under heavy load, ``make test`` takes about 3,800
+seconds of builds and runs: the Verilator build of the top testbench about
+300 seconds, a top-level run 3 to 100 seconds, a unit run a few seconds.
+That is about 11 minutes at 6 jobs and 32 minutes at 2 jobs, ahead of lint,
+elaboration and the mutants. The whole of ``.ci/run`` has not been timed in
+one run.
 
 A test can run on some simulators only, through the key ``sims=`` of its
 ``test.cfg`` (for example ``sims=verilator``), which the runner announces at
 the start of each run. No test needs it at the figures above, so every test
 runs on both simulators. The first candidates, should the budget tighten, are
-the tests with the longest runs in Verilator, ``top_search_reset``
-and ``top_search_pulse``.
+the tests with the longest runs in Verilator, ``top_search_reset``,
+``top_output_drops`` and ``top_search_pulse``.
 
 Targets
 -------
