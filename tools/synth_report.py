@@ -9,6 +9,8 @@ from pathlib import Path
 TOP = "cor_top"
 FLOP = re.compile(r"(DFF|SDF|DHL|DLL)")
 MACRO = re.compile(r"fake(ram|regfile)")
+OTHER_LINE = re.compile(r"\s+\d+\s+-\s+\S+( bits)?$|\s*Chip area for (top )?module '.*': [\d.]+$|"
+                        r"\s*of which used for sequential elements: ")
 
 
 class ReportError(Exception):
@@ -51,13 +53,16 @@ def parse_cells(text):
         entry = {"area": None, "flops": 0, "macros": 0}
         for line in body.splitlines():
             fields = line.split()
-            if len(fields) == 3 and fields[2] == "cells":
+            if not fields or OTHER_LINE.match(line):
+                continue
+            if len(fields) != 3 or not re.fullmatch(r"\d+", fields[0]) or not re.fullmatch(r"[\d.]+", fields[1]):
+                raise ReportError(f"cells.txt: cannot parse: {line.strip()[:120]}")
+            if fields[2] == "cells":
                 entry["area"] = float(fields[1])
-            elif len(fields) == 3 and re.fullmatch(r"\d+", fields[0]) and re.fullmatch(r"[\d.]+", fields[1]):
-                if MACRO.match(fields[2]):
-                    entry["macros"] += int(fields[0])
-                elif FLOP.match(fields[2]):
-                    entry["flops"] += int(fields[0])
+            elif MACRO.match(fields[2]):
+                entry["macros"] += int(fields[0])
+            elif FLOP.match(fields[2]):
+                entry["flops"] += int(fields[0])
         if entry["area"] is None:
             raise ReportError(f"cells.txt: module {name} has no cell total")
         modules[name] = entry
