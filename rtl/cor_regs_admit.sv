@@ -42,6 +42,8 @@ module cor_regs_admit
 
   localparam int NEED_W = 28;
   localparam int END_W = AXI_ADDR_W + 1;
+  localparam int END_LOW_W = AXI_ADDR_W / 2;
+  localparam int END_HIGH_W = END_W - END_LOW_W;
   localparam int RING_SIZE_W = SEG_CNT_W + 32;
   localparam int RING_END_W = RING_SIZE_W + 1;
   localparam int QUOTA_SUM_W = SEG_CNT_W + 2;
@@ -164,6 +166,7 @@ module cor_regs_admit
   logic [JOBS_W-1:0] jobs_r;
   logic [NEED_W-1:0] need_r;
   logic [END_W-1:0] end_r;
+  logic [END_LOW_W:0] end_low_r;
   logic [QUOTA_SUM_W-1:0] quota_sum_r;
   logic [LOAD_SUM_W-1:0] others_load_r;
   logic [PART_W-1:0] high_r;
@@ -490,6 +493,8 @@ module cor_regs_admit
         sk_code_r <= i_inst_shadow[sel_r].sk_code;
         window_r <= i_inst_shadow[sel_r].window;
         quota_r <= i_inst_shadow[sel_r].pin_quota;
+        end_low_r <= (END_LOW_W + 1)'(i_inst_shadow[sel_r].window.base[END_LOW_W-1:0]) +
+            (END_LOW_W + 1)'(i_inst_shadow[sel_r].window.size[END_LOW_W-1:0]);
       end
       ST_I_PREP: begin
         range_bad_r <= (ndm_r == '0) || (ndm_r > NDM_W'(MAX_DM)) || (nt_r == '0) ||
@@ -501,7 +506,13 @@ module cor_regs_admit
         jobs_r <= JOBS_W'(((NDM_W + 1)'(ndm_r) + (NDM_W + 1)'(NUM_LANES - 1)) >> JOB_TRIALS_LOG2);
         nf_bad_r <= !nf_divides(i_chan_mode, nf_r);
         need_r <= window_need(inst_channels(i_chan_mode, nf_r), ndm_r);
-        end_r <= END_W'(window_r.base) + END_W'(window_r.size);
+        // Finish the window end from the low half added at capture, which
+        // keeps the 41-bit carry chain out of one clock
+        end_r <= {
+          END_HIGH_W'(window_r.base[AXI_ADDR_W-1:END_LOW_W]) +
+              END_HIGH_W'(window_r.size[AXI_ADDR_W-1:END_LOW_W]) + END_HIGH_W'(end_low_r[END_LOW_W]),
+          end_low_r[END_LOW_W-1:0]
+        };
         align_bad_r <= window_r.base[11:0] != '0;
       end
       ST_I_BOUNDS: begin
@@ -579,6 +590,11 @@ module cor_regs_admit
   assign o_load = result_load_r;
 
 `ifndef SYNTHESIS
+  // The window end added in two halves equals the whole sum
+  a_end_split :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_r == ST_I_BOUNDS |-> end_r == END_W'(window_r.base) + END_W'(window_r.size));
+
   // One result at a time
   a_one_result :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
