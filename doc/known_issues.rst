@@ -50,13 +50,16 @@ Timing
 ------
 
 ``make synth`` meets the 2,222 ps clock at the slow corner only by the layout
-estimate of synthesis, with 14 ps to spare. Timed by ideal clock and fan-out
-wires before any buffering, the worst negative slack is -495.9 ps. Most of
+estimate of synthesis, with 12 ps to spare. Timed by ideal clock and fan-out
+wires before any buffering, the worst negative slack is -530.5 ps. Most of
 those paths end behind nets of high fan-out that layout buffers, and the rest
 are carry chains that synthesis built as ripple adders because the estimate
 met the clock. The worst of them by unit are the requantizer's output FIFO
-pointers, the sifter's cluster match, the normalizer's statistics rounding and
-the boxcar's variance square. Only a routed design can settle these figures.
+pointers, the ring writer's burst address, the sifter's cluster match and the
+normalizer's statistics rounding. These figures move by some tens of
+picoseconds, and the count of failing endpoints by several times, from one
+run to the next after small changes of the text. Only a routed design can
+settle them.
 
 * The sifter's cluster array (14,272 bits) is inferred as a memory. Synthesis
   builds it from registers, but the layout flow refuses a memory over 4,096

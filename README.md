@@ -84,7 +84,7 @@ except the one listed in `dv/known_failures.txt`.
 | Output FIFO at M = 4,096 with single-clock stalls | no drop | no drop | `top_output_drops` |
 | Candidate queue flooded with 300 candidates | drops counted, nothing reordered | 256 kept, 44 counted | `top_search_queue` |
 | Mutants | every one killed, at most two waived | 28 of 30 killed, 2 waived as equivalent | `make mutants` |
-| Full-design synthesis at the slow corner | one 450 MHz clock (2,222 ps) | 896,334 cells, 168,804 registers, 2,354 macros, 818,205 um2 of which 686,653 in macros; worst slack +14 ps by the layout estimate, -495.9 ps before buffering (see `doc/known_issues.rst`) | `make synth` |
+| Full-design synthesis at the slow corner | one 450 MHz clock (2,222 ps) | 897,947 cells, 168,819 registers, 2,354 macros, 818,288 um2 of which 686,653 in macros; worst slack +12 ps by the layout estimate, -530.5 ps before buffering (see `doc/known_issues.rst`) | `make synth` |
 
 `make lint` and `make elab` pass with no warning on the top level and on every
 unit.
