@@ -89,8 +89,9 @@ Unit tests
        every refusal reason with loads from the test's own formula, the
        fetch-bound refusal, window overlap at instance commit, ring enable and
        mode commit, the quota-cut refusal with pinned counts driven by the
-       test, accesses in the first clock after reset, back-to-back accesses,
-       random initial state.
+       test, trigger status, token level, dump and kurtosis flag counters and
+       the dump done interrupt driven by the test, accesses in the first clock
+       after reset, back-to-back accesses, random initial state.
      - review finding 6, second-review cases 2 and 3
      - 1 to 3
    * - ``regs_header``
@@ -150,6 +151,21 @@ Unit tests
 
 Top-level tests
 ---------------
+
+Every top-level test runs with the port checks of ``rtl/cor_top_checks.sv``,
+which ``cor_top`` instantiates outside synthesis. They check every handshake
+at the ports of the block. A valid stays high with a stable payload until
+ready on the memory channels, both streams and the control port. Every valid
+and ready output is low in reset and in the first clock after it. The n-th
+write data burst has the length of the n-th write address, and read data
+ends with last on the final beat of its burst. A write response or read
+data carries only an ID that has a write or read outstanding, counted per ID,
+and a write response comes only after the data of its burst. Bursts are
+INCR of full beats, stay inside a 4 KB page and carry the IDs of the memory
+port table, and the outstanding reads and writes stay within the caps of the
+port and of each client. The control port answers OKAY, once per accepted
+access and one access of each kind at a time. A dump packet carries one
+instance ID and full byte enables.
 
 .. list-table::
    :header-rows: 1
@@ -347,10 +363,33 @@ Target            Check                                                         
 ``make test``     every test above in both simulators                            built
 ``make mutants``  one-line faults from ``dv/mutants/mutants.tsv``, each caught   built
                   by its test or proved equivalent, at most two waived
+``make synth``    the whole design synthesized at full size and timed at the     built
+                  slow corner, outside CI
 coverage          90% of lines and branches, and every cover point below         not built yet
 ``make pnr``      routed netlists with no DRC violation or negative slack at     not built yet
                   both corners, equivalence to the RTL, gate-level smoke test
 ================  =============================================================  ==============
+
+Run time
+--------
+
+``.ci/run`` must finish within 30 minutes on 8 cores, where it runs 6 jobs,
+and stops at 120 minutes on machines of 2 cores. It prints its own run time,
+and the test runner prints the time of every build and run. From the times
+that the runner logged for every top-level test and most unit tests on a
+shared 8-core machine under heavy load, ``make test`` takes about 3,800
+seconds of builds and runs: the Verilator build of the top testbench about
+300 seconds, a top-level run 3 to 100 seconds, a unit run a few seconds.
+That is about 11 minutes at 6 jobs and 32 minutes at 2 jobs, ahead of lint,
+elaboration and the mutants. The whole of ``.ci/run`` has not been timed in
+one run.
+
+A test can run on some simulators only, through the key ``sims=`` of its
+``test.cfg`` (for example ``sims=verilator``), which the runner announces at
+the start of each run. No test needs it at the figures above, so every test
+runs on both simulators. The first candidates, should the budget tighten, are
+the tests with the longest runs in Verilator, ``top_search_reset``,
+``top_output_drops`` and ``top_search_pulse``.
 
 Targets
 -------
