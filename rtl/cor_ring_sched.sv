@@ -93,7 +93,8 @@ module cor_ring_sched
   /* verilator lint_on UNUSEDSIGNAL */
   logic [SHIFTED_W-1:0] shifted_r;
 
-  // Choose an instance with a packet ready, in turn
+  // Choose an instance with a packet ready, in turn. A choice waits for room in the
+  // mover, so a turn is never decided more than one packet ahead of the one being sent.
   for (genvar inst = 0; inst < NUM_INST; inst++) begin : g_eligible
     logic [SEG_W-1:0] queued;
     assign queued = written_r[inst] - taken_r[inst];
@@ -105,7 +106,7 @@ module cor_ring_sched
     pick_inst = turn_r;
     for (int step = NUM_INST; step >= 1; step--) begin
       if (eligible[INST_W'(turn_r+INST_W'(step))]) begin
-        pick = (state_r == SCHED_PICK) && !i_stop && !i_push_valid;
+        pick = (state_r == SCHED_PICK) && !i_stop && !i_push_valid && i_cmd_ready;
         pick_inst = INST_W'(turn_r + INST_W'(step));
       end
     end
