@@ -39,6 +39,7 @@ module tb_ring_trig;
   logic trig_ready;
   cor_trig_t trig;
   logic [NUM_INST-1:0] refused_event;
+  logic [NUM_INST-1:0] trig_drop;
   cor_trig_refuse_e refuse_reason[NUM_INST];
   logic [NUM_INST-1:0] span_busy;
   logic [SEG_CNT_W-1:0] token_level[NUM_INST];
@@ -126,7 +127,7 @@ module tb_ring_trig;
       .i_trig_valid(trig_valid),
       .o_trig_ready(trig_ready),
       .i_trig(trig),
-      .i_trig_drop_event('0),
+      .i_trig_drop_event(trig_drop),
       .o_running(ring_running),
       .o_segment(ring_segment),
       .o_slot(ring_slot),
@@ -638,6 +639,7 @@ module tb_ring_trig;
     rst_n = 1'b0;
     trig_valid = 1'b0;
     trig = '0;
+    trig_drop = '0;
     req = '0;
     mode = MODE_256;
     ring_enable = 1'b0;
@@ -700,6 +702,21 @@ module tb_ring_trig;
     inst_cfg[2].dump_post <= 0;
     inst_cfg[2].token_depth <= 8;
     @(posedge clk);
+
+    // A request lost at the sifter's full trigger queue is refused in the next clock, so its
+    // count shows two clocks after the loss like every other counter event
+    for (int inst = 0; inst < NUM_INST; inst++) begin
+      @(negedge clk);
+      trig_drop[inst] = 1'b1;
+      @(negedge clk);
+      trig_drop[inst] = 1'b0;
+      if (!refused_event[inst] || refuse_reason[inst] != TRIG_FIFO_FULL) begin
+        fail($sformatf("instance %0d: trigger queue loss not refused in the next clock", inst));
+      end else begin
+        $display("tb: instance %0d trigger queue loss refused in the next clock", inst);
+      end
+      repeat (2) @(posedge clk);
+    end
 
     $display("tb: phase 3, a span older than the ring, then one that follows the writer");
     wait_frame(FRAMES_PER_SLOT * (NSEG + 3));
