@@ -74,7 +74,8 @@ class SearchConfig:
     """One instance's search configuration, in register units.
 
     The names follow cor_inst_cfg_t. Thresholds are u8.8 codes, DM0 and
-    DMSTEP are samples x 2^8, and nsk is the SK window in samples.
+    DMSTEP are samples x 2^8, nsk is the SK window in samples, and the SK
+    bounds are register codes with 12 fraction bits.
     norm_log2 is k_n. box_stat_log2 is the boxcar statistics time constant
     in blocks, which the specification leaves open.
     """
@@ -87,8 +88,8 @@ class SearchConfig:
     nsk: int = 256
     norm_log2: int = 8
     sk_enable: bool = False
-    sk_low: float = 0.0
-    sk_high: float = float("inf")
+    sk_low: int = 0
+    sk_high: int = 0xFFFF
     zero_dm: bool = False
     snr_thresh: int = 6 << SNR_FRAC_BITS
     dump_thresh: int = 0xFFFF
@@ -261,14 +262,56 @@ def normalize_int(samples, excise, norm_log2, state=None):
     return out, NormalizerState(mean, var, valid, state.count + count)
 
 
+def normalize_float(samples, excise, norm_log2, scale=NORM_SCALE, state=None):
+    """Normalizer formulas of the specification in floating point.
+
+    The statistics follow the integer pipeline step for step (seed from the
+    first live sample, no output while t < 2^k, while the channel is not
+    live or while the variance is 0), with exact real arithmetic in place
+    of the shifts, the table and the rounding to 8 bits.
+    """
+    samples = np.asarray(samples, dtype=np.float64)
+    count, channels = samples.shape
+    if state is None or state.valid is None:
+        state = NormalizerState(np.zeros(channels), np.zeros(channels), np.zeros(channels, dtype=bool), 0)
+    mean = np.array(state.mean, dtype=np.float64)
+    var = np.array(state.var, dtype=np.float64)
+    valid = np.array(state.valid, dtype=bool)
+    factor = 2.0 ** -norm_log2
+    out = np.zeros((count, channels), dtype=np.float64)
+    for row in range(count):
+        t = state.count + row
+        if excise[row]:
+            if t == 0:
+                valid[:] = False
+            continue
+        x = samples[row]
+        deviation = x - mean
+        live = valid if t != 0 else np.zeros(channels, dtype=bool)
+        root = np.sqrt(var)
+        emit = live & (root > 0) & (t >= 1 << norm_log2)
+        out[row] = np.divide(scale * deviation, root, out=np.zeros(channels), where=emit)
+        mean = np.where(live, mean + deviation * factor, x)
+        var = np.where(live, var + (deviation * deviation - var) * factor, 0.0)
+        valid[:] = True
+    return out, NormalizerState(mean, var, valid, state.count + count)
+
+
+def zero_dm_int(out, excise):
+    """Subtract the mean over the channels of each sample, rounded half away from zero, with sat8."""
+    channels = out.shape[1]
+    total = out.sum(axis=1, keepdims=True)
+    offset = np.sign(total) * ((2 * np.abs(total) + channels) // (2 * channels))
+    return np.where(np.asarray(excise)[:, None], 0, sat8(out - offset))
+
+
 def normalize(samples, excise, norm_log2, integer=True, zero_dm=False, scale=NORM_SCALE, state=None):
     """Normalized instance samples s_c(t).
 
-    The integer pipeline follows normalize_int(). The float reference
-    follows, for every channel and non-excised sample, mean += (I - mean)
-    2^-k and var += ((I - mean)^2 - var) 2^-k from 0, with the output
-    formed from the statistics before the update and 0 while the variance
-    is 0.
+    The integer pipeline follows normalize_int() and the float reference
+    normalize_float(), which evaluates the same formulas in floating point.
+    Zero-DM subtraction removes the mean over the channels of each sample,
+    rounded in the integer pipeline and exact in the float reference.
 
     Returns:
         (out, state): out is (T, C), int64 when integer, otherwise float
@@ -278,54 +321,12 @@ def normalize(samples, excise, norm_log2, integer=True, zero_dm=False, scale=NOR
     if integer:
         out, state = normalize_int(samples, excise, norm_log2, state=state)
         if zero_dm:
-            channels = out.shape[1]
-            total = out.sum(axis=1, keepdims=True)
-            out = np.where(excise[:, None], 0, sat8(out - (2 * total + channels) // (2 * channels)))
+            out = zero_dm_int(out, excise)
         return out, state
-    samples = np.asarray(samples, dtype=np.float64)
-    count, channels = samples.shape
-    if state is None:
-        state = NormalizerState(np.zeros(channels), np.zeros(channels))
-    mean = state.mean.copy()
-    var = state.var.copy()
-    factor = 2.0 ** -norm_log2
-    out = np.zeros((count, channels), dtype=np.float64)
-    for t in range(count):
-        if excise[t]:
-            continue
-        deviation = samples[t] - mean
-        root = np.sqrt(var)
-        value = np.divide(scale * deviation, root, out=np.zeros(channels), where=root > 0)
-        if zero_dm:
-            value = value - value.mean()
-        out[t] = value
-        mean = mean + deviation * factor
-        var = var + (deviation * deviation - var) * factor
-    return out, NormalizerState(mean, var)
-
-
-def sk_estimate(samples, nsk, shape):
-    """Generalized spectral kurtosis per channel and window.
-
-    Uses (N d + 1)/(N - 1) (N S2 / S1^2 - 1) over windows of N = nsk
-    samples aligned to t = 0, with d the gamma shape of one sample (2 N_f
-    N_t for Stokes I of complex Gaussian channels). Only whole windows
-    are returned, as a (windows, C) array.
-    """
-    samples = np.asarray(samples, dtype=np.float64)
-    windows = samples.shape[0] // nsk
-    block = samples[:windows * nsk].reshape(windows, nsk, -1)
-    s1 = block.sum(axis=1)
-    s2 = (block * block).sum(axis=1)
-    n = float(nsk)
-    ratio = np.divide(n * s2, s1 * s1, out=np.ones_like(s1), where=s1 > 0)
-    return (n * shape + 1) / (n - 1) * (ratio - 1)
-
-
-def sk_flags(samples, nsk, shape, low, high):
-    """SK flags per window and channel, set outside [low, high]."""
-    estimate = sk_estimate(samples, nsk, shape)
-    return (estimate < low) | (estimate > high)
+    out, state = normalize_float(samples, excise, norm_log2, scale=scale, state=state)
+    if zero_dm:
+        out = np.where(excise[:, None], 0.0, out - out.mean(axis=1, keepdims=True))
+    return out, state
 
 
 # Filterbank ring and records
@@ -640,8 +641,8 @@ def boxcar_block(series, block, cfg, state, integer=True):
     (m = S1, V = 256 S2 - S1^2), and every later block moves them by
     m += (S1 - m) >> k and V += (256 S2 - S1^2 - V) >> k with floor
     shifts and k = box_stat_log2. The S/N scaling is exact. The float
-    reference takes the block's own statistics for the first max(1,
-    warm-up) blocks and then moves them by 2^-k of the difference.
+    reference uses the same rule with exact arithmetic, so that both
+    pipelines measure a pulse against the same noise estimate.
     """
     series = np.asarray(series)
     ndm = series.shape[0]
@@ -690,7 +691,7 @@ def boxcar_block(series, block, cfg, state, integer=True):
     else:
         block_mean = series.mean(axis=1).astype(np.float64)
         block_var = series.astype(np.float64).var(axis=1)
-    if state.blocks == 0 or (not integer and state.blocks < cfg.warmup):
+    if state.blocks == 0:
         state.mean = block_mean
         state.var = block_var
     elif integer:

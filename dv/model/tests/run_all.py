@@ -17,6 +17,7 @@ TESTS = (
     "test_search",
     "test_search_sched",
     "test_search_pulse",
+    "test_kurtosis",
 )
 
 

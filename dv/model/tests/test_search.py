@@ -56,7 +56,8 @@ def direct_normalize(samples, excise, k, zero_dm):
             if excise[t]:
                 continue
             total = sum(int(v) for v in out[t])
-            offset = math.floor(total / channels + 0.5)
+            offset = math.floor(abs(total) / channels + 0.5)
+            offset = -offset if total < 0 else offset
             out[t] = [min(max(int(v) - offset, -128), 127) for v in out[t]]
     return out
 
@@ -193,13 +194,6 @@ def test_normalizer(checks, rng):
     first, state = search.normalize(samples[:100], excise[:100], 4)
     second, _ = search.normalize(samples[100:], excise[100:], 4, state=state)
     checks.check("normalizer state carries across calls", np.array_equal(whole, np.vstack([first, second])))
-
-    # Flag windows whose kurtosis departs from a gamma of the given shape
-    clean = rng.gamma(8.0, 1.0, size=(1024, 8))
-    clean[256:512, 3] = rng.choice([0.1, 40.0], size=256)
-    flags = search.sk_flags(clean, 256, 8.0, 0.7, 1.3)
-    checks.check("SK flags only the window with impulsive power", flags.shape == (4, 8) and flags[1, 3]
-                 and flags.sum() == 1, f"{np.argwhere(flags).tolist()}")
 
 
 def test_ring(checks, rng):

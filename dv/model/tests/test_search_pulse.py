@@ -11,6 +11,11 @@ from cor_model import search, search_pulse
 TARGET_SNR = 10.0
 MAX_LOSS = 0.05
 
+# Put the pulse late enough that the boxcar statistics have left the first
+# block behind. That block holds the normalizer's 2^k blank samples, so its
+# variance is low and it raises S/N by a factor that decays as (7/8)^blocks.
+LATE_BLOCK = 24
+
 
 def check_recovery(checks, label, pulse, found_float, found_int):
     end = pulse.sample + pulse.width - 1
@@ -53,12 +58,12 @@ def test_fft_level(checks):
 def test_detector_level(checks):
     M = 1024
     table = search.unit_table(M, f_top=1.0, f_bottom=0.6)
-    cfg = search.SearchConfig(ndm=70, dm0=0, dm_step=256, nf=4, nt=1, norm_log2=8, warmup=4)
+    cfg = search.SearchConfig(ndm=70, dm0=0, dm_step=2048, nf=4, nt=1, norm_log2=8, warmup=4)
     for seed in (5, 6):
         rng = np.random.default_rng(seed)
-        pulse = search_pulse.Pulse(dm=float(rng.uniform(5, 65)), sample=256 * 7 + int(rng.integers(0, 200)),
-                                   width=8, snr=TARGET_SNR)
-        count = 256 * 9 + search.delay_max(cfg) + 1
+        pulse = search_pulse.Pulse(dm=float(rng.uniform(5, 65)), sample=256 * LATE_BLOCK + int(rng.integers(0, 200)),
+                                   width=4, snr=TARGET_SNR)
+        count = 256 * (LATE_BLOCK + 2) + search.delay_max(cfg) + 1
         power = search_pulse.pulse_power(cfg, M, table, pulse, count, rng)
         excise = np.zeros(count, dtype=bool)
         excise[300:310] = True

@@ -159,8 +159,8 @@ def register_values(inst):
         (INTEG, cfg.nt | (cfg.nf << 16)),
         (NORM, cfg.norm_log2 | (nsk_code(cfg.nsk) << 4) | (int(cfg.sk_enable) << 8)
          | (int(cfg.zero_dm) << 9)),
-        (SK_LOW, 0),
-        (SK_HIGH, 0xFFFF),
+        (SK_LOW, cfg.sk_low),
+        (SK_HIGH, cfg.sk_high),
         (THRESH, cfg.snr_thresh | (cfg.dump_thresh << 16)),
         (BOXCAR, cfg.box_shift | (cfg.warmup << 8)),
         (SIFT, cfg.dm_tol | (cfg.time_tol << 8) | (cfg.width_tol << 16) | (cfg.block_quota << 24)),
