@@ -10,7 +10,7 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, "..", "..", "tb"))
 
 import cor_tb_io as io  # noqa: E402
-from cor_model import channelizer, search  # noqa: E402
+from cor_model import channelizer, kurtosis, search  # noqa: E402
 
 M = 256
 NOISE_RMS = 20.0
@@ -59,6 +59,7 @@ TRIG_REFUSED_COUNT = 0x8C
 BLOCK_COUNT = 0x90
 DUMP_COUNT = 0x94
 INST_IRQ_STATUS = 0xA0
+SK_FLAG_COUNT = 0xA8
 
 CMD_COMMIT = 1
 CMD_STOP = 2
@@ -276,8 +277,8 @@ def delay_table(m=M):
     return search.unit_table(m)
 
 
-def channel_config():
-    return io.channel_config(M)
+def channel_config(m=M):
+    return io.channel_config(m)
 
 
 def tone_amplitude(config, rho, sigma=NOISE_RMS):
@@ -329,25 +330,26 @@ def adc_stream(seed, config, table, pulses, frames, sigma=NOISE_RMS):
     numbered as the design numbers them, from the first invalid frame.
     """
     rng = np.random.default_rng(SEED_BASE + seed)
-    count = samples_for_frames(frames)
+    m = config.M
+    count = samples_for_frames(frames, m)
     count += (-count) % channelizer.BEAT_SAMPLES
-    hop = channelizer.hop(M)
-    centre = channelizer.TAPS * M // 2 - hop // 2
+    hop = channelizer.hop(m)
+    centre = channelizer.TAPS * m // 2 - hop // 2
     n = np.arange(count)
     streams = []
     for _ in range(2):
         value = rng.normal(0.0, sigma, count) + 1j * rng.normal(0.0, sigma, count)
         for pulse in pulses:
-            amplitude = tone_amplitude(config, pulse_rise(pulse), sigma)
+            amplitude = tone_amplitude(config, pulse_rise(pulse, m), sigma)
             onsets = pulse_onsets(pulse, table) - STARTUP_INVALID
-            phases = rng.uniform(0.0, 2.0 * np.pi, M)
-            for k in range(M):
+            phases = rng.uniform(0.0, 2.0 * np.pi, m)
+            for k in range(m):
                 first = max(int(onsets[k]) * hop + centre, 0)
                 last = min((int(onsets[k]) + pulse.width) * hop + centre, count)
                 if first >= last:
                     continue
                 span = n[first:last]
-                turns = 2.0 * np.pi * k * span / M + phases[k]
+                turns = 2.0 * np.pi * k * span / m + phases[k]
                 value[first:last] += amplitude * np.exp(1j * turns)
         real = np.clip(np.rint(value.real), -128, 127)
         imag = np.clip(np.rint(value.imag), -128, 127)
@@ -361,9 +363,16 @@ def stream_frames(blocks, nt, start_frame=0):
 
 
 def expected_blocks(total_frames, cfg, start_frame):
-    """Blocks an instance searches in a stream of total_frames frames from start_frame."""
+    """Blocks an instance searches in a stream of total_frames frames from start_frame.
+
+    With SK enabled a block also waits for the SK window of its last
+    sample to close, and the stream's last sample never closes a window.
+    """
     samples = (total_frames - start_frame) // cfg.nt
-    return max((samples - search.BLOCK - search.delay_max(cfg)) // search.BLOCK + 1, 0)
+    ready = samples
+    if cfg.sk_enable:
+        ready = (samples - 1) // cfg.nsk * cfg.nsk
+    return max((ready - search.BLOCK - search.delay_max(cfg)) // search.BLOCK + 1, 0)
 
 
 def pulse_trial(pulse, cfg):
@@ -391,7 +400,7 @@ def model_frames(seed, config, table, pulses, frames):
 def channel_values(frames, start_frame):
     """(F, 2, M) channel values and (F,) flags of the frames from start_frame on."""
     chosen = frames[start_frame:]
-    empty = np.zeros((2, M), dtype=np.complex128)
+    empty = np.zeros((2, chosen[0].M), dtype=np.complex128)
     chan = np.stack([empty if frame.chan18_double is None else frame.chan18_double
                      for frame in chosen])
     invalid = np.array([bool(frame.flags["invalid"]) or bool(frame.flags["gap"])
@@ -406,6 +415,18 @@ def model_excised(frames, start_frame, cfg):
     return int(invalid[:count * cfg.nt].reshape(count, cfg.nt).any(axis=1).sum())
 
 
+def sk_result(frames, start_frame, cfg):
+    """SK windows of an instance stream, over the samples the normalizer has processed.
+
+    The last sample of a stream waits for the next frame, so it is left out.
+    """
+    chan, invalid = channel_values(frames, start_frame)
+    samples, excise = search.integrate(search.stokes_i_int(chan), invalid, cfg.nf, cfg.nt)
+    processed = max(samples.shape[0] - 1, 0)
+    return kurtosis.sk_windows(samples[:processed], excise[:processed], cfg, cfg.sk_low, cfg.sk_high,
+                               enable=cfg.sk_enable)
+
+
 def model_search(frames, start_frame, cfg, table, integer, blocks=None):
     """Search one instance's stream in the model.
 
@@ -417,6 +438,10 @@ def model_search(frames, start_frame, cfg, table, integer, blocks=None):
     power = search.stokes_i_int(chan) if integer else search.stokes_i_scaled(chan)
     samples, excise = search.integrate(power, invalid, cfg.nf, cfg.nt)
     out, _ = search.normalize(samples, excise, cfg.norm_log2, integer=integer, zero_dm=cfg.zero_dm)
+    flagged = None
+    if cfg.sk_enable:
+        flags = sk_result(frames, start_frame, cfg).flags
+        flagged = kurtosis.flagged_samples(flags, cfg.nsk, out.shape[0])
     delay = search.delays(cfg, table)
     count = (out.shape[0] - int(delay.max())) // search.BLOCK
     if blocks is not None:
@@ -425,7 +450,7 @@ def model_search(frames, start_frame, cfg, table, integer, blocks=None):
     events = []
     rows = []
     for block in range(count):
-        series = search.dedisperse(out, delay, block)
+        series = search.dedisperse(out, delay, block, sk_zero=flagged)
         block_events, snr, place = search.boxcar_block(series, block, cfg, state, integer=integer)
         events.extend(block_events)
         rows.append((snr, place))
