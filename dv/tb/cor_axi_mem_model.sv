@@ -102,6 +102,7 @@ module cor_axi_mem_model
   // Statistics
   longint unsigned bytes_written;
   longint unsigned write_bursts;
+  longint unsigned bytes_read;
   longint unsigned read_bursts;
   int unsigned reads_outstanding;
   int unsigned writes_outstanding;
@@ -135,6 +136,7 @@ module cor_axi_mem_model
   initial begin
     bytes_written = 0;
     write_bursts = 0;
+    bytes_read = 0;
     read_bursts = 0;
     reads_peak = 0;
     writes_peak = 0;
@@ -460,6 +462,7 @@ module cor_axi_mem_model
       // Retire read beats
       if (o_rvalid && i_rready) begin
         o_rvalid <= 1'b0;
+        bytes_read += BEAT_BYTES;
         if (o_rlast) begin
           read_busy = 1'b0;
           reads_outstanding--;

@@ -167,7 +167,7 @@ def read_regs(outdir):
             if len(fields) != 2:
                 continue
             name, value = fields
-            values[name] = int(value, 16) if not name.startswith(("mem_", "chan_", "dump_")) \
+            values[name] = int(value, 16) if not name.startswith(("mem_", "chan_", "dump_", "clock_")) \
                 else int(value)
     return values
 

@@ -316,7 +316,7 @@ module tb_top
   // wait_frames N CLOCKS, chan_ready PERCENT PERIOD, chan_record FILE, chan_hold CLOCKS,
   // dump_ready PERCENT PERIOD, mem_latency READ WRITE JITTER, mem_backpressure READY VALID,
   // mem_error LOW HIGH RESP, dump BASE BYTES FILE, axil_timing DELAY READY, reset CLOCKS,
-  // reset_access CLOCKS ADDR DATA, expect_irq LEVEL, stats.
+  // reset_access CLOCKS ADDR DATA, expect_irq LEVEL, clock NAME, stats.
   task automatic run_line(input string line);
     string command;
     string name;
@@ -435,9 +435,15 @@ module tb_top
       end else begin
         $display("tb: o_irq_global = %0d as expected", arg0[0]);
       end
+    end else if (command == "clock") begin
+      void'($sscanf(line, "%s %s", command, name));
+      $fwrite(regs_fd, "clock_%s %0d\n", name, u_axil.edge_count);
+      $display("tb: clock %s = %0d", name, u_axil.edge_count);
     end else if (command == "stats") begin
       $fwrite(regs_fd, "mem_bytes_written %0d\n", u_mem.bytes_written);
       $fwrite(regs_fd, "mem_write_bursts %0d\n", u_mem.write_bursts);
+      $fwrite(regs_fd, "mem_bytes_read %0d\n", u_mem.bytes_read);
+      $fwrite(regs_fd, "mem_read_bursts %0d\n", u_mem.read_bursts);
       $fwrite(regs_fd, "mem_reads_peak %0d\n", u_mem.reads_peak);
       $fwrite(regs_fd, "mem_writes_peak %0d\n", u_mem.writes_peak);
       $fwrite(regs_fd, "chan_beats %0d\n", u_chan_sink.beats);
