@@ -45,6 +45,37 @@ Design shortfalls
   instead of the planned one slot per clock, because each operation is a read,
   a modify and a write through one sequencer.
 
+Search targets
+--------------
+
+* The recovery of dispersed pulses at S/N 10 within one DM trial is not met
+  for every pulse of ``top_search_pulse``. Of its 26 pulses, a 128-frame pulse
+  is found 7.2 trials from its trial position and a 2-frame pulse 2.4 trials,
+  and a 1-frame pulse reaches S/N 4.4 only and is not found. The
+  floating-point model of the same input gives the same trials and S/N, so the
+  integer pipeline is not the cause. At S/N 10 the S/N changes too little from
+  one trial to the next for noise not to move the best trial, most of all for
+  wide pulses, whose DM resolution is coarser than the largest DM step of 8
+  samples. The integer pipeline's S/N stays within 0.7% of the floating-point
+  model on all 26 pulses.
+* The boxcar statistics of a trial are seeded from the first block after a
+  start, which holds the normalizer's 2^k_n blank samples and the excised
+  start samples. That block's variance is low, so S/N reads high for the next
+  blocks, by a factor that decays by 7/8 per block. With k_n = 8 the first
+  block is blank, and pulses injected at S/N 10 in the eighth block read 13 to
+  14 in the model, so ``test_search_pulse`` places its pulses in block 24. A
+  warm-up count of blocks covers part of it, but the count is at most 15.
+* The boxcar S/N assumes white noise, while the 4/3-oversampled frames are
+  correlated, so noise reaches the threshold more often than Gaussian
+  statistics predict. ``top_search_pulse`` sees six noise candidates at S/N
+  6.2 to 6.5 with a threshold of 6 in the 26 blocks it searches for pulses,
+  each reproduced by the integer model.
+* A stream whose first sample is excised, which is every stream that starts at
+  a mode change, gives its first SK window a shift of 0. Channels whose power
+  is above 65,535 are then clipped throughout that window and flagged low when
+  ``SK_LOW`` is above 0. This follows the specification and is shown by the
+  model test ``test_kurtosis``.
+
 Mutants
 -------
 

@@ -34,10 +34,18 @@ Unit tests
      - 1 to 3
    * - ``model``
      - The model's own checks, among them the borrow-save quantization of
-       1.0017332478 to 1, 2^0 + 2^-9 and 2^0 + 2^-9 - 2^-12, and of 3.25, and
-       the scheduler simulation of ``dv/model/tests/test_search_sched.py``.
+       1.0017332478 to 1, 2^0 + 2^-9 and 2^0 + 2^-9 - 2^-12, and of 3.25, the
+       scheduler simulation of ``dv/model/tests/test_search_sched.py``, and
+       the SK flags, zero-DM rounding and engine zeroing of
+       ``dv/model/tests/test_kurtosis.py`` against plain-loop rules.
      - reference model, review finding 3
      - 1
+   * - ``sched_mix``
+     - The scheduler model over 4,000 random admitted mixes of one to four
+       instances at every channel count (fixed seeds), no overrun, the bounded
+       wait, and the longest wait from ready to finished, which it prints.
+     - ring slack, review finding 3
+     - 1 to 4
    * - ``fft``
      - Every size against numpy.fft scaled by 2^-S, error below the FFT's
        budget, order and frame tags, a full-scale tone clamped with the
@@ -173,9 +181,19 @@ Top-level tests
      - reset rules
      - 1, 2
    * - ``top_search_pulse``
-     - Dispersed pulses at S/N 10 through one instance, recovered DM and time,
-       and the S/N loss against the floating-point model.
+     - 26 dispersed pulses at S/N 10 of widths 1 to 128 frames over the DM
+       range, one per block after a warm-up of eight blocks. Each recovered DM
+       within one trial of the pulse's trial position, and its S/N within 5%
+       of the floating-point model either way, printing the worst of both.
+       Every candidate matches the integer model.
      - search target
+     - 1 to 4, 11, 12
+   * - ``top_search_sk``
+     - SK and zero-DM on at M = 768 (C = 384), a broadband burst that flags
+       every channel of one SK window, ``SK_FLAG_COUNT`` and every candidate
+       against the integer model, a pulse outside the burst found and one
+       inside the flagged window missed, which the model without SK finds.
+     - SK and zero-DM
      - 1, 2
    * - ``top_search_four``
      - Four instances at once, each with its own integration, DM grid and
@@ -188,6 +206,14 @@ Top-level tests
        the review's N_DM = 14 case at 97% load and N_DM = 1 at C = 16.
      - throughput target, review findings 3 and 4
      - 1, 2
+   * - ``top_search_rate_4096``
+     - Full input rate at M = 4,096 with four instances at 99.4% of the load
+       limit and the ring writer running, for six blocks of every instance.
+       No dropped frame or ring frame, no fault, every block searched at the
+       block rate. It prints the engine's busy fraction and the memory
+       traffic (bytes, bursts and peak outstanding transactions).
+     - throughput target
+     - 1
    * - ``top_search_admission``
      - Every refusal reason, commits in mid-traffic and window overlaps.
      - second-review cases 2 and 3
@@ -246,7 +272,8 @@ reconstruction at 40 dB SNR or better in band, M = 768 and       ``top_reconstru
 pulses at S/N 10 within one DM trial, S/N loss at most 5%        ``top_search_pulse``
 flooded instance: others' latency grows at most one block,       ``top_flood``, not built
 nothing lost
-full input rate at admitted load, ring writes on, zero drops     ``top_search_rate``
+full input rate at admitted load, ring writes on, zero drops     ``top_search_rate``,
+                                                                 ``top_search_rate_4096``
 ===============================================================  ======================
 
 Not built yet
@@ -261,15 +288,6 @@ These tests and proofs are planned and have no folder yet.
    * - Test
      - Checks
      - Covers
-   * - ``sched_mix``
-     - The three overrun mixes of the first review and random admitted mixes
-       run for many block periods with no overrun, and a saved-credit mix
-       that must not starve a fast instance.
-     - review finding 3, ring slack
-   * - ``sk``
-     - Spectral kurtosis flags and zero-DM subtraction in the normalizer, and
-       flagged samples read as 0 by the engine.
-     - SK and zero-DM
    * - ``ring_pins``
      - A trigger whose oldest slot is the writer's next segment, at every clock
        offset around the segment end, two instances on one segment, a span
