@@ -95,6 +95,13 @@ Verification
 * The first twelve rows of the mutation table were run once before the table
   was committed. Later rows were committed before their first run.
 * No line or branch coverage has been measured.
+* The ring slack figure of the scheduler (the longest wait of 18.5 block
+  periods) is measured in the scheduler model by ``sched_mix`` only. The
+  mixes that wait longest have slow instances with N_t of 16 or more, whose
+  first blocks are ready after more than 1.5 million clocks even at M = 256,
+  so no top-level run of about 500,000 clocks reaches them. Within 450,000
+  clocks at M = 256 the model finds no wait longer than 4.3 block periods, so
+  no top-level test of the worst case is built.
 * The simulator's random start state is a trial feature of its current
   release.
 * Timing has been estimated by synthesis for single units only, not measured

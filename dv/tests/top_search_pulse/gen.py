@@ -17,10 +17,10 @@ NDM = 24
 # Grid step (samples x 2^8) and pulse widths in frames of each seed, one
 # pulse a block after the warm-up. A search resolves the DM of a pulse only
 # when one trial moves the bottom of the band by more than the pulse lasts,
-# so each grid steps by twice the width where the specification's largest
-# step of 8 samples allows. Seeds 1 to 4 cover the widths 1 to 16, and seeds
-# 11 and 12 the widths 32 to 128, for which that step is finer than the DM
-# resolution of the pulse.
+# so each grid steps by twice the narrowest width of its seed, up to the
+# specification's largest step of 8 samples. Seeds 1 to 4 cover the widths 1
+# to 16, and seeds 11 and 12 the widths 32 to 128, which last longer than
+# that step.
 PLANS = {
     1: (512, (1, 1, 1, 1, 1)),
     2: (1024, (2, 2, 2, 2, 2)),

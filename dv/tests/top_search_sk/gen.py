@@ -20,8 +20,11 @@ SK_LOW = kurtosis.bound_code(0.5)
 SK_HIGH = kurtosis.bound_code(1.8)
 
 # Burst interference in window 4: every fourth group of four frames carries
-# six times the noise power, over the whole band, away from the window's edges
+# six times the noise power over the whole band. The bursts start after the
+# window's second pulse has passed the bottom of the band, so that the model
+# without SK still finds that pulse, and end before the window does.
 BURST_WINDOW = 4
+BURST_START = 96
 BURST_EDGE = 24
 BURST_FRAMES = 4
 BURST_GAIN = np.sqrt(5.0)
@@ -43,16 +46,16 @@ def pulses():
 
     Frames count from the first frame after the startup mode change, which
     is the stream's F0. The second pulse reaches the bottom of the band
-    before the window ends, so every sample of it is flagged.
+    before the bursts start, and every sample of it lies in the window.
     """
     return [
         ss.Pulse(frame=2 * search.BLOCK + 96, delay=53.6, width=4, snr=SNR),
-        ss.Pulse(frame=BURST_WINDOW * search.BLOCK + 60, delay=71.2, width=4, snr=SNR),
+        ss.Pulse(frame=BURST_WINDOW * search.BLOCK + 8, delay=71.2, width=4, snr=SNR),
     ]
 
 
 def burst_frames():
-    first = BURST_WINDOW * search.BLOCK + BURST_EDGE
+    first = BURST_WINDOW * search.BLOCK + BURST_START
     last = (BURST_WINDOW + 1) * search.BLOCK - BURST_EDGE
     return [frame for frame in range(first, last) if (frame // BURST_FRAMES) % 4 == 0]
 
