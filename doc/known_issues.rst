@@ -12,8 +12,9 @@ Not built yet
   writer and the sifter, which came first, so every trigger request is counted
   as refused, the first review's quota-cut sequence (finding 6) cannot be
   shown at the top level, and ``top_search_pins`` fails.
-* Spectral kurtosis and zero-DM subtraction. A bypassed stage stands in their
-  place, so the SK and zero-DM enable bits have no effect.
+* The engine's zeroing of SK-flagged samples. The normalizer flags windows
+  and counts them, but the engine still reads flagged samples, so a pulse in a
+  flagged window is found and ``top_search_sk`` fails.
 * Formal proofs. They need the pins and the trigger path that several of them
   prove.
 * Coverage run. It needs the units above to reach its cover points.

@@ -18,6 +18,10 @@ NSEG = 16
 WINDOW_STRIDE = 0x800_0000
 CHECKPOINTS = (0.3, 0.55, 0.8, 1.0)
 READ_CLOCKS = 400
+
+# Run at the memory latency for which the memory port section promises that
+# ring writes keep pace, with no jitter
+MEMORY_LATENCY = 100
 RING_START_CLOCKS = 3000
 
 
@@ -83,7 +87,7 @@ def main():
           f"{100.0 * total / search.ENGINE_LOAD:.1f}% of the engine)", flush=True)
 
     script = ss.channel_setup(config, table)
-    script.add("mem_latency", 100, 100, 8)
+    script.add("mem_latency", MEMORY_LATENCY, MEMORY_LATENCY, 0)
     script.add("chan_ready", 100, 0)
     script.log(f"voltage ring of {NSEG} segments")
     script.write(io.RING_BASE_LO, ss.RING_BASE & 0xFFFFFFFF)
@@ -100,6 +104,7 @@ def main():
         script.add("clock", f"point{point}")
         for index in range(len(insts)):
             script.read(ss.inst_reg(index, ss.BLOCK_COUNT), f"point{point}_inst{index}")
+        script.read(io.RING_DROP_COUNT, f"point{point}_RING_DROP_COUNT")
     script.add("wait_adc")
     for index, inst in enumerate(insts):
         blocks = ss.expected_blocks(frames, inst.cfg, 0)
