@@ -16,6 +16,10 @@ M = 768
 INDEX = 1
 BLOCKS = 6
 SNR = 12.0
+
+# Make the pulse in the flagged window strong enough that the search without
+# SK finds it on every seed
+HIDDEN_SNR = 18.0
 SK_LOW = kurtosis.bound_code(0.5)
 SK_HIGH = kurtosis.bound_code(1.8)
 
@@ -50,7 +54,7 @@ def pulses():
     """
     return [
         ss.Pulse(frame=2 * search.BLOCK + 96, delay=53.6, width=4, snr=SNR),
-        ss.Pulse(frame=BURST_WINDOW * search.BLOCK + 8, delay=71.2, width=4, snr=SNR),
+        ss.Pulse(frame=BURST_WINDOW * search.BLOCK + 8, delay=71.2, width=4, snr=HIDDEN_SNR),
     ]
 
 
