@@ -42,6 +42,15 @@ Design shortfalls
 * The FFT stores about 1.03 Mbit at M = 4,096 for both polarizations, against
   0.75 Mbit estimated when it was planned. No requirement sets this figure, so
   only the area estimate is exceeded.
+* The voltage ring drops frames at M = 4,096 when several instances write
+  their filterbanks. In ``top_search_rate_4096`` (four instances at 89.5% of
+  the engine, memory latency 100 clocks without jitter) ``RING_DROP_COUNT``
+  reaches 112 of 1,808 frames, at a steady rate over the run, although the
+  memory port section promises that ring writes keep pace at that latency. The
+  same input with the ring and instance 0 alone (C = 4,096, the largest
+  filterbank) drops none, and with instances 1 to 3 alone (C = 1,024, 512 and
+  256) it drops 19, so the loss grows with the number of filterbank writers,
+  not with their bytes. Writes peaked at the limit of 8 outstanding.
 * The pin walk as designed would run one segment table operation per 3 clocks
   instead of the planned one slot per clock, because each operation is a read,
   a modify and a write through one sequencer.
