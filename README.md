@@ -71,15 +71,16 @@ mutation table in `dv/mutants/mutants.tsv`.
 ## Measured results
 
 Every figure below is printed by the check scripts of `make test`; the test
-that measures it is named in the table. The last full run passed every test
-except the one listed in `dv/known_failures.txt`.
+that measures it is named in the table. The tests listed in
+`dv/known_failures.txt` fail, each for the reason given there.
 
 | Target | Requirement | Measured | Test |
 |---|---|---|---|
 | Channel output against the double-precision model | -60 dBc or better | worst frame -77.5, -74.5, -70.1, -71.4, -67.1, -68.5, -64.3 and -65.6 dBc at M = 256, 512, 768, 1,024, 1,536, 2,048, 3,072 and 4,096 | `top_chan_accuracy` |
 | Reconstruction by a NumPy 4/3 synthesis bank from the 8-bit output | 40 dB in band | 42.1 to 42.2 dB at M = 768, 41.4 to 41.8 dB at M = 4,096 | `top_reconstruct` |
-| Dispersed pulses at S/N 10 | within one DM trial, S/N loss at most 5% | all four pulses within one trial, S/N 1.7% to 6.1% above the floating-point model | `top_search_pulse` |
+| Dispersed pulses at S/N 10 | within one DM trial, S/N loss at most 5% | 23 of 26 pulses of widths 1 to 128 frames within one trial of their trial position, worst 7.2 trials (a 128-frame pulse, the same in the floating-point model), S/N within 0.7% of the floating-point model either way | `top_search_pulse` |
 | Full input rate at admitted load with ring writes | zero dropped samples | no frame, ring or sample drop, 1,808 of 1,808 frames | `top_search_rate` |
+| Full input rate at M = 4,096, four instances at 99.4% of the load limit, ring writes on | zero dropped samples | 112 of 1,808 frames dropped from the ring, none at the output, every block searched, engine 90.3% busy | `top_search_rate_4096` |
 | Mode change 4,096 to 768 and back | exactly 12 invalid frames | 12, later frames match the model | `top_mode_change` |
 | Output FIFO at M = 4,096 with single-clock stalls | no drop | no drop | `top_output_drops` |
 | Candidate queue flooded with 300 candidates | drops counted, nothing reordered | 256 kept, 44 counted | `top_search_queue` |
