@@ -16,12 +16,12 @@ M = 768
 INDEX = 1
 BLOCKS = 6
 SNR = 12.0
+SK_LOW = kurtosis.bound_code(0.5)
+SK_HIGH = kurtosis.bound_code(1.8)
 
 # Make the pulse in the flagged window strong enough that the search without
 # SK finds it on every seed
 HIDDEN_SNR = 18.0
-SK_LOW = kurtosis.bound_code(0.5)
-SK_HIGH = kurtosis.bound_code(1.8)
 
 # Burst interference in window 4: every fourth group of four frames carries
 # six times the noise power over the whole band. The bursts start after the
