@@ -190,9 +190,11 @@ Top-level tests
      - 1 to 4, 11, 12
    * - ``top_search_sk``
      - SK and zero-DM on at M = 768 (C = 384), a broadband burst that flags
-       every channel of one SK window, ``SK_FLAG_COUNT`` and every candidate
-       against the integer model, a pulse outside the burst found and one
-       inside the flagged window missed, which the model without SK finds.
+       every channel of one SK window high and two steady tones that flag
+       their channels low in every window. ``SK_FLAG_COUNT`` and every
+       candidate against the integer model, a pulse outside the burst found
+       and one inside the flagged window missed, which the model without SK
+       finds.
      - SK and zero-DM
      - 1, 2
    * - ``top_search_four``

@@ -41,6 +41,9 @@ def main():
     verdict.check(flagged[gen.BURST_WINDOW] == cfg.channels(gen.M),
                   f"the burst flags every channel of window {gen.BURST_WINDOW} in the model "
                   f"({flagged[gen.BURST_WINDOW]})")
+    tones = [channel // cfg.nf for channel in gen.TONE_CHANNELS]
+    verdict.check(bool(sk.flags[:, tones].all()) and float(sk.estimate[:, tones].max()) < 0.5,
+                  f"the tones flag instance channels {tones} low in every window of the model")
 
     # Candidates against the integer model with SK and zero-DM
     _, _, result, _ = ss.model_search(model, start, cfg, table, integer=True, blocks=blocks)

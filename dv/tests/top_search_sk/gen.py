@@ -33,7 +33,13 @@ BURST_EDGE = 24
 BURST_FRAMES = 4
 BURST_GAIN = np.sqrt(5.0)
 
-# Required distance of every unflagged window's SK from a bound, relative
+# Steady tones in two channelizer channels for the whole stream, each with
+# 40 times the noise power of its channel, so that every window of the
+# instance channels they fall in tests low
+TONE_CHANNELS = (200, 603)
+TONE_RISE = 40.0
+
+# Required distance of every window's SK from a bound, relative
 MARGIN = 0.1
 
 
@@ -73,15 +79,19 @@ def stimulus():
 
 
 def model_frames(seed, config, table, chosen, frames):
-    """Channelizer frames and beats of noise, pulses and the burst."""
+    """Channelizer frames and beats of noise, pulses, tones and the burst."""
     x, y = ss.adc_stream(seed, config, table, chosen, frames)
     rng = np.random.default_rng(ss.SEED_BASE + 500 + seed)
     hop = channelizer.hop(M)
     centre = channelizer.TAPS * M // 2 - hop // 2
     sigma = ss.NOISE_RMS * BURST_GAIN
+    amplitude = ss.tone_amplitude(config, TONE_RISE)
+    n = np.arange(x.shape[0])
     streams = []
     for value in (x, y):
         value = value.astype(np.complex128)
+        for channel in TONE_CHANNELS:
+            value += amplitude * np.exp(2j * np.pi * channel * n / M + 1j * rng.uniform(0.0, 2.0 * np.pi))
         for frame in burst_frames():
             first = (frame - ss.STARTUP_INVALID) * hop + centre
             value[first:first + hop] += rng.normal(0.0, sigma, hop) + 1j * rng.normal(0.0, sigma, hop)
