@@ -821,10 +821,10 @@ time its tiles would be overwritten. Under this scheduler the longest time
 from ready to finished found for an admitted block is 18.5 of its block
 periods, so the ring keeps more than twice the slack that is used. The figure
 is measured by the ``sched_mix`` test, which runs the scheduler model over
-4,000 random admitted mixes of one to four instances at every channel count
-with loads of 60% to 90%. The longest waits come from a fast instance of one
-to three trials behind three instances whose jobs are the longest possible,
-and no mix overran its ring.
+4,000 random admitted mixes of one to four instances at every channel count,
+with loads of 60% to 100% of the admission limit. The longest waits come from
+a fast instance of one to three trials behind three instances whose jobs are
+the longest possible, and no mix overran its ring.
 
 Boxcar and threshold
 ~~~~~~~~~~~~~~~~~~~~
