@@ -244,9 +244,10 @@ Top-level tests
 
 ``top_search_pins`` fails until pins and dumps are built.
 
-``top_search_rate_4096`` is the longest test. It runs 1.97 million clocks,
-which took 6 minutes in the faster simulator, and its generator takes 3
-minutes to write the 1.85 million input beats. It is meant to run in one
+``top_search_rate_4096`` is the longest test. It runs 2.0 million clocks,
+which took 5.4 minutes in one simulator and 1.7 to 5.5 minutes in the other
+on a shared machine, and its generator takes 1 to 3 minutes to write the 1.85
+million input beats. It is meant to run in one
 simulator only, to keep ``make test`` near its time aim, while both
 simulators still run the same harness and design in ``top_search_rate``. Until
 the test runner can mark a test for one simulator, it runs in both.
