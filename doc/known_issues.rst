@@ -50,7 +50,9 @@ Design shortfalls
   same input with the ring and instance 0 alone (C = 4,096, the largest
   filterbank) drops none, and with instances 1 to 3 alone (C = 1,024, 512 and
   256) it drops 19, so the loss grows with the number of filterbank writers,
-  not with their bytes. Writes peaked at the limit of 8 outstanding.
+  not with their bytes. The ring's writes (ID 0) never had more than 4
+  outstanding, against their cap of 8, while the other writers reached their
+  shared cap of 6.
 * The pin walk as designed would run one segment table operation per 3 clocks
   instead of the planned one slot per clock, because each operation is a read,
   a modify and a write through one sequencer.

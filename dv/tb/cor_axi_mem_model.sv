@@ -110,6 +110,12 @@ module cor_axi_mem_model
   int unsigned writes_peak;
   int unsigned error_count;
 
+  // Write statistics by ID, and the peak of the writes of every ID but 0
+  longint unsigned write_bursts_of_id[2**ID_W];
+  int unsigned writes_of_id[2**ID_W];
+  int unsigned writes_peak_of_id[2**ID_W];
+  int unsigned writes_peak_except_id0;
+
   // Transaction queues
   request_t read_queue[$];
   request_t write_queue[$];
@@ -140,6 +146,12 @@ module cor_axi_mem_model
     read_bursts = 0;
     reads_peak = 0;
     writes_peak = 0;
+    writes_peak_except_id0 = 0;
+    foreach (writes_of_id[id]) begin
+      write_bursts_of_id[id] = 0;
+      writes_of_id[id] = 0;
+      writes_peak_of_id[id] = 0;
+    end
     error_count = 0;
     void'($value$plusargs("mem_read_latency=%d", read_latency));
     void'($value$plusargs("mem_write_latency=%d", write_latency));
@@ -352,6 +364,7 @@ module cor_axi_mem_model
       write_resp = RESP_OKAY;
       reads_outstanding = 0;
       writes_outstanding = 0;
+      foreach (writes_of_id[id]) writes_of_id[id] = 0;
       now = 0;
       o_awready <= 1'b0;
       o_wready <= 1'b0;
@@ -378,6 +391,14 @@ module cor_axi_mem_model
         write_queue.push_back(request);
         writes_outstanding++;
         if (writes_outstanding > writes_peak) writes_peak = writes_outstanding;
+        write_bursts_of_id[i_awid]++;
+        writes_of_id[i_awid]++;
+        if (writes_of_id[i_awid] > writes_peak_of_id[i_awid]) begin
+          writes_peak_of_id[i_awid] = writes_of_id[i_awid];
+        end
+        if (writes_outstanding - writes_of_id[0] > writes_peak_except_id0) begin
+          writes_peak_except_id0 = writes_outstanding - writes_of_id[0];
+        end
         if (writes_outstanding > MAX_WRITES) begin
           error_count++;
           $error("mem: %0d writes outstanding, limit %0d", writes_outstanding, MAX_WRITES);
@@ -430,6 +451,7 @@ module cor_axi_mem_model
           $error("mem: write response with no write outstanding");
         end else begin
           writes_outstanding--;
+          if (writes_of_id[o_bid] > 0) writes_of_id[o_bid]--;
         end
       end
       if (!o_bvalid || i_bready) begin

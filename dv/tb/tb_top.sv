@@ -446,6 +446,13 @@ module tb_top
       $fwrite(regs_fd, "mem_read_bursts %0d\n", u_mem.read_bursts);
       $fwrite(regs_fd, "mem_reads_peak %0d\n", u_mem.reads_peak);
       $fwrite(regs_fd, "mem_writes_peak %0d\n", u_mem.writes_peak);
+      $fwrite(regs_fd, "mem_writes_peak_except_id0 %0d\n", u_mem.writes_peak_except_id0);
+      foreach (u_mem.writes_peak_of_id[id]) begin
+        if (u_mem.write_bursts_of_id[id] != 0) begin
+          $fwrite(regs_fd, "mem_write_bursts_id%0d %0d\n", id, u_mem.write_bursts_of_id[id]);
+          $fwrite(regs_fd, "mem_writes_peak_id%0d %0d\n", id, u_mem.writes_peak_of_id[id]);
+        end
+      end
       $fwrite(regs_fd, "chan_beats %0d\n", u_chan_sink.beats);
       $fwrite(regs_fd, "chan_frames %0d\n", u_chan_sink.frames);
       $fwrite(regs_fd, "dump_beats %0d\n", u_dump_sink.beats);

@@ -96,6 +96,9 @@ def main():
     verdict.info(f"memory reads: {read} bytes in {regs.get('mem_read_bursts')} bursts, "
                  f"{read / search.BEAT_BYTES / clocks:.3f} beats a clock, peak "
                  f"{regs.get('mem_reads_peak')} outstanding")
+    verdict.info(f"ring writes (ID 0): {regs.get('mem_write_bursts_id0')} bursts, peak "
+                 f"{regs.get('mem_writes_peak_id0')} outstanding, other writes peak "
+                 f"{regs.get('mem_writes_peak_except_id0')} outstanding")
     verdict.check(regs.get("mem_writes_peak", 99) <= 8 and regs.get("mem_reads_peak", 99) <= 16,
                   "outstanding transactions within 8 writes and 16 reads")
     verdict.finish()
