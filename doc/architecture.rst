@@ -51,6 +51,26 @@ clock. Boxcar filters of widths 1 to 128 find peaks, the sifter clusters them
 into candidates, and candidates above a dump threshold pin ring segments that
 the dump reader then sends out.
 
+Each instance has its own normalizer, which takes up to 4 channels per clock
+and runs three pipelines side by side on the same beats. The statistics
+pipeline reads a channel group's mean and variance from a two-port RAM, forms
+the 8-bit samples and writes the state back 8 clocks later. The SK pipeline
+keeps each channel's shift and sums S1 and S2 over the current window in a
+second two-port RAM, and at the window's last sample it copies the final sums
+to a single-port close RAM. The window test then walks the closed channels,
+one every 9 clocks, through one pipelined 26 x 26 multiplier. Its 9 limb
+products per channel form n S2 - S1^2 and both sides of the two bound
+comparisons exactly, so the test needs no divider and no wide multiplier. A
+window of 4,096 channels is tested in about 37,000 clocks, well inside the
+262,144 clocks that the shortest window lasts at M = 4,096. The flags go into a
+flag memory of 64 windows in words of 64 channels, which the engine reads one
+word of 32 channels per clock through a lookup port with a latency of two
+clocks. While SK is enabled, the normalizer reports to the engine only samples
+whose windows have been tested. Zero-DM sums each sample over its channels as
+the row enters the corner turn, divides the sum by C with a shift and, for the
+radix-3 sizes, a multiply by 171 / 512 that is exact over the possible range,
+and subtracts the mean as the tile is read out.
+
 Units
 -----
 
@@ -131,6 +151,53 @@ filterbank ring holds 64 blocks, which gives every admitted instance enough
 slack to wait for the others' jobs. The sifter never stalls the engine,
 so an instance flooded with interference loses only its own candidates.
 
+Voltage ring and dumps
+----------------------
+
+The ring writer (``cor_ring_writer``) fills one physical segment per time slot
+and reserves its next segment one slot ahead, taking the next unpinned one
+from a two-level priority encoder (``cor_ring_pick``) over the pinned bitmap.
+A slot is finished once its close has reached the segment table and every
+burst admitted before the close has been answered by memory, so a dump never
+reads a segment ahead of its ring writes.
+
+The segment table sequencer (``cor_ring_seq``) is the single port of the
+1,024-entry table. It takes one operation per clock. Reservations and closes
+of the writer are writes and go first, dump entry reads come next, and pin
+reads of the walks take the remaining clocks. The pin bits of the four
+instances are kept in flops beside the table, so a pin needs one table read
+and no write. A pin is decided two clocks after its read, on the registered
+entry, against the writer's current and reserved segments. A reservation
+waits while a pin read of the same segment is still undecided, which takes at
+most three clocks, so whichever reached the table first is seen by the other
+and the writer's reservation is never held longer than that.
+
+The trigger unit (``cor_ring_trig``) computes a request's span and segment
+count in a ten-stage pipeline that takes one request per clock, then makes
+the checks in one stage and charges the token bucket. Each bucket keeps 28
+fraction bits, and the carry into the whole tokens is registered to keep the
+28-bit add in one clock. The walk (``cor_ring_walk``) reads one slot per clock
+from a slot table written at every close, holding each slot's segment and its
+first and last frames. Slots of the span go through a four-entry queue to the
+sequencer, and the walks of different instances take turns. The dump
+scheduler (``cor_ring_sched``) keeps each instance's pinned segments in slot
+order in a list memory, builds the header of the next packet from the
+segment's entry and hands the command to the dump mover.
+
+The dump mover (``cor_ring_dump``) sends one packet for each command of the
+ring control, which chooses the segment and builds the header. It reads the
+segment in bursts of up to 64 beats that end at 4 KB boundaries, keeps at most
+two reads outstanding, and issues a read only when its 128-beat buffer has room
+for the whole burst. It takes the next command while the current packet
+drains, and packets leave in command order. A beat whose read had an error
+response is sent as zero with ``tuser[2]`` set, and so is every beat of a
+refused read. The memory manager does not say which read a refusal belongs to,
+so a refusal that arrives while neither of two outstanding reads has returned a
+beat marks both reads that way. Because each read holds its slot until its last
+beat, two reads of 64 beats give at most 128 beats per memory latency plus 64
+clocks. The ``ring_dump`` test measures 0.75 beats per clock at 100 clocks of
+memory latency with ``tready`` held high.
+
 Modes and restarts
 ------------------
 
@@ -140,8 +207,13 @@ search instance restarts its stream. An instance's own configuration changes
 at its block boundaries without touching the other instances. At a restart
 the engine drops the instance's jobs that have not started to drain and marks
 the rows of a job already draining as stale, so the boxcar stage makes no peak
-and writes back no record from them. The restarted stream writes its ring only
-after the old stream's reads have completed. A fault in one instance stops
+and writes back no record from them. Rows that the boxcar stage took before
+the restart are still searched, and the sifter closes their blocks before it
+drops the clusters of the block that the restart cut. Each block is searched
+with the settings in force when the engine started it, which the boxcar stage
+and the sifter keep per instance for the blocks started ahead of them. The
+restarted stream writes its ring only after the old stream's reads have
+completed. A fault in one instance stops
 that instance only.
 
 The ports, registers, formulas and ordering rules are given in the interface
@@ -150,7 +222,5 @@ specification.
 This release
 ------------
 
-Triggers, pins, token buckets and the dump reader are not built, so every
-trigger request is refused and the dump stream stays idle. Spectral kurtosis
-and zero-DM subtraction are not built either, and the normalizer passes its
-samples on without them. The known issues list the remaining shortfalls.
+Every unit of the plan is built and connected in the top level. The known
+issues list the remaining shortfalls.

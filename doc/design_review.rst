@@ -62,12 +62,12 @@ fix that the design meets only in part is listed in the known issues.
        of nearly equal size, channel blocks are 32 channels fetched in 8-beat
        bursts, and the next job is chosen one channel block early so that its
        first window loads during the current job.
-     - Partly fixed. ``top_search_rate`` runs the review's N_DM = 14 case at
-       97% load and N_DM = 1 at C = 16, and ``dedisp`` seed 4 runs the
-       fetch-heavy case (N_DM = 1, a delay of 4,095, C = 16). That case takes
-       1,381 engine clocks per block against 1,228 charged by admission,
-       because a new job waits one memory latency for the previous job's reads
-       (known issue).
+     - Fixed for C of 16 and 32. ``top_search_rate`` runs the review's
+       N_DM = 14 case at 97% load and N_DM = 1 at C = 16, and ``dedisp``
+       seeds 4 and 13 check the fetch-heavy case (N_DM = 1, a delay of
+       4,095, C = 16) at 1,063 and 1,028 engine clocks per block against
+       1,228 charged by admission. ``dedisp`` seed 19 shows a fetch-bound
+       job of 128 channels 0.6% over its charge (known issue).
    * - 5
      - The pin walk read segment P's sequence number, the writer chose P as its
        next segment in the following clock from a bitmap where P was still
@@ -77,8 +77,14 @@ fix that the design meets only in part is listed in the known issues.
      - The writer reserves its next segment one slot ahead, the reservation and
        every pin pass through one read-modify-write sequencer, and a reserved
        or current segment counts as overwritten for pinning.
-     - Not built yet. Pins are planned with ``ring_pins`` and
-       ``formal_pins``.
+     - ``ring_trig`` triggers on the slot that the next reservation takes at
+       each clock offset from 40 before to 4 after the segment end, sees both
+       outcomes and checks every dumped byte. The sequencer and the writer
+       assert that no pin lands on the current or reserved segment and that
+       no pinned segment is written. At the top level ``top_dump_edges``
+       reaches the writer's next segment at three segment phases and checks
+       the first pinned slot against the writer's position and every dumped
+       byte. ``formal_pins`` is not built yet.
    * - 6
      - With 16 segments and quotas 7, 0 and 7, instance C pinned 7, then C's
        quota was cut to 0 and B's raised to 7, both accepted. A pinned 7 and B
@@ -87,8 +93,9 @@ fix that the design meets only in part is listed in the known issues.
      - In the quota sum each instance counts the larger of its quota and the
        segments it holds pinned now.
      - ``regs`` refuses the second commit with the pinned counts driven by
-       the test. The sequence cannot be shown at the top level until pins
-       are built (``top_pins``).
+       the test, and ``top_search_pins`` and ``top_dump_span`` refuse it at
+       the top level while real spans are pinned and accept it once they have
+       been dumped.
    * - 7
      - At M = 256 a count jump at the 10th beat of a hop put samples from both
        sides into 16 frames, and only 15 were flagged.
@@ -120,8 +127,9 @@ fix that the design meets only in part is listed in the known issues.
        and a bound on its fetch clocks, so a fetch-bound configuration that
        does not fit is refused with ``COMMIT_LOAD``.
      - ``regs`` (loads and refusals against the test's own formula) and
-       ``top_search_admission``. The engine exceeds the charge in the
-       fetch-heavy case of row 4.
+       ``top_search_admission``. The engine meets the charge in the
+       fetch-heavy case of row 4 and exceeds it by 0.6% for a fetch-bound job
+       of 128 channels (known issue).
    * - 10
      - Windows were checked only against their own bounds, so two instance
        windows, or an instance window and the ring window, could overlap, and
@@ -150,8 +158,10 @@ fix that the design meets only in part is listed in the known issues.
      - first_frame is the first frame that starts in the segment, and
        frame_offset and valid_bytes come from the segment table into the
        header. A segment closed early sends only its valid bytes.
-     - Not built yet. The dump reader is planned with ``ring_dump`` and
-       ``top_trigger_wrap``.
+     - ``top_dump_edges`` checks the header and data of a segment closed
+       early by a mode change and of M = 768 segments that start inside a
+       frame against the model, and ``top_dump_span`` those of a span that
+       wraps the ring end.
    * - 13
      - A job in progress at an instance restart kept reading the ring that the
        restarted stream was writing, and its peaks, triggers and record

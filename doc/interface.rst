@@ -295,9 +295,11 @@ accepted enable clears ``RING_STATUS[1]``, the segment table and every pin, and
 numbers slots from 0 again. Writing 1 while the ring runs has no effect.
 
 Writing 0 stops the ring. The writer completes the frame in progress and its
-bursts, the dump reader completes the packet in progress, every pinned span is
-released without being dumped further, and ``RING_STATUS[0]`` stays 1 until
-the writer's buffer is empty and no ring write is outstanding. A window
+bursts, the dump reader completes the packets in progress (see Pins), every pinned
+span is released without being dumped further, and ``RING_STATUS[0]`` stays 1
+until the writer's buffer is empty, no ring write is outstanding and those
+packets have been sent. The ring window stays open for these accesses until
+``RING_STATUS[0]`` falls. A window
 violation (a refused ring write) or an error response on a ring write or a
 dump read is a ring fault. It sets
 ``RING_STATUS[2]`` and the ring fault interrupt, and stops the ring like a
@@ -507,13 +509,13 @@ sifter tolerances and block quota               starts
 pin quota, token bucket, dump span              at once
 ==============================================  ================================
 
-Every job of one block uses one configuration. A block that the engine has
-started before the commit finishes with the configuration it started with.
-The boxcar stage takes its fields and the DM grid at the block's first drained
-row, and the sifter takes its fields and the dump threshold at the block's
-first event. A commit that lands between the engine's start of a block and its
-first drained row therefore applies to that block already (see the known
-issues).
+Every job of one block uses one configuration. The engine starts a block when
+it grants the block's first job. The boxcar stage and the sifter take the DM
+grid, the thresholds, the boxcar shift, the warm-up count, the tolerances and
+the block quota in force in the clock after that grant, and search the whole
+block with them, however late its rows are drained. A block that the engine
+has started before the commit therefore finishes with the configuration it
+started with.
 
 Restart
 ~~~~~~~
@@ -521,27 +523,39 @@ Restart
 An instance's stream restarts when it starts from idle, when an accepted
 commit changes a field marked restart above, and at every channelizer mode
 change. A commit restart happens at the stream's next block boundary, after
-the last sample of the block in progress has been written to the ring. A mode
-change restarts the stream at the mode change, and the old stream ends with
-the last old-mode frame.
+the last sample of the block in progress has been written to the ring. Until
+then the old stream keeps its N_t, N_f, N_sk code and window, while the other
+fields of the commit take effect as listed above. A stop, a fault or a mode
+change before that boundary ends the wait, and the new values apply at once.
+A mode change restarts the stream at the mode change, and the old stream ends
+with the last old-mode frame. A commit that changes no restart field leaves
+the stream running.
 
 1. Blocks of the old stream that the engine has not started are dropped, and
    so are its jobs whose drain to the boxcar stage has not started. A job that
    is still fetching issues no further reads, and the reads it has already
    issued complete. A job whose drain has started runs to its end, and its
    rows reach the boxcar stage marked stale. A stale row makes no peak,
-   candidate or trigger and writes back no record.
-2. The new stream starts at frame F0, the first frame start that reaches the
+   candidate or trigger and writes back no record. A row that the boxcar stage
+   takes in the clock of the restart counts as stale.
+2. The rows that the boxcar stage took before the restart are searched in
+   full, and their peaks reach the sifter. A record whose write-back has not
+   started by the restart is not written. A block whose last row was taken
+   before the restart is closed at its end, and its candidates go to the
+   queue and the ring as usual. The open clusters of a block that the restart
+   cut are dropped once the last peak of the old stream has reached the
+   sifter, and they are not counted.
+3. The new stream starts at frame F0, the first frame start that reaches the
    detector after the restart. ``START_FRAME`` reads F0. Instance samples are
    numbered t = 0, 1, 2 and so on from F0. At a mode change the detector
    restarts the stream by itself at the first frame of the new epoch, which
    is then F0.
-3. The new stream writes its ring only after every read of the old stream's
+4. The new stream writes its ring only after every read of the old stream's
    jobs has completed, which took at most about 110 clocks in the runs
    measured. Its normalizer starts again at t = 0 as described under
    Normalizer, its SK windows and boxcar history start from zero, and peaks
    are suppressed for the warm-up count of blocks.
-4. Queued candidates, counters, the pinned span and the token bucket are kept.
+5. Queued candidates, counters, the pinned span and the token bucket are kept.
 
 Faults
 ~~~~~~
@@ -558,7 +572,10 @@ Faults
 ==  ==================  ==========================================================
 
 A fault moves a running instance to faulted and sets ``STATE[6:4]`` to the
-cause (the first one if several arrive) and the fault interrupt. The stream
+cause (the first one if several arrive) and the fault interrupt. Causes that
+arrive in the same clock are ranked overrun, then window, then error
+response. The cause is taken from the instance's own transactions, so a fault
+of another instance in that clock never changes it. The stream
 and its pending jobs stop at once, and the job in progress is discarded as at
 a restart, its drained rows marked stale. Transactions already issued complete, and their data is discarded.
 Queued candidates stay readable, and a pinned span is still dumped. The other
@@ -602,10 +619,29 @@ flags are known at each frame's last beat. All of its C channels are written
 to the ring as 0, its statistics are not updated, and ``EXCISED_COUNT``
 increments once.
 
-The detector passes sample t on during the first frame of sample t + 1, once
-the flags of the last frame of sample t are known. In this release the last
-sample of a stream is therefore never written (at a stop, a restart or a mode
-change), and a sample waits while no frames arrive.
+Sample t is passed on once the last beat of its last frame has been taken,
+because the flags of all its frames are known then. Its C/4 power beats, each
+of 4 adjacent channels in channel order, leave the detector within C/4 + 8
+clocks of that beat, whether or not more frames arrive.
+
+When a stream ends, the samples that have not left the detector are handled as
+follows.
+
+=================================  ============================  ================
+Stream end                         Sample whose N_t frames are   Sample in
+                                   complete                      progress
+=================================  ============================  ================
+mode change, at the first frame    passed on in full, with its   dropped
+of the new epoch                   flags
+stop, fault or restart             passed on if its last beat    dropped
+                                   left before the end, the
+                                   beats still due are dropped
+=================================  ============================  ================
+
+A dropped sample is not counted in ``EXCISED_COUNT``. At the top level a mode
+change also restarts every running instance, and that restart reaches the
+detector a few clocks after the last old-mode frame, so the last old-mode
+sample is cut there as at a restart (see the known issues).
 
 Normalizer
 ~~~~~~~~~~
@@ -792,9 +828,10 @@ ever read and written in one clock.
 Scheduler
 ~~~~~~~~~
 
-The engine runs one job at a time and decides the next job one channel block
-before the current job ends. It serves the running instances by deficit
-round-robin on credits.
+The engine computes one job at a time. It decides the next job as soon as the
+current job has issued the reads of its last channel block, so the next job's
+first window loads while the current job computes. The engine serves the
+running instances by deficit round-robin on credits.
 
 * Every running instance has a signed credit in engine clocks, which is 0 when
   its stream starts or restarts. It gains ``LOAD`` x 2^-24 engine clocks per
@@ -873,9 +910,10 @@ at all ones. The detector and the S/N scaling are not bit-exact. The S/N
 reported for a pulse must not fall more than 5% below the value that these
 formulas give in floating point on the same input.
 
-The threshold, the boxcar shift, the warm-up count and the DM grid are taken
-at the first drained row of each block. A block counts in ``BLOCK_COUNT``
-when its last drained row is accepted by the boxcar stage.
+The threshold, the boxcar shift, the warm-up count and the DM grid of a block
+are those in force when the engine started it (see Configuration changes). A
+block counts in ``BLOCK_COUNT`` when its last drained row is accepted by the
+boxcar stage.
 
 Sifter
 ~~~~~~
@@ -895,8 +933,10 @@ opens a cluster in the first free slot, and if all 16 are open, the weakest
 (lowest best S/N, then lowest slot) is closed first. At the end of DM trial d
 every cluster whose last DM plus ``D_tol`` is at most d closes, and every
 cluster closes at the end of the block. The order of candidates closed at one
-event is free. The tolerances, the block quota and the dump threshold are
-taken at the first event of each block.
+event is free. The tolerances, the block quota and the dump threshold of a
+block are those in force when the engine started it (see Configuration
+changes). A restart of the instance leaves its clusters to the rule under
+Restart, so the closing of a block that ended before the restart completes.
 
 A closed cluster becomes a candidate. Candidates beyond the block quota
 ``SIFT[31:24]`` of the block are dropped and counted in ``QUOTA_DROP_COUNT``.
@@ -961,13 +1001,22 @@ frames f with S <= f < E,
 
    E = F(t) + (ceil(B(d) / 2^8) + 1) N_t + post
 
-where pre and post are ``DUMP_SPAN[15:0]`` and ``DUMP_SPAN[31:16]`` frames. The
-span needs at most n = ceil((E - S) x 4M / 2^SEG_LOG2) + 1 segments at the
-active M.
+where B(d) = DM0 + d x DMSTEP is the trial's delay at the bottom of the band
+in samples x 2^8, and pre and post are ``DUMP_SPAN[15:0]`` and
+``DUMP_SPAN[31:16]`` frames. The span needs at most
+n = ceil((E - S) x 4M / 2^SEG_LOG2) + 1 segments at the active M.
 
-The request is checked in the order below, and the first failing check
-refuses it. A refused request increments ``TRIG_REFUSED_COUNT`` and writes its
-reason to ``TRIG_STATUS[2:0]``.
+F0 (``START_FRAME``), N_t, DM0, DMSTEP, ``DUMP_SPAN``, M and SEG_LOG2 are
+taken as they are when the request is checked, which is a few clocks after the
+sifter closes the candidate. Frame numbers are 32 bits and S and E are
+computed modulo 2^32. Two frame numbers are compared by the sign of their
+difference modulo 2^32, so S may lie before frame 0 (S then reads as a
+negative number in the header).
+
+The requests of all instances are checked one per clock in the order the
+sifter sends them. A request is checked in the order below, and the first
+failing check refuses it. A refused request increments ``TRIG_REFUSED_COUNT``
+and writes its reason to ``TRIG_STATUS[2:0]``.
 
 ====  ==================  ====================================================
 Code  Reason              Refused when
@@ -976,8 +1025,7 @@ Code  Reason              Refused when
                           ring is stopping or faulted, or its table is being
                           cleared)
 2     ``TRIG_INST_OFF``   the instance is not running
-3     ``TRIG_BUSY``       the instance already has a span being pinned or
-                          dumped
+3     ``TRIG_BUSY``       the instance already holds a span
 4     ``TRIG_QUOTA``      n exceeds its ``PIN_QUOTA``
 5     ``TRIG_TOKENS``     its token bucket holds fewer than n whole tokens
 6     ``TRIG_NO_SLOT``    the request was accepted, but the walk could pin no
@@ -986,50 +1034,75 @@ Code  Reason              Refused when
 ====  ==================  ====================================================
 
 An accepted request takes n tokens and gets the instance's next trigger number
-(0 for the first accepted request after reset). A request refused with
-``TRIG_NO_SLOT`` keeps its tokens and its trigger number spent.
+(0 for the first accepted request after reset, counting modulo 2^32). A
+request refused with ``TRIG_NO_SLOT`` keeps its tokens and its trigger number
+spent, and it is counted when its walk ends. If that refusal meets another
+refusal of the same instance in one clock, it is counted one clock later.
+Requests are checked as fast as the sifter sends them, so
+``TRIG_FIFO_FULL`` is not expected in operation.
 
 Token bucket
 ~~~~~~~~~~~~
 
-Each instance's bucket counts segments. It gains ``TOKEN[15:0]`` x 2^-28
-segments per clock, up to the depth ``TOKEN[26:16]``, and it is empty after
-reset. A commit that lowers the depth below the level lowers the level to the
-depth.
+Each instance's bucket counts segments with 28 fraction bits. It gains
+``TOKEN[15:0]`` x 2^-28 segments per clock, up to the depth ``TOKEN[26:16]``,
+and it is empty after reset. A bucket that reaches the depth holds exactly
+the depth, its fraction cleared. A commit that lowers the depth below the
+level lowers the level to the depth. A refill and a charge in one clock both
+apply. A carry from the fraction reaches the whole tokens one clock after the
+fraction wraps, so ``TOKEN_LEVEL`` and the check of a request see a refill up
+to two clocks late. The bucket is not reset by a ring stop, a restart or a
+fault of its instance.
 
 Pins
 ~~~~
 
 An accepted span is pinned by a walk over its slots, oldest first. A slot
 belongs to the span if it holds a byte of a frame of the span, that is, if
-its entry has head_frame <= E - 1 and tail_frame >= S. The walk ends after the
-slot that holds the last byte of frame E - 1 (tail_frame > E - 1, or
-tail_frame = E - 1 with tail_done set). The walk waits
-until the writer has finished a slot before it pins it, so a span that ends
-beyond the writer follows it. For every slot the walk reads the entry of the
-slot's physical segment and, if the entry still holds that slot and the
-segment is neither the writer's current nor its reserved segment, sets the
-instance's pin bit. Otherwise the slot is lost and the dump says so. Slots older
-than the ring's contents are lost the same way. The walk pins at most
-``PIN_QUOTA`` segments, and a span that needs more, because a mode change
-closed a segment early inside it, is cut at its end.
+its entry has head_frame <= E - 1 and tail_frame >= S. The walk begins at
+slot max(0, W - NSEG), where W is the number of slots the writer had finished
+when the request was accepted, and reads one slot per clock. It ends after
+the slot that holds the last byte of frame E - 1 (tail_frame > E - 1, or
+tail_frame = E - 1 with tail_done set), or at a slot that starts after frame
+E - 1 (head_frame > E - 1), which is then not part of the span. The walk
+waits until the writer has finished a slot before it reads it, so a span that
+ends beyond the writer follows it. A slot is finished once the writer has
+moved on from it and every ring write of the slot has been answered, so a
+dump never reads a segment ahead of its ring writes. Walks of different instances run at the
+same time and share the clock cycles in turn.
 
-The walk and the writer's reservation pass through one read-modify-write
-sequencer on the segment table, one operation per clock. Whichever comes first
-is done first, and the later one sees its result. A segment may carry the pin
-bits of several instances, and it is free again only when every pin bit is
-clear. An instance's pin bits are cleared together when the last packet of
-its span has been sent. A span in which no slot could be pinned sends no
-packet and counts in ``TRIG_REFUSED_COUNT``.
+For every slot of the span the walk reads the entry of the slot's physical
+segment and, if the entry still holds that slot and the segment is neither
+the writer's current nor its reserved segment, sets the instance's pin bit.
+Otherwise the slot is lost. If the oldest slot the walk reads starts after
+frame S (head_frame > S), the part of the span before it is older than the
+ring's contents and counts as a lost slot too. A lost slot is reported in
+bit 18 of the header of the next packet of the span. The walk pins at most
+``PIN_QUOTA`` segments (the quota when the request was accepted), and a span
+that needs more, because a mode change closed a segment early inside it, is
+cut after its last pinned segment.
+
+The walk and the writer's reservation pass through one sequencer on the
+segment table, one operation per clock, and the pin bits are kept beside the
+table. Whichever comes first is done first, and the later one sees its
+result. A segment may carry the pin bits of several instances, and it is free
+again only when every pin bit is clear. An instance's pin bits are cleared
+together when the last packet of its span has been sent. A span in which no
+slot could be pinned sends no packet and counts in ``TRIG_REFUSED_COUNT``.
 
 An instance's span is held from its acceptance until its last packet has
-been accepted on the dump stream, and ``TRIG_STATUS[4]`` reads 1 meanwhile. A
-stop, a restart or a fault of the instance does not affect a span it holds,
-because the ring's contents do not depend on the search. A mode change closes
-the writer's segment early, so a span across it has a shorter packet at the
-change, and the walk may reach the pin quota and cut the span. A ring stop or
-ring fault lets the packet in progress complete and then releases every span,
-whose remaining segments are not sent and which raise no dump done interrupt.
+been accepted on the dump stream, until its walk ends with no slot pinned,
+or until a ring stop releases it. ``TRIG_STATUS[4]`` reads 1 meanwhile, and
+``TRIG_STATUS[26:16]`` counts the segments the span has pinned. A stop, a
+restart or a fault of the instance does not affect a span it holds, because
+the ring's contents do not depend on the search. A mode change closes the
+writer's segment early, so a span across it has a shorter packet at the
+change, and the walk may reach the pin quota and cut the span. A ring stop
+or ring fault ends every walk and lets the packets in progress complete. The
+dump reader starts reading a packet while the one before it is being sent,
+so these are the packet being sent and at most one after it. Every span is
+then released, its remaining segments are not sent, and it raises no dump
+done interrupt unless its last packet was among those completed.
 
 Dump stream
 ~~~~~~~~~~~
@@ -1055,9 +1128,11 @@ beat, segment byte 64j + k in bits [8k+7:8k] of data beat j. A segment closed
 early therefore gives a shorter packet. ``o_dump_tkeep`` marks the valid bytes
 of the last beat, low bytes first, and is all ones on every other beat.
 Because valid_bytes is a multiple of 1 KB, it is all ones on every beat in this
-release. ``tvalid`` may fall between beats of a packet. ``DUMP_COUNT``
-counts packets, and the dump done interrupt is set when the last packet of a
-span has been accepted.
+release. ``tvalid`` may fall between beats of a packet. A segment is sent
+only once the walk has either found the next pinned slot of the span or
+ended, because the last packet is marked as such from its header on.
+``DUMP_COUNT`` counts a packet when its last beat is accepted, and the dump
+done interrupt is set when the last packet of a span has been accepted.
 
 An error response on a dump read is a ring fault (see Voltage ring). The
 packet in progress still completes at its full length, so the stream stays
@@ -1074,7 +1149,8 @@ Word  Bits     Field
 0     [16]     first packet of the span
 0     [17]     last packet of the span
 0     [18]     a slot of the span before this packet was lost
-0     [19]     the span was cut at its end by the pin quota
+0     [19]     the span was cut at its end by the pin quota (last packet
+               only)
 0     [20]     dropped, a frame was dropped from the ring inside this slot
 0     [21]     no frame starts in this segment
 1     [31:0]   trigger number
@@ -1114,7 +1190,9 @@ ID    Client                     Direction  Window  Bursts
 1..4  filterbank writer of       write      own     row tile pieces
       instance 0 to 3
 5     boxcar record write-back   write      own     record pieces
-8     window fetch               read       own     8 beats
+8     window fetch               read       own     8 beats, or up to 16 of
+                                                consecutive row tiles when
+                                                C is 16 or 32
 9     boxcar record prefetch     read       own     record pieces
 10    dump reader                read       ring    segment pieces
 ====  =========================  =========  ======  =============================
@@ -1289,7 +1367,7 @@ Offset  Name                 Type  Fields
 0x88    QUEUE_DROP_COUNT     RO    candidates dropped at a full queue
 0x8C    TRIG_REFUSED_COUNT   RO    trigger requests refused
 0x90    BLOCK_COUNT          RO    blocks searched (see Boxcar and threshold)
-0x94    DUMP_COUNT           RO    segments dumped
+0x94    DUMP_COUNT           RO    dump packets sent
 0x98    TRIG_STATUS          RO    [2:0] reason of the last refused trigger
                                    request (see Trigger span), [4] span held,
                                    [26:16] segments pinned by the instance
@@ -1349,6 +1427,10 @@ gain or delay data write after ``CHAN_STATUS[0]``  held without a response until
 falls and before the epoch changes                 then written to the new shadow bank
 commit while a job of the instance runs            every block the engine has started finishes with
                                                    the old configuration
+commit between the engine's start of a block and   the block is searched with the configuration in
+its first drained row                              force when the engine started it
+restart while the sifter closes the clusters of a  the closing completes and its candidates are
+block that ended before the restart                queued
 restart, stop or fault while a job of the          the job issues no further reads, the reads it has
 instance runs                                      issued complete, and its results are discarded as
                                                    described under Restart, and a restarted stream
@@ -1370,12 +1452,17 @@ pin walk and writer reservation on one segment     ordered by the sequencer, and
                                                    and never pinned
 two instances pinning one segment                  both pin bits are set, and the segment is free
                                                    only when both are clear
-trigger while the instance has a span              refused and counted
+trigger while the instance has a span              refused with ``TRIG_BUSY`` and counted, also in
+                                                   the clock in which the span's last packet ends
+trigger and ring stop or ring fault in one clock   refused with ``TRIG_RING_OFF``
+walk ends with no slot and another refusal of the  both are counted, the walk's one clock later
+same instance in one clock
 token refill and token charge in one clock         both apply
 ring configuration write while the ring runs       ignored
 ring configuration write while a ring enable is    held without a response until the enable is
 being checked                                      decided
-ring stop while a dump packet is being sent        the packet completes, then every span is released
+ring stop while a dump packet is being sent        the packet and at most one read ahead behind it
+                                                   complete, then every span is released
 record prefetch and write-back of one record       the prefetch waits for the write response
 normalizer write into a tile that the engine       never happens, because the write faults the
 still has to read                                  instance with ``FAULT_OVERRUN`` instead

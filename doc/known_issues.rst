@@ -8,15 +8,9 @@ test run reads.
 Not built yet
 -------------
 
-* Triggers, pins, token buckets and the dump reader. They build on the ring
-  writer and the sifter, which came first, so every trigger request is counted
-  as refused, the first review's quota-cut sequence (finding 6) cannot be
-  shown at the top level, and ``top_search_pins`` fails.
-* The engine's zeroing of SK-flagged samples. The normalizer flags windows
-  and counts them, but the engine still reads flagged samples, so a pulse in a
-  flagged window is found and ``top_search_sk`` fails.
-* Formal proofs. They need the pins and the trigger path that several of them
-  prove.
+* Formal proofs. No proof has been set up yet. The pin properties (no pin on
+  the writer's current or reserved segment, no write to a pinned segment, pins
+  within quota) run only as concurrent assertions in simulation.
 * Coverage run. It needs the units above to reach its cover points.
 * Layout, equivalence of the routed netlists and the gate-level test. They run
   for a release only.
@@ -26,19 +20,34 @@ Not built yet
 Design shortfalls
 -----------------
 
-* The last sample of a stream is never emitted by the detector, because it
-  passes sample t on only during the first frame of sample t + 1.
-* The fetch-heavy case N_DM = 1 (a delay of 4,095 samples, C = 16) takes 1,381
-  engine clocks per block, 12% over the 1,228 that admission charges, because
-  a new job waits one memory latency for the previous job's reads.
+* A fetch-bound job of more than 32 channels can take slightly longer than
+  admission charges. Its 12 reads of 8 beats take about 110 clocks each at
+  100 clocks of memory latency (the latency, the 8 beats and the request
+  pipeline), so the fetch sustains about 0.87 beats per clock, while the
+  charge of 9 clocks per row tile of 32 channels assumes 0.89. In ``dedisp``
+  seed 19 (N_DM = 1, C = 128, a random delay table, largest delay 4,009) the
+  engine takes 9,884 clocks per block from the first grant against 9,828
+  charged. Instances of 16 or 32 channels fetch up to 16 beats a burst and
+  are not affected. In ``dedisp`` seeds 4 and 13 the fetch-heavy case
+  (N_DM = 1, a delay of 4,095, C = 16) takes 1,063 and 1,028 engine clocks
+  per block against the 1,228 charged, which the test checks. It took 1,381
+  and 1,365 before the next job's fetch overlapped the current job.
+* At the top level the restart that a mode change causes reaches the detector
+  a few clocks after the last old-mode frame, before that frame's sample has
+  left the detector, so the last sample of the old mode is cut. The detector
+  test shows the sample passed on in full when the detector ends the stream at
+  the epoch change by itself.
+* The engine loads its own copy of the DM grid a clock or two before it
+  grants a block's first job, and the boxcar stage takes the grid in the clock
+  after the grant. A DM-grid commit that becomes active within those clocks
+  makes the boxcar stage clear the history one block before the engine
+  changes the grid.
+* After a restart the boxcar stage starts no DM of any instance until the DM
+  in progress has been drained and every row it took before the restart has
+  left its pipeline, about 20 clocks after that DM's last row.
 * The boxcar stage takes about 25 clocks per DM trial (16 data beats and
   9 record clocks), 64% of the planned 16 samples per clock, so very small
   jobs can hold the engine back.
-* The boxcar and sifter settings are taken at the first drained row of a
-  block, so a commit that lands between the engine's start of a block and its
-  first drained row applies one block early.
-* The sifter drops the clusters whose block-end closing is in progress when
-  the instance restarts, because the restart clears the cluster slots at once.
 * The FFT stores about 1.03 Mbit at M = 4,096 for both polarizations, against
   0.75 Mbit estimated when it was planned. No requirement sets this figure, so
   only the area estimate is exceeded.
@@ -53,9 +62,27 @@ Design shortfalls
   not with their bytes. The ring's writes (ID 0) never had more than 4
   outstanding, against their cap of 8, while the other writers reached their
   shared cap of 6.
-* The pin walk as designed would run one segment table operation per 3 clocks
-  instead of the planned one slot per clock, because each operation is a read,
-  a modify and a write through one sequencer.
+* A pin walk reads every slot from the oldest one the ring can hold, so a
+  walk over a full 1,024-segment ring takes about 1,024 clocks before it
+  reaches a recent span. The walks of the four instances share one slot per
+  clock.
+* The dump reader reads ahead into the next packet while one is being sent,
+  so a ring stop completes up to two packets rather than one.
+* The normalizers store about 5.1 Mbit at C = 4,096 for four instances
+  (statistics 1.7, SK sums and their close copy 2.3, SK flags 1.0), against
+  2.7 Mbit planned, because the plan left out the SK sums. The close copy is
+  needed because every channel of a window closes within one sample, faster
+  than the test can take them. No requirement sets this figure, so only the
+  area estimate is exceeded.
+* The SK window test takes about 9 C clocks after a window's last sample, so
+  with SK enabled a block becomes ready up to 36 samples later than the ring
+  alone allows at M = 4,096 and N_t = 1. This reduces the ring slack of at
+  least 43 blocks by less than one block.
+* The SK shift of a stream's first window comes from its first sample alone,
+  because no channel is live yet, and is 0 when that sample is excised. Bright
+  channels can then clip at 2^16 - 1 for the whole window, which is flagged
+  for nearly every channel (seed 2 of ``normalize`` flags 4,093 of 4,096). The
+  first window's samples are written as 0 anyway when k_n is 8 or more.
 
 Search targets
 --------------
@@ -82,11 +109,6 @@ Search targets
   statistics predict. ``top_search_pulse`` sees six noise candidates at S/N
   6.2 to 6.5 with a threshold of 6 in the 26 blocks it searches for pulses,
   each reproduced by the integer model.
-* A stream whose first sample is excised, which is every stream that starts at
-  a mode change, gives its first SK window a shift of 0. Channels whose power
-  is above 65,535 are then clipped throughout that window and flagged low when
-  ``SK_LOW`` is above 0. This follows the specification and is shown by the
-  model test ``test_kurtosis``.
 
 Mutants
 -------
@@ -97,9 +119,10 @@ marks, which are always clear, was removed.
 
 * Mutant 13, because the requantizer's frame flag reset value is overwritten by
   the first beat after reset, which always starts a frame.
-* Mutant 15, because pins are not built yet, so a segment reservation never
-  fails and the ring writer leaves its waiting state in the same clock with or
-  without the fault. It has to be run again once pins are built.
+* Mutant 15, because the segment table sequencer answers every operation one
+  clock after taking it and the writer's reservation reaches the table at
+  least five clocks after its close, so the ring writer leaves its waiting
+  state in the same clock with or without the fault.
 
 Verification
 ------------
@@ -118,3 +141,29 @@ Verification
   release.
 * Timing has been estimated by synthesis for single units only, not measured
   after layout.
+* The normalizer's spectral kurtosis and zero-DM stages have been read by
+  synthesis (``make elab``) but not yet timed. Their stages were sized by hand
+  against the clock, each holding at most one multiply of up to 16 x 16 bits
+  or one add of up to 42 bits, of three to five inputs where they are narrow.
+* Spectral kurtosis and zero-DM are checked bit for bit by the ``normalize``
+  unit test only. No top-level test enables them yet.
+* The top-level dump tests cannot place a trigger on a chosen clock, because
+  a trigger follows the search of its block. ``top_dump_edges`` meets the
+  writer's next segment at three segment phases set by the ring enable, and
+  it bounds each span's first pinned slot by the writer's slot at block
+  readiness and at a read shortly after the walk. The clock-by-clock offsets
+  are covered by ``ring_trig`` only.
+* ``TRIG_INST_OFF`` and ``TRIG_FIFO_FULL`` are not provoked at the top level.
+  The first needs a stop in the few clocks between a candidate and its check,
+  and the second is not expected in operation.
+* The dump tests compare the dumped bytes exactly with the recorded channel
+  stream and within 2 LSB with the model, because the FFT is not bit-exact.
+  Their channel sink therefore never stalls, so that the stream holds every
+  frame the ring writes.
+* The round-robin check of ``top_dump_span`` lets the first instance send a
+  second packet before the other's first, because the packet read ahead is
+  chosen when the one before it starts, and the recording has no clock
+  stamps to tell when the other span was pinned.
+* The later phases of ``top_dump_tokens``, ``top_dump_faults`` and
+  ``top_dump_edges`` bring back the tables loaded before a reset by swapping
+  banks, which relies on the table contents being kept across a reset.

@@ -70,6 +70,28 @@ Unit tests
        rule, error response, reset in mid-traffic.
      - ring writer, memory manager
      - 1, 2
+   * - ``ring_trig``
+     - The ring with the memory manager and a trigger driver. Every refusal
+       reason in order, the segment count at M = 768 and 4,096 on both sides
+       of the quota, token levels against a bucket model every clock, spans
+       older than the ring, a span that follows the writer, a span that wraps
+       the ring end, two instances on
+       one segment, a scaled span with a trial delay, a span cut at its quota
+       by an early close at an epoch change, a ring stop in mid-span, a dump
+       read error that faults the ring and releases the span,
+       and a trigger whose slot the writer reserves next at each clock offset
+       from 40 before to 4 after the segment end, with both outcomes required.
+       Every packet's header and bytes are checked against the stream, and no
+       frame may be dropped.
+     - review finding 5, triggers, pins, tokens, dumps
+     - 1, 2
+   * - ``mem_fault``
+     - Fault cause per owner. A window refusal of one instance and an error
+       response of another (on a read and on a write), and both for one
+       instance, are swept across each other's clock, and each owner's causes
+       are checked, with at least one trial in which they meet.
+     - memory manager faults
+     - 1
    * - ``regs``
      - Reset values, read and write, W1C, counters, held load-port write,
        every refusal reason with loads from the test's own formula, the
@@ -86,36 +108,51 @@ Unit tests
      - 1
    * - ``detect``
      - Power and integration for four contexts against the model, excision of
-       invalid and gap frames.
+       invalid and gap frames, and the last sample of a stream at a stop, a
+       restart and a mode change, passed on in full when its frames are
+       complete and dropped when a mode change cuts them.
      - detector and integrator
      - 1, 2
    * - ``normalize``
      - Running statistics against the model and the ring tile layout in
-       memory.
+       memory, with SK on and off over windows of 256, 512 and 1,024 samples,
+       bounds that change between windows, zero-DM on and off at C = 48 and
+       96, flag lookups two clocks after their request, lookups of other
+       instances, flag events, readiness held back to closed windows, 66
+       windows with lookups during the stream, a restart during a window
+       test, and one window of C = 4,096 at one beat per clock.
      - normalizer
      - 1, 2
    * - ``dedisp``
-     - Delays and dedispersed sums bit-exact from the ring contents, jobs of
-       nearly equal size, random fetch stalls of odd and even length with no
-       accumulator half read and written in one clock, lane-op throughput.
-       Seed 4 runs the fetch-heavy case (N_DM = 1, a delay of 4,095, C = 16)
-       against its admission charge, seed 10 the bounded-wait assertion with
-       saved credit, seed 14 the largest bottom delay with delay entries of
-       65,535, seed 15 a restart during a drain and seed 16 a read error
-       while an earlier job drains.
-     - engine, review finding 4, second-review cases 1, 4 and 6
-     - 1 to 16
+     - Delays and dedispersed sums bit-exact from the ring contents, with
+       samples of SK-flagged windows read as 0 from a flag source in the
+       testbench, jobs of nearly equal size, random fetch stalls of odd and
+       even length with no accumulator half read and written in one clock,
+       read decisions 1 to 3 clocks after the request, lane-op throughput.
+       Seeds 4 and 13 check the fetch-heavy case (N_DM = 1, a delay of 4,095,
+       C = 16) against its admission charge, seed 19 prints the same case at
+       C = 128, seed 10 runs the bounded-wait assertion with saved credit,
+       seed 14 the largest bottom delay with delay entries of 65,535, seed 15
+       a restart during a drain and seed 16 a read error while an earlier job
+       drains.
+     - engine, SK zeroing, review finding 4, second-review cases 1, 4 and 6
+     - 1 to 19
    * - ``boxcar``
      - Peaks, stale-row markers and records against the integer model of the
        boxcar stage, with pulses injected into the drain beats. Seeds 1 to 4
        run plain streams, and seeds 5 to 8 run two instances, one restarted
-       with a stale job in its drain.
+       with a stale job in its drain, whose earlier rows still make their
+       peaks ahead of the stream end. Every block is started one block before
+       its first row, and in seeds 5 to 8 commits land in between.
      - boxcar stage, second-review case 6
      - 1 to 8
    * - ``sifter``
      - Queues, quota and queue drops and trigger requests against a
        clustering model, from a stream of peak events with per-instance
-       settings.
+       settings. Seeds 3 and 6 cut a block by a restart, whose clusters are
+       dropped at the stream end, and seeds 5 and 6 restart an instance
+       while its block end closes clusters and commit settings after the
+       engine has started the next block.
      - sifter, candidate queues
      - 1 to 6
 
@@ -225,6 +262,40 @@ Top-level tests
        quota-cut sequence.
      - review finding 6
      - 1, 2
+   * - ``top_dump_span``
+     - Two instances pin overlapping spans that wrap the ring end while a
+       third is reconfigured. The pinned counts in ``TRIG_STATUS``, a quota
+       cut accepted and a quota raise refused while the segments are held,
+       a shared segment dumped by the second instance after a whole pass of
+       the writer, every header word and data byte against the model and the
+       channel stream, round-robin order, random and long ``tready`` stalls
+       with ``RING_DROP_COUNT`` 0 and every block searched at the block rate.
+     - ring wrap and pin corner cases, review finding 6, dump backpressure
+     - 1, 2
+   * - ``top_dump_tokens``
+     - A burst of triggers one block apart against a bucket that refills two
+       tokens in 1.5 block periods, with refusals by ``TRIG_TOKENS`` and the
+       trigger numbers of the accepted spans, refill time from empty against
+       the rate, a lowered depth cutting the level, ``TRIG_QUOTA``, an empty
+       bucket, ``TRIG_BUSY`` while a span is held, ``TRIG_NO_SLOT`` for a
+       span already overwritten and ``TRIG_RING_OFF`` after a ring stop.
+     - token buckets, refusal codes
+     - 1, 2
+   * - ``top_dump_edges``
+     - Triggers whose oldest slot is the writer's next segment, with the ring
+       enabled at three offsets within the segment, each span's first pinned
+       slot within the writer's position and its data intact, and a span
+       across a change to M = 768 with an early-closed segment, segments
+       starting inside a frame and a cut at the pin quota.
+     - review finding 5, header at M = 768
+     - 1, 2
+   * - ``top_dump_faults``
+     - An error response on a dump read (marked zero beats, the packet at
+       full length, the ring fault and the released span), a restart and a
+       fault of the instance holding a span, which is still dumped, and a
+       ring stop while a packet is sent.
+     - dump errors, ring stop
+     - 1, 2
    * - ``top_search_history``
      - Record prefetches behind unanswered write-backs with delayed
        responses, record order at the memory port, and candidates across
@@ -242,15 +313,16 @@ Top-level tests
      - reset rules
      - 1, 2
 
-``top_search_pins`` fails until pins and dumps are built.
+``top_dump_span`` and ``top_dump_faults`` fail against the current design for
+the reasons given in the known issues.
 
 ``top_search_rate_4096`` is the longest test. It runs 2.0 million clocks,
 which took 5.4 minutes in one simulator and 1.7 to 5.5 minutes in the other
 on a shared machine, and its generator takes 1 to 3 minutes to write the 1.85
-million input beats. It is meant to run in one
-simulator only, to keep ``make test`` near its time aim, while both
-simulators still run the same harness and design in ``top_search_rate``. Until
-the test runner can mark a test for one simulator, it runs in both.
+million input beats. It is meant to run in one simulator only, to keep
+``make test`` near its time aim, while both simulators still run the same
+harness and design in ``top_search_rate``. Until the test runner can mark a
+test for one simulator, it runs in both.
 
 Other checks
 ------------
@@ -298,11 +370,6 @@ These tests and proofs are planned and have no folder yet.
    * - Test
      - Checks
      - Covers
-   * - ``ring_pins``
-     - A trigger whose oldest slot is the writer's next segment, at every clock
-       offset around the segment end, two instances on one segment, a span
-       waiting for the writer, a span cut at its quota, token bucket refusals.
-     - review finding 5
    * - ``ring_dump``
      - Packet format, header fields, a segment closed early, tkeep, tid,
        round-robin between instances, stalls on ``tready``.
@@ -311,14 +378,6 @@ These tests and proofs are planned and have no folder yet.
      - One instance flooded at 100 times its candidate quota, the others'
        candidate latency grows by at most one block and they lose nothing.
      - isolation target
-   * - ``top_trigger_wrap``
-     - A trigger span that wraps the ring end, dump packets and header fields
-       against the model.
-     - ring wrap corner case, second-review case 5
-   * - ``top_pins``
-     - Two instances pinning overlapping segments while a third is
-       reconfigured, and the quota-cut sequence of the first review.
-     - pin corner case, review finding 6
    * - ``top_restart``
      - Commit restarts and a mode change with jobs in flight at the top
        level, no results from the discarded job, no ring write before its

@@ -65,6 +65,8 @@ module cor_normalize_sk_close
   logic [SK_BOUND_W-1:0] high_r;
   logic enable_r;
   logic constants_r;
+  logic [SK_COUNT_W-1:0] count_less_r;
+  logic [MUL_W-1:0] spread_product_r;
   logic [MUL_W-1:0] spread_scale_r;
   logic [MUL_W-1:0] lower_scale_r;
   logic [MUL_W-1:0] upper_scale_r;
@@ -130,6 +132,7 @@ module cor_normalize_sk_close
   assign walk_done = busy_r && (phase_r == PHASE_UPPER_HIGH) &&
       (step_r == channels_r + CHAN_CNT_W'(2));
 
+  // Step through the channels in nine-clock phases, stopping at a restart
   always_ff @(posedge clk) begin
     if (!rst_n || i_restart) begin
       busy_r <= 1'b0;
@@ -160,6 +163,7 @@ module cor_normalize_sk_close
   always_ff @(posedge clk) begin
     if (i_close_start) begin
       count_r <= i_close_count;
+      count_less_r <= (i_close_count == '0) ? '0 : i_close_count - SK_COUNT_W'(1);
       channels_r <= i_close_channels;
       window_r <= i_close_window;
       low_r <= i_close_low;
@@ -167,10 +171,11 @@ module cor_normalize_sk_close
       enable_r <= i_enable;
     end
     if (constants_r) begin
-      spread_scale_r <= MUL_W'(count_r) * MUL_W'(i_nd) + MUL_W'(1);
-      lower_scale_r  <= (count_r == '0) ? '0 : MUL_W'(low_r) * MUL_W'(count_r - SK_COUNT_W'(1));
-      upper_scale_r  <= (count_r == '0) ? '0 : MUL_W'(high_r) * MUL_W'(count_r - SK_COUNT_W'(1));
+      spread_product_r <= MUL_W'(count_r) * MUL_W'(i_nd);
+      lower_scale_r <= MUL_W'(low_r) * MUL_W'(count_less_r);
+      upper_scale_r <= MUL_W'(high_r) * MUL_W'(count_less_r);
     end
+    spread_scale_r <= spread_product_r + MUL_W'(1);
   end
 
   // Read four channels' sums ahead of their first products
@@ -261,9 +266,18 @@ module cor_normalize_sk_close
       PHASE_LOWER_LOW: square_r <= product;
       PHASE_LOWER_HIGH: sum2_low_r <= product;
       PHASE_UPPER_LOW: begin
-        spread_low_r <= $signed({2'b0, sum2_low_r[MUL_W-1:0]}) - $signed({2'b0, square_r[MUL_W-1:0]});
-        spread_high_r <= $signed({3'b0, sum2_low_r[PROD_W-1:MUL_W]}) +
-            $signed({3'b0, product[MUL_W-1:0]}) - $signed({3'b0, square_r[PROD_W-1:MUL_W]});
+        spread_low_r <= $signed(
+            {2'b0, sum2_low_r[MUL_W-1:0]}
+        ) - $signed(
+            {2'b0, square_r[MUL_W-1:0]}
+        );
+        spread_high_r <= $signed(
+            {3'b0, sum2_low_r[PROD_W-1:MUL_W]}
+        ) + $signed(
+            {3'b0, product[MUL_W-1:0]}
+        ) - $signed(
+            {3'b0, square_r[PROD_W-1:MUL_W]}
+        );
       end
       PHASE_UPPER_HIGH: begin
         spread0_r <= spread_low_r[MUL_W-1:0];
@@ -408,6 +422,10 @@ module cor_normalize_sk_close
   // The sums of a closing window are written only while no test reads them
   a_close_port :
   assert property (@(posedge clk) disable iff (!rst_n) i_close_wr_en |-> !read_issue);
+
+  // A lookup of another instance, or no lookup, answers zero
+  a_lookup_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) !lookup_hit |-> ##2 o_sk_flags == '0);
 
   // A never goes negative, so its high limb fits
   a_spread_range :

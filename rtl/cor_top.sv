@@ -25,10 +25,7 @@ module cor_top
 
     // Dump stream
     output logic o_dump_tvalid,
-    // The dump reader is not built in this release, so ready is unused
-    /* verilator lint_off UNUSEDSIGNAL */
     input logic i_dump_tready,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic [DUMP_TDATA_W-1:0] o_dump_tdata,
     output logic [DUMP_TKEEP_W-1:0] o_dump_tkeep,
     output logic o_dump_tlast,
@@ -184,11 +181,9 @@ module cor_top
   logic sk_req_valid;
   cor_sk_req_t sk_req;
   logic [SK_WORD_CHANNELS-1:0] sk_inst_flags[NUM_INST];
-  // The engine's flag lookup is not connected yet
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [SK_WORD_CHANNELS-1:0] sk_flags;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_INST-1:0] block_done;
+  logic [NUM_INST-1:0] block_start;
   logic drain_valid;
   logic drain_ready;
   cor_drain_beat_t drain;
@@ -203,10 +198,7 @@ module cor_top
   logic [NUM_INST-1:0] trig_drop_event;
   logic trig_valid;
   logic trig_ready;
-  // The candidate of a trigger request is for the dump reader, not built in this release
-  /* verilator lint_off UNUSEDSIGNAL */
   cor_trig_t trig;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_INST-1:0] trig_refused_event;
 
   // Trigger status, tokens, dumps and spectral kurtosis flags
@@ -235,9 +227,17 @@ module cor_top
   logic [NUM_RD_CLIENTS-1:0] rd_last;
   logic [NUM_RD_CLIENTS-1:0] rd_err;
   logic [NUM_RD_CLIENTS-1:0] rd_req_fault;
+  // Only the window fetch follows each decision on its reads
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_RD_CLIENTS-1:0] rd_req_pass;
+  /* verilator lint_on UNUSEDSIGNAL */
   cor_window_t window[NUM_OWNERS];
   logic [NUM_OWNERS-1:0] window_en;
   logic [NUM_OWNERS-1:0] owner_fault;
+  // The ring's fault cause is not reported
+  /* verilator lint_off UNUSEDSIGNAL */
+  cor_fault_e owner_fault_cause[NUM_OWNERS];
+  /* verilator lint_on UNUSEDSIGNAL */
   // Control registers
   cor_regs u_regs (
       .clk                 (clk),
@@ -313,6 +313,7 @@ module cor_top
       .i_trig_refused_event(trig_refused_event),
       .i_block_done        (block_done),
       .i_start_frame       (start_frame),
+      .i_ring_samples      (ring_samples),
       .i_trig_refuse_reason(trig_refuse_reason),
       .i_span_busy         (span_busy),
       .i_token_level       (token_level),
@@ -411,85 +412,117 @@ module cor_top
       .o_frame_drop_event(frame_drop_event)
   );
 
-  // Voltage ring writer
+  // Voltage ring, triggers and dumps
   cor_ring u_ring (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .i_req_valid      (req_valid),
-      .i_req            (req_beat),
-      .i_ring_window    (ring_window),
-      .i_seg_log2       (ring_seg_log2),
-      .i_nseg           (ring_nseg),
-      .i_enable         (ring_enable),
-      .o_running        (ring_running),
-      .o_segment        (ring_segment),
-      .o_slot           (ring_slot),
-      .o_ring_drop_event(ring_drop_event),
-      .o_wr_req_valid   (wr_req_valid[WR_RING]),
-      .i_wr_req_ready   (wr_req_ready[WR_RING]),
-      .o_wr_req         (wr_req[WR_RING]),
-      .o_wr_data_valid  (wr_data_valid[WR_RING]),
-      .i_wr_data_ready  (wr_data_ready[WR_RING]),
-      .o_wr_data        (wr_data[WR_RING]),
-      .i_wr_resp_valid  (wr_resp_valid[WR_RING]),
-      .i_wr_resp_err    (wr_resp_err[WR_RING]),
-      .i_wr_req_fault   (wr_req_fault[WR_RING]),
-      .o_fault          (ring_writer_fault)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .i_req_valid         (req_valid),
+      .i_req               (req_beat),
+      .i_ring_window       (ring_window),
+      .i_seg_log2          (ring_seg_log2),
+      .i_nseg              (ring_nseg),
+      .i_enable            (ring_enable),
+      .i_mode              (chan_active.mode),
+      .i_inst_cfg          (inst_cfg),
+      .i_inst_state        (inst_state),
+      .i_start_frame       (start_frame),
+      .i_trig_valid        (trig_valid),
+      .o_trig_ready        (trig_ready),
+      .i_trig              (trig),
+      .i_trig_drop_event   (trig_drop_event),
+      .o_running           (ring_running),
+      .o_segment           (ring_segment),
+      .o_slot              (ring_slot),
+      .o_ring_drop_event   (ring_drop_event),
+      .o_fault             (ring_writer_fault),
+      .o_trig_refused_event(trig_refused_event),
+      .o_trig_refuse_reason(trig_refuse_reason),
+      .o_span_busy         (span_busy),
+      .o_token_level       (token_level),
+      .o_inst_pinned       (inst_pinned),
+      .o_dump_event        (dump_event),
+      .o_dump_done_event   (dump_done_event),
+      .o_wr_req_valid      (wr_req_valid[WR_RING]),
+      .i_wr_req_ready      (wr_req_ready[WR_RING]),
+      .o_wr_req            (wr_req[WR_RING]),
+      .o_wr_data_valid     (wr_data_valid[WR_RING]),
+      .i_wr_data_ready     (wr_data_ready[WR_RING]),
+      .o_wr_data           (wr_data[WR_RING]),
+      .i_wr_resp_valid     (wr_resp_valid[WR_RING]),
+      .i_wr_resp_err       (wr_resp_err[WR_RING]),
+      .i_wr_req_fault      (wr_req_fault[WR_RING]),
+      .o_rd_req_valid      (rd_req_valid[RD_DUMP]),
+      .i_rd_req_ready      (rd_req_ready[RD_DUMP]),
+      .o_rd_req            (rd_req[RD_DUMP]),
+      .i_rd_data_valid     (rd_data_valid[RD_DUMP]),
+      .i_rd_data           (rd_data),
+      .i_rd_last           (rd_last[RD_DUMP]),
+      .i_rd_err            (rd_err[RD_DUMP]),
+      .i_rd_req_fault      (rd_req_fault[RD_DUMP]),
+      .o_dump_tvalid       (o_dump_tvalid),
+      .i_dump_tready       (i_dump_tready),
+      .o_dump_tdata        (o_dump_tdata),
+      .o_dump_tkeep        (o_dump_tkeep),
+      .o_dump_tlast        (o_dump_tlast),
+      .o_dump_tuser        (o_dump_tuser),
+      .o_dump_tid          (o_dump_tid)
   );
 
   // Memory manager
   cor_mem u_mem (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .i_wr_req_valid (wr_req_valid),
-      .o_wr_req_ready (wr_req_ready),
-      .i_wr_req       (wr_req),
-      .i_wr_data_valid(wr_data_valid),
-      .o_wr_data_ready(wr_data_ready),
-      .i_wr_data      (wr_data),
-      .o_wr_resp_valid(wr_resp_valid),
-      .o_wr_resp_err  (wr_resp_err),
-      .o_wr_req_fault (wr_req_fault),
-      .i_rd_req_valid (rd_req_valid),
-      .o_rd_req_ready (rd_req_ready),
-      .i_rd_req       (rd_req),
-      .o_rd_data_valid(rd_data_valid),
-      .o_rd_data      (rd_data),
-      .o_rd_last      (rd_last),
-      .o_rd_err       (rd_err),
-      .o_rd_req_fault (rd_req_fault),
-      .i_window       (window),
-      .i_window_en    (window_en),
-      .o_owner_fault  (owner_fault),
-      .o_m_axi_awvalid(o_m_axi_awvalid),
-      .i_m_axi_awready(i_m_axi_awready),
-      .o_m_axi_awid   (o_m_axi_awid),
-      .o_m_axi_awaddr (o_m_axi_awaddr),
-      .o_m_axi_awlen  (o_m_axi_awlen),
-      .o_m_axi_awsize (o_m_axi_awsize),
-      .o_m_axi_awburst(o_m_axi_awburst),
-      .o_m_axi_wvalid (o_m_axi_wvalid),
-      .i_m_axi_wready (i_m_axi_wready),
-      .o_m_axi_wdata  (o_m_axi_wdata),
-      .o_m_axi_wstrb  (o_m_axi_wstrb),
-      .o_m_axi_wlast  (o_m_axi_wlast),
-      .i_m_axi_bvalid (i_m_axi_bvalid),
-      .o_m_axi_bready (o_m_axi_bready),
-      .i_m_axi_bid    (i_m_axi_bid),
-      .i_m_axi_bresp  (i_m_axi_bresp),
-      .o_m_axi_arvalid(o_m_axi_arvalid),
-      .i_m_axi_arready(i_m_axi_arready),
-      .o_m_axi_arid   (o_m_axi_arid),
-      .o_m_axi_araddr (o_m_axi_araddr),
-      .o_m_axi_arlen  (o_m_axi_arlen),
-      .o_m_axi_arsize (o_m_axi_arsize),
-      .o_m_axi_arburst(o_m_axi_arburst),
-      .i_m_axi_rvalid (i_m_axi_rvalid),
-      .o_m_axi_rready (o_m_axi_rready),
-      .i_m_axi_rid    (i_m_axi_rid),
-      .i_m_axi_rdata  (i_m_axi_rdata),
-      .i_m_axi_rresp  (i_m_axi_rresp),
-      .i_m_axi_rlast  (i_m_axi_rlast)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .i_wr_req_valid     (wr_req_valid),
+      .o_wr_req_ready     (wr_req_ready),
+      .i_wr_req           (wr_req),
+      .i_wr_data_valid    (wr_data_valid),
+      .o_wr_data_ready    (wr_data_ready),
+      .i_wr_data          (wr_data),
+      .o_wr_resp_valid    (wr_resp_valid),
+      .o_wr_resp_err      (wr_resp_err),
+      .o_wr_req_fault     (wr_req_fault),
+      .i_rd_req_valid     (rd_req_valid),
+      .o_rd_req_ready     (rd_req_ready),
+      .i_rd_req           (rd_req),
+      .o_rd_data_valid    (rd_data_valid),
+      .o_rd_data          (rd_data),
+      .o_rd_last          (rd_last),
+      .o_rd_err           (rd_err),
+      .o_rd_req_fault     (rd_req_fault),
+      .o_rd_req_pass      (rd_req_pass),
+      .i_window           (window),
+      .i_window_en        (window_en),
+      .o_owner_fault      (owner_fault),
+      .o_owner_fault_cause(owner_fault_cause),
+      .o_m_axi_awvalid    (o_m_axi_awvalid),
+      .i_m_axi_awready    (i_m_axi_awready),
+      .o_m_axi_awid       (o_m_axi_awid),
+      .o_m_axi_awaddr     (o_m_axi_awaddr),
+      .o_m_axi_awlen      (o_m_axi_awlen),
+      .o_m_axi_awsize     (o_m_axi_awsize),
+      .o_m_axi_awburst    (o_m_axi_awburst),
+      .o_m_axi_wvalid     (o_m_axi_wvalid),
+      .i_m_axi_wready     (i_m_axi_wready),
+      .o_m_axi_wdata      (o_m_axi_wdata),
+      .o_m_axi_wstrb      (o_m_axi_wstrb),
+      .o_m_axi_wlast      (o_m_axi_wlast),
+      .i_m_axi_bvalid     (i_m_axi_bvalid),
+      .o_m_axi_bready     (o_m_axi_bready),
+      .i_m_axi_bid        (i_m_axi_bid),
+      .i_m_axi_bresp      (i_m_axi_bresp),
+      .o_m_axi_arvalid    (o_m_axi_arvalid),
+      .i_m_axi_arready    (i_m_axi_arready),
+      .o_m_axi_arid       (o_m_axi_arid),
+      .o_m_axi_araddr     (o_m_axi_araddr),
+      .o_m_axi_arlen      (o_m_axi_arlen),
+      .o_m_axi_arsize     (o_m_axi_arsize),
+      .o_m_axi_arburst    (o_m_axi_arburst),
+      .i_m_axi_rvalid     (i_m_axi_rvalid),
+      .o_m_axi_rready     (o_m_axi_rready),
+      .i_m_axi_rid        (i_m_axi_rid),
+      .i_m_axi_rdata      (i_m_axi_rdata),
+      .i_m_axi_rresp      (i_m_axi_rresp),
+      .i_m_axi_rlast      (i_m_axi_rlast)
   );
 
   // Detector and integrator
@@ -547,10 +580,6 @@ module cor_top
     end
   end
 
-  // No lookups until the engine issues them
-  assign sk_req_valid = 1'b0;
-  assign sk_req = '0;
-
   // Dedispersion engine
   cor_dedisp u_dedisp (
       .clk             (clk),
@@ -573,11 +602,16 @@ module cor_top
       .i_rd_last       (rd_last[RD_FETCH]),
       .i_rd_err        (rd_err[RD_FETCH]),
       .i_rd_req_fault  (rd_req_fault[RD_FETCH]),
+      .i_rd_req_pass   (rd_req_pass[RD_FETCH]),
+      .o_sk_req_valid  (sk_req_valid),
+      .o_sk_req        (sk_req),
+      .i_sk_flags      (sk_flags),
       .o_drain_valid   (drain_valid),
       .i_drain_ready   (drain_ready),
       .o_drain         (drain),
       .o_block_done    (block_done),
-      .o_fetch_busy    (fetch_busy)
+      .o_fetch_busy    (fetch_busy),
+      .o_block_start   (block_start)
   );
 
   // Boxcar detection
@@ -589,6 +623,7 @@ module cor_top
       .i_drain        (drain),
       .i_inst_cfg     (inst_cfg),
       .i_inst_restart (inst_restart),
+      .i_block_start  (block_start),
       .i_chan_active  (chan_active),
       .o_rd_req_valid (rd_req_valid[RD_HIST]),
       .i_rd_req_ready (rd_req_ready[RD_HIST]),
@@ -619,6 +654,7 @@ module cor_top
       .i_event           (peak_event),
       .i_inst_cfg        (inst_cfg),
       .i_inst_restart    (inst_restart),
+      .i_block_start     (block_start),
       .o_cand_level      (cand_level),
       .o_cand_head       (cand_head),
       .i_cand_pop        (cand_pop),
@@ -636,39 +672,10 @@ module cor_top
     assign window[inst] = inst_cfg[inst].window;
     assign window_en[inst] = (inst_state[inst] != INST_IDLE);
     assign inst_fault[inst] = owner_fault[inst] || overrun[inst];
-    assign inst_fault_cause[inst] = overrun[inst] ? FAULT_OVERRUN :
-        (|{wr_req_fault, rd_req_fault}) ? FAULT_WINDOW : FAULT_AXI_RESP;
-    assign inst_pinned[inst] = '0;
+    assign inst_fault_cause[inst] = overrun[inst] ? FAULT_OVERRUN : owner_fault_cause[inst];
   end
   assign window[OWNER_RING_IDX] = ring_window;
-  assign window_en[OWNER_RING_IDX] = ring_enable;
+  assign window_en[OWNER_RING_IDX] = ring_enable || ring_running;
   assign ring_fault = ring_writer_fault || owner_fault[OWNER_RING_IDX];
-
-  // Triggers and dumps are not built in this release
-  assign rd_req_valid[RD_DUMP] = 1'b0;
-  assign rd_req[RD_DUMP] = '0;
-  assign trig_ready = 1'b1;
-
-  // Count every trigger request as refused while dumps are not built
-  for (genvar inst = 0; inst < NUM_INST; inst++) begin : g_trigger
-    assign trig_refused_event[inst] = trig_drop_event[inst] ||
-        (trig_valid && (trig.inst == INST_W'(inst)));
-  end
-
-  // Tie off trigger status, token and dump inputs
-  for (genvar inst = 0; inst < NUM_INST; inst++) begin : g_trigger_status
-    assign trig_refuse_reason[inst] = TRIG_OK;
-    assign token_level[inst] = '0;
-  end
-  assign span_busy = '0;
-  assign dump_event = '0;
-  assign dump_done_event = '0;
-
-  assign o_dump_tvalid = 1'b0;
-  assign o_dump_tdata = '0;
-  assign o_dump_tkeep = '0;
-  assign o_dump_tlast = 1'b0;
-  assign o_dump_tuser = '0;
-  assign o_dump_tid = '0;
 
 endmodule

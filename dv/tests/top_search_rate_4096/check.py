@@ -66,8 +66,8 @@ def main():
                           f"{max(least, 0)} to {most}")
 
     # Engine busy fraction between the first and the last checkpoint
-    first = regs.get("clock_point0")
-    last = regs.get(f"clock_point{len(points) - 1}")
+    first = regs.get("point0_clock")
+    last = regs.get(f"point{len(points) - 1}_clock")
     if first is None or last is None or last <= first:
         verdict.check(False, f"checkpoint clocks read ({first}, {last})")
         verdict.finish()
@@ -84,7 +84,7 @@ def main():
                  f"blocks searched and their charged work, admitted load {100.0 * load:.1f}%")
 
     # Memory traffic over the run
-    clocks = regs.get("clock_end")
+    clocks = regs.get("end_clock")
     written = regs.get("mem_bytes_written")
     read = regs.get("mem_bytes_read")
     if None in (clocks, written, read):

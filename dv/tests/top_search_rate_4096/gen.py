@@ -101,7 +101,7 @@ def main():
     script.add("adc", "beats.txt")
     for point, beat in enumerate(checkpoint_beats(len(beats.x_valid))):
         script.add("wait_beats", beat)
-        script.add("clock", f"point{point}")
+        script.add("clock", f"point{point}_clock")
         for index in range(len(insts)):
             script.read(ss.inst_reg(index, ss.BLOCK_COUNT), f"point{point}_inst{index}")
         script.read(io.RING_DROP_COUNT, f"point{point}_RING_DROP_COUNT")
@@ -117,7 +117,7 @@ def main():
         ss.read_counters(script, index)
     for name in ("RING_STATUS", "RING_DROP_COUNT", "FRAME_DROP_COUNT", "FRAME_COUNT", "IRQ_STATUS"):
         script.read(getattr(io, name), name)
-    script.add("clock", "end")
+    script.add("clock", "end_clock")
     script.add("stats")
     script.save(outdir)
 
