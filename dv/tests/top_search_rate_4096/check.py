@@ -65,6 +65,13 @@ def main():
                           f"instance {index} at beat {beat}: BLOCK_COUNT {count}, expected "
                           f"{max(least, 0)} to {most}")
 
+    # Dumps of the dumping instance
+    prefix = f"inst{gen.DUMP_INDEX}_"
+    dumps = regs.get(prefix + "DUMP_COUNT", 0)
+    verdict.check(dumps > 0, f"instance {gen.DUMP_INDEX}: {dumps} segments dumped, "
+                  f"{regs.get('dump_beats')} dump beats, {regs.get(prefix + 'TRIG_REFUSED_COUNT')} "
+                  f"trigger requests refused")
+
     # Engine busy fraction between the first and the last checkpoint
     first = regs.get("point0_clock")
     last = regs.get(f"point{len(points) - 1}_clock")

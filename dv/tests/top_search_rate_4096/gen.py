@@ -15,6 +15,7 @@ from search_stim import channelizer, io, search  # noqa: E402
 M = 4096
 BLOCKS = 6
 NSEG = 16
+SEG_LOG2 = 20
 WINDOW_STRIDE = 0x800_0000
 CHECKPOINTS = (0.3, 0.55, 0.8, 1.0)
 READ_CLOCKS = 400
@@ -25,14 +26,24 @@ MEMORY_LATENCY = 100
 RING_START_CLOCKS = 3000
 
 
+# Let instance 3 dump: its noise peaks reach a low threshold, one candidate a
+# block is kept, and each becomes a trigger of a few 1 MB segments
+DUMP_INDEX = 3
+DUMP_THRESH = 0x380
+PIN_QUOTA = 4
+TOKEN_RATE = 0xFFFF
+TOKEN_DEPTH = 8
+
+
 def mix():
     """Four instances with a load of 89.5% of the engine, 99.4% of the admission limit."""
     common = dict(nsk=256, norm_log2=5, snr_thresh=0xFFFF, dump_thresh=0xFFFF, warmup=2)
+    dumping = dict(common, snr_thresh=DUMP_THRESH, dump_thresh=DUMP_THRESH, block_quota=1)
     return [
         search.SearchConfig(ndm=6, dm0=0, dm_step=2048, nt=1, nf=1, **common),
         search.SearchConfig(ndm=16, dm0=0, dm_step=1024, nt=1, nf=4, **common),
         search.SearchConfig(ndm=16, dm0=0, dm_step=2048, nt=1, nf=8, **common),
-        search.SearchConfig(ndm=37, dm0=0, dm_step=512, nt=1, nf=16, **common),
+        search.SearchConfig(ndm=37, dm0=0, dm_step=512, nt=1, nf=16, **dumping),
     ]
 
 
@@ -45,6 +56,10 @@ def window_size(cfg):
 def stimulus():
     insts = [ss.Instance(cfg, ss.WINDOW_BASE + WINDOW_STRIDE * index, window_size(cfg))
              for index, cfg in enumerate(mix())]
+    dumping = insts[DUMP_INDEX]
+    dumping.pin_quota = PIN_QUOTA
+    dumping.token_rate = TOKEN_RATE
+    dumping.token_depth = TOKEN_DEPTH
     config = ss.channel_config(M)
     table = ss.delay_table(M)
     frames = ss.stream_frames(BLOCKS, 1)
@@ -92,7 +107,7 @@ def main():
     script.log(f"voltage ring of {NSEG} segments")
     script.write(io.RING_BASE_LO, ss.RING_BASE & 0xFFFFFFFF)
     script.write(io.RING_BASE_HI, ss.RING_BASE >> 32)
-    script.write(io.RING_SEG, 16 | (NSEG << 16))
+    script.write(io.RING_SEG, SEG_LOG2 | (NSEG << 16))
     script.write(io.RING_CTRL, ss.RING_ENABLE)
     script.poll(io.RING_STATUS, 1, 0x7, RING_START_CLOCKS)
     for index, inst in enumerate(insts):
