@@ -51,17 +51,6 @@ Design shortfalls
 * The FFT stores about 1.03 Mbit at M = 4,096 for both polarizations, against
   0.75 Mbit estimated when it was planned. No requirement sets this figure, so
   only the area estimate is exceeded.
-* The voltage ring drops frames at M = 4,096 when several instances write
-  their filterbanks. In ``top_search_rate_4096`` (four instances at 89.5% of
-  the engine, memory latency 100 clocks without jitter) ``RING_DROP_COUNT``
-  reaches 112 of 1,808 frames, at a steady rate over the run, although the
-  memory port section promises that ring writes keep pace at that latency. The
-  same input with the ring and instance 0 alone (C = 4,096, the largest
-  filterbank) drops none, and with instances 1 to 3 alone (C = 1,024, 512 and
-  256) it drops 19, so the loss grows with the number of filterbank writers,
-  not with their bytes. The ring's writes (ID 0) never had more than 4
-  outstanding, against their cap of 8, while the other writers reached their
-  shared cap of 6.
 * A pin walk reads every slot from the oldest one the ring can hold, so a
   walk over a full 1,024-segment ring takes about 1,024 clocks before it
   reaches a recent span. The walks of the four instances share one slot per

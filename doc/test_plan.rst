@@ -247,10 +247,11 @@ Top-level tests
      - 1, 2
    * - ``top_search_rate_4096``
      - Full input rate at M = 4,096 with four instances at 99.4% of the load
-       limit and the ring writer running, for six blocks of every instance.
-       No dropped frame or ring frame, no fault, every block searched at the
-       block rate. It prints the engine's busy fraction and the memory
-       traffic (bytes, bursts and peak outstanding transactions).
+       limit, the ring writer running and one instance dumping 1 MB segments,
+       for six blocks of every instance. No dropped frame or ring frame, no
+       fault, every block searched at the block rate, at least one segment
+       dumped. It prints the engine's busy fraction and the memory traffic
+       (bytes, bursts and peak outstanding transactions, the ring's share).
      - throughput target
      - 1
    * - ``top_search_admission``
@@ -317,9 +318,9 @@ Top-level tests
 the reasons given in the known issues.
 
 ``top_search_rate_4096`` is the longest test. It runs 2.0 million clocks,
-which took 5.4 minutes in one simulator and 1.7 to 5.5 minutes in the other
-on a shared machine, and its generator takes 1 to 3 minutes to write the 1.85
-million input beats. It is meant to run in one simulator only, to keep
+which took 4.8 to 5.4 minutes in one simulator and 1.3 to 5.5 minutes in the
+other on a shared machine, and its generator takes 1 to 3 minutes to write the
+1.85 million input beats. It is meant to run in one simulator only, to keep
 ``make test`` near its time aim, while both simulators still run the same
 harness and design in ``top_search_rate``. Until the test runner can mark a
 test for one simulator, it runs in both.

@@ -82,7 +82,7 @@ that measures it is named in the table. The tests listed in
 | Reconstruction by a NumPy 4/3 synthesis bank from the 8-bit output | 40 dB in band | 42.1 to 42.2 dB at M = 768, 41.4 to 41.8 dB at M = 4,096 | `top_reconstruct` |
 | Dispersed pulses at S/N 10 | within one DM trial, S/N loss at most 5% | 23 of 26 pulses of widths 1 to 128 frames within one trial of their trial position, worst 7.2 trials (a 128-frame pulse, the same in the floating-point model), S/N within 0.7% of the floating-point model either way | `top_search_pulse` |
 | Full input rate at admitted load with ring writes | zero dropped samples | no frame, ring or sample drop, 1,808 of 1,808 frames | `top_search_rate` |
-| Full input rate at M = 4,096, four instances at 99.4% of the load limit, ring writes on | zero dropped samples | 112 of 1,808 frames dropped from the ring, none at the output, every block searched, engine 90.3% busy | `top_search_rate_4096` |
+| Full input rate at M = 4,096, four instances at 99.4% of the load limit, ring writes and dumps on | zero dropped samples | no frame or ring drop, 1,808 of 1,808 frames, every block searched, 4 segments dumped, engine 90.3% busy, memory writes 0.32 and reads 0.12 beats a clock | `top_search_rate_4096` |
 | Mode change 4,096 to 768 and back | exactly 12 invalid frames | 12, later frames match the model | `top_mode_change` |
 | Output FIFO at M = 4,096 with single-clock stalls | no drop | no drop | `top_output_drops` |
 | Candidate queue flooded with 300 candidates | drops counted, nothing reordered | 256 kept, 44 counted | `top_search_queue` |
