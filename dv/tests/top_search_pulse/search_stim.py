@@ -366,12 +366,12 @@ def expected_blocks(total_frames, cfg, start_frame):
     """Blocks an instance searches in a stream of total_frames frames from start_frame.
 
     With SK enabled a block also waits for the SK window of its last
-    sample to close, and the stream's last sample never closes a window.
+    sample to close.
     """
     samples = (total_frames - start_frame) // cfg.nt
     ready = samples
     if cfg.sk_enable:
-        ready = (samples - 1) // cfg.nsk * cfg.nsk
+        ready = samples // cfg.nsk * cfg.nsk
     return max((ready - search.BLOCK - search.delay_max(cfg)) // search.BLOCK + 1, 0)
 
 
@@ -416,15 +416,10 @@ def model_excised(frames, start_frame, cfg):
 
 
 def sk_result(frames, start_frame, cfg):
-    """SK windows of an instance stream, over the samples the normalizer has processed.
-
-    The last sample of a stream waits for the next frame, so it is left out.
-    """
+    """SK windows of an instance stream, over its whole samples."""
     chan, invalid = channel_values(frames, start_frame)
     samples, excise = search.integrate(search.stokes_i_int(chan), invalid, cfg.nf, cfg.nt)
-    processed = max(samples.shape[0] - 1, 0)
-    return kurtosis.sk_windows(samples[:processed], excise[:processed], cfg, cfg.sk_low, cfg.sk_high,
-                               enable=cfg.sk_enable)
+    return kurtosis.sk_windows(samples, excise, cfg, cfg.sk_low, cfg.sk_high, enable=cfg.sk_enable)
 
 
 def model_search(frames, start_frame, cfg, table, integer, blocks=None):
