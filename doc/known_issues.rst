@@ -108,6 +108,31 @@ settle them.
   to output port.
 * The memory manager gates its write valid with ``rst_n``, a path from the
   reset port to an output port that is timed only after placement.
+Search targets
+--------------
+
+* The recovery of dispersed pulses at S/N 10 within one DM trial is not met
+  for every pulse of ``top_search_pulse``. Of its 26 pulses, a 128-frame pulse
+  is found 7.2 trials from its trial position and a 2-frame pulse 2.4 trials,
+  and a 1-frame pulse reaches S/N 4.4 only and is not found. The
+  floating-point model of the same input gives the same trials and S/N, so the
+  integer pipeline is not the cause. At S/N 10 the S/N changes too little from
+  one trial to the next for noise not to move the best trial, most of all for
+  wide pulses, whose DM resolution is coarser than the largest DM step of 8
+  samples. The integer pipeline's S/N stays within 0.7% of the floating-point
+  model on all 26 pulses.
+* The boxcar statistics of a trial are seeded from the first block after a
+  start, which holds the normalizer's 2^k_n blank samples and the excised
+  start samples. That block's variance is low, so S/N reads high for the next
+  blocks, by a factor that decays by 7/8 per block. With k_n = 8 the first
+  block is blank, and pulses injected at S/N 10 in the eighth block read 13 to
+  14 in the model, so ``test_search_pulse`` places its pulses in block 24. A
+  warm-up count of blocks covers part of it, but the count is at most 15.
+* The boxcar S/N assumes white noise, while the 4/3-oversampled frames are
+  correlated, so noise reaches the threshold more often than Gaussian
+  statistics predict. ``top_search_pulse`` sees six noise candidates at S/N
+  6.2 to 6.5 with a threshold of 6 in the 26 blocks it searches for pulses,
+  each reproduced by the integer model.
 
 Mutants
 -------
@@ -129,6 +154,13 @@ Verification
 * The first twelve rows of the mutation table were run once before the table
   was committed. Later rows were committed before their first run.
 * No line or branch coverage has been measured.
+* The ring slack figure of the scheduler (the longest wait of 18.5 block
+  periods) is measured in the scheduler model by ``sched_mix`` only. The
+  mixes that wait longest have slow instances with N_t of 16 or more, whose
+  first blocks are ready after more than 1.5 million clocks even at M = 256,
+  so no top-level run of about 500,000 clocks reaches them. Within 450,000
+  clocks at M = 256 the model finds no wait longer than 4.3 block periods, so
+  no top-level test of the worst case is built.
 * The simulator's random start state is a trial feature of its current
   release.
 * Timing has been estimated by synthesis for single units only, not measured

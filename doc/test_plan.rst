@@ -34,10 +34,18 @@ Unit tests
      - 1 to 3
    * - ``model``
      - The model's own checks, among them the borrow-save quantization of
-       1.0017332478 to 1, 2^0 + 2^-9 and 2^0 + 2^-9 - 2^-12, and of 3.25, and
-       the scheduler simulation of ``dv/model/tests/test_search_sched.py``.
+       1.0017332478 to 1, 2^0 + 2^-9 and 2^0 + 2^-9 - 2^-12, and of 3.25, the
+       scheduler simulation of ``dv/model/tests/test_search_sched.py``, and
+       the SK flags, zero-DM rounding and engine zeroing of
+       ``dv/model/tests/test_kurtosis.py`` against plain-loop rules.
      - reference model, review finding 3
      - 1
+   * - ``sched_mix``
+     - The scheduler model over 4,000 random admitted mixes of one to four
+       instances at every channel count (fixed seeds), no overrun, the bounded
+       wait, and the longest wait from ready to finished, which it prints.
+     - ring slack, review finding 3
+     - 1 to 4
    * - ``fft``
      - Every size against numpy.fft scaled by 2^-S, error below the FFT's
        budget, order and frame tags, a full-scale tone clamped with the
@@ -226,9 +234,21 @@ instance ID and full byte enables.
      - reset rules
      - 1, 2
    * - ``top_search_pulse``
-     - Dispersed pulses at S/N 10 through one instance, recovered DM and time,
-       and the S/N loss against the floating-point model.
+     - 26 dispersed pulses at S/N 10 of widths 1 to 128 frames over the DM
+       range, one per block after a warm-up of eight blocks. Each recovered DM
+       within one trial of the pulse's trial position, and its S/N within 5%
+       of the floating-point model either way, printing the worst of both.
+       Every candidate matches the integer model.
      - search target
+     - 1 to 4, 11, 12
+   * - ``top_search_sk``
+     - SK and zero-DM on at M = 768 (C = 384), a broadband burst that flags
+       every channel of one SK window high and two steady tones that flag
+       their channels low in every window. ``SK_FLAG_COUNT`` and every
+       candidate against the integer model, a pulse outside the burst found
+       and one inside the flagged window missed, which the model without SK
+       finds.
+     - SK and zero-DM
      - 1, 2
    * - ``top_search_four``
      - Four instances at once, each with its own integration, DM grid and
@@ -241,6 +261,15 @@ instance ID and full byte enables.
        the review's N_DM = 14 case at 97% load and N_DM = 1 at C = 16.
      - throughput target, review findings 3 and 4
      - 1, 2
+   * - ``top_search_rate_4096``
+     - Full input rate at M = 4,096 with four instances at 99.4% of the load
+       limit, the ring writer running and one instance dumping 1 MB segments,
+       for six blocks of every instance. No dropped frame or ring frame, no
+       fault, every block searched at the block rate, at least one segment
+       dumped. It prints the engine's busy fraction and the memory traffic
+       (bytes, bursts and peak outstanding transactions, the ring's share).
+     - throughput target
+     - 1
    * - ``top_search_admission``
      - Every refusal reason, commits in mid-traffic and window overlaps.
      - second-review cases 2 and 3
@@ -350,6 +379,14 @@ logs each with the clock at which the instance interrupt rose and the ADC
 beat count of that clock, from which the check takes the latency from the end
 of the candidate's block.
 
+``top_search_rate_4096`` is the longest test. It runs 2.0 million clocks,
+which took 4.8 to 5.4 minutes in one simulator and 1.3 to 5.5 minutes in the
+other on a shared machine, and its generator takes 1 to 3 minutes to write the
+1.85 million input beats. It is meant to run in one simulator only, to keep
+``make test`` near its time aim, while both simulators still run the same
+harness and design in ``top_search_rate``. Until the test runner can mark a
+test for one simulator, it runs in both.
+
 Other checks
 ------------
 
@@ -403,7 +440,8 @@ reconstruction at 40 dB SNR or better in band, M = 768 and       ``top_reconstru
 pulses at S/N 10 within one DM trial, S/N loss at most 5%        ``top_search_pulse``
 flooded instance: others' latency grows at most one block,       ``top_iso_flood``
 nothing lost
-full input rate at admitted load, ring writes on, zero drops     ``top_search_rate``
+full input rate at admitted load, ring writes on, zero drops     ``top_search_rate``,
+                                                                 ``top_search_rate_4096``
 ===============================================================  ======================
 
 Not built yet
@@ -418,15 +456,6 @@ These tests and proofs are planned and have no folder yet.
    * - Test
      - Checks
      - Covers
-   * - ``sched_mix``
-     - The three overrun mixes of the first review and random admitted mixes
-       run for many block periods with no overrun, and a saved-credit mix
-       that must not starve a fast instance.
-     - review finding 3, ring slack
-   * - ``sk``
-     - Spectral kurtosis flags and zero-DM subtraction in the normalizer, and
-       flagged samples read as 0 by the engine.
-     - SK and zero-DM
    * - ``ring_dump``
      - Packet format, header fields, a segment closed early, tkeep, tid,
        round-robin between instances, stalls on ``tready``.

@@ -131,12 +131,19 @@ module cor_axi_mem_model
   // Statistics
   longint unsigned bytes_written;
   longint unsigned write_bursts;
+  longint unsigned bytes_read;
   longint unsigned read_bursts;
   int unsigned reads_outstanding;
   int unsigned writes_outstanding;
   int unsigned reads_peak;
   int unsigned writes_peak;
   int unsigned error_count;
+
+  // Write statistics by ID, and the peak of the writes of every ID but 0
+  longint unsigned write_bursts_of_id[2**ID_W];
+  int unsigned writes_of_id[2**ID_W];
+  int unsigned writes_peak_of_id[2**ID_W];
+  int unsigned writes_peak_except_id0;
 
   // Transaction queues
   request_t read_queue[$];
@@ -165,9 +172,16 @@ module cor_axi_mem_model
   initial begin
     bytes_written = 0;
     write_bursts = 0;
+    bytes_read = 0;
     read_bursts = 0;
     reads_peak = 0;
     writes_peak = 0;
+    writes_peak_except_id0 = 0;
+    foreach (writes_of_id[id]) begin
+      write_bursts_of_id[id] = 0;
+      writes_of_id[id] = 0;
+      writes_peak_of_id[id] = 0;
+    end
     error_count = 0;
     void'($value$plusargs("mem_read_latency=%d", read_latency));
     void'($value$plusargs("mem_write_latency=%d", write_latency));
@@ -476,6 +490,7 @@ module cor_axi_mem_model
       write_resp = RESP_OKAY;
       reads_outstanding = 0;
       writes_outstanding = 0;
+      foreach (writes_of_id[id]) writes_of_id[id] = 0;
       now = 0;
       o_awready <= 1'b0;
       o_wready <= 1'b0;
@@ -502,6 +517,14 @@ module cor_axi_mem_model
         write_queue.push_back(request);
         writes_outstanding++;
         if (writes_outstanding > writes_peak) writes_peak = writes_outstanding;
+        write_bursts_of_id[i_awid]++;
+        writes_of_id[i_awid]++;
+        if (writes_of_id[i_awid] > writes_peak_of_id[i_awid]) begin
+          writes_peak_of_id[i_awid] = writes_of_id[i_awid];
+        end
+        if (writes_outstanding - writes_of_id[0] > writes_peak_except_id0) begin
+          writes_peak_except_id0 = writes_outstanding - writes_of_id[0];
+        end
         if (writes_outstanding > MAX_WRITES) begin
           error_count++;
           $error("mem: %0d writes outstanding, limit %0d", writes_outstanding, MAX_WRITES);
@@ -558,6 +581,7 @@ module cor_axi_mem_model
           $error("mem: write response with no write outstanding");
         end else begin
           writes_outstanding--;
+          if (writes_of_id[o_bid] > 0) writes_of_id[o_bid]--;
         end
       end
       if (!o_bvalid || i_bready) begin
@@ -590,6 +614,7 @@ module cor_axi_mem_model
       // Retire read beats
       if (o_rvalid && i_rready) begin
         o_rvalid <= 1'b0;
+        bytes_read += BEAT_BYTES;
         if (o_rlast) begin
           read_busy = 1'b0;
           reads_outstanding--;
