@@ -11,12 +11,9 @@ Not built yet
 * Formal proofs. No proof has been set up yet. The pin properties (no pin on
   the writer's current or reserved segment, no write to a pinned segment, pins
   within quota) run only as concurrent assertions in simulation.
-* Coverage run. It needs the units above to reach its cover points.
+* Coverage run. No line or branch coverage has been measured.
 * Layout, equivalence of the routed netlists and the gate-level test. They run
   for a release only.
-* The dump reader, token buckets and spectral kurtosis flags do not drive
-  the registers yet, so ``TRIG_STATUS``, ``TOKEN_LEVEL``, ``DUMP_COUNT`` and
-  ``SK_FLAG_COUNT`` read 0 and the dump done interrupt never rises.
 
 Design shortfalls
 -----------------
@@ -56,8 +53,6 @@ Design shortfalls
   walk over a full 1,024-segment ring takes about 1,024 clocks before it
   reaches a recent span. The walks of the four instances share one slot per
   clock.
-* The dump reader reads ahead into the next packet while one is being sent,
-  so a ring stop completes up to two packets rather than one.
 * The normalizers store about 5.1 Mbit at C = 4,096 for four instances
   (statistics 1.7, SK sums and their close copy 2.3, SK flags 1.0), against
   2.7 Mbit planned, because the plan left out the SK sums. The close copy is
@@ -73,14 +68,18 @@ Design shortfalls
   channels can then clip at 2^16 - 1 for the whole window, which is flagged
   for nearly every channel (seed 2 of ``normalize`` flags 4,093 of 4,096). The
   first window's samples are written as 0 anyway when k_n is 8 or more.
-
-* Every accepted commit of a running instance restarts its stream, even a
-  commit that changes no field marked restart or no field at all.
-  ``START_FRAME`` moves to the first frame after the commit, the window fetch
-  starts again at ring tile 0, and the blocks that the engine has not started
-  are lost. A change of the DM grid, the thresholds or the sifter settings
-  therefore does not take effect from the next block the engine starts, and
-  ``top_iso_config`` fails.
+* The dump reader reads ahead into the next packet while one is being sent,
+  so a ring stop completes up to two packets rather than one. The round robin
+  between instances is decided when a packet is handed to the mover, one
+  packet ahead of the one on the stream.
+* The dump mover keeps at most two reads of 4 KB outstanding, as the read caps
+  of the memory port allow, so at 100 clocks of memory latency it streams
+  0.75 beats per clock (``ring_dump``). Dumps use the read bandwidth left by
+  the search, so no requirement sets this figure.
+* After a commit restart, the frames that reach the detector while the old
+  block's last tile is written to the ring belong to neither stream (3 frames
+  at M = 256 in ``top_iso_config``). The old stream's blocks are complete, but
+  the new stream starts a few frames after the old block boundary.
 
 Timing
 ------
@@ -108,6 +107,7 @@ settle them.
   to output port.
 * The memory manager gates its write valid with ``rst_n``, a path from the
   reset port to an output port that is timed only after placement.
+
 Search targets
 --------------
 
@@ -134,26 +134,13 @@ Search targets
   6.2 to 6.5 with a threshold of 6 in the 26 blocks it searches for pulses,
   each reproduced by the integer model.
 
-Mutants
--------
-
-Two mutants of ``dv/mutants/mutants.tsv`` are waived as equivalent. Mutant 8
-left the table when the radix-3 stage's pass-through of input saturation
-marks, which are always clear, was removed.
-
-* Mutant 13, because the requantizer's frame flag reset value is overwritten by
-  the first beat after reset, which always starts a frame.
-* Mutant 15, because the segment table sequencer answers every operation one
-  clock after taking it and the writer's reservation reaches the table at
-  least five clocks after its close, so the ring writer leaves its waiting
-  state in the same clock with or without the fault.
+MUTANTS_PLACEHOLDER
 
 Verification
 ------------
 
 * The first twelve rows of the mutation table were run once before the table
   was committed. Later rows were committed before their first run.
-* No line or branch coverage has been measured.
 * The ring slack figure of the scheduler (the longest wait of 18.5 block
   periods) is measured in the scheduler model by ``sched_mix`` only. The
   mixes that wait longest have slow instances with N_t of 16 or more, whose
@@ -163,14 +150,10 @@ Verification
   no top-level test of the worst case is built.
 * The simulator's random start state is a trial feature of its current
   release.
-* Timing has been estimated by synthesis for single units only, not measured
-  after layout.
 * The normalizer's spectral kurtosis and zero-DM stages have been read by
   synthesis (``make elab``) but not yet timed. Their stages were sized by hand
   against the clock, each holding at most one multiply of up to 16 x 16 bits
   or one add of up to 42 bits, of three to five inputs where they are narrow.
-* Spectral kurtosis and zero-DM are checked bit for bit by the ``normalize``
-  unit test only. No top-level test enables them yet.
 * The top-level dump tests cannot place a trigger on a chosen clock, because
   a trigger follows the search of its block. ``top_dump_edges`` meets the
   writer's next segment at three segment phases set by the ring enable, and
@@ -216,6 +199,10 @@ Verification
 * The splits of the register block and of the boxcar core were checked by the
   ``regs``, ``regs_header``, ``boxcar`` and top-level tests, not by an
   equivalence proof.
-* No test exercises the port checks of the dump stream or those for write
-  data ahead of its address, because the dump reader is not built and the
-  memory manager sends write data only after its address.
+* No test exercises the port checks for write data ahead of its address,
+  because the memory manager sends write data only after its address.
+* ``top_dump_span`` fails because it expects instance A's span to be dumped
+  first. Its checks that a shared segment stays pinned by the second instance
+  while the writer passes every other segment therefore find both spans
+  released, and this case is shown only by ``ring_trig``, where two instances
+  pin one segment.

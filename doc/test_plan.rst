@@ -81,8 +81,9 @@ Unit tests
        read error that faults the ring and releases the span,
        and a trigger whose slot the writer reserves next at each clock offset
        from 40 before to 4 after the segment end, with both outcomes required.
-       Every packet's header and bytes are checked against the stream, and no
-       frame may be dropped.
+       A request lost at the sifter's full trigger queue must be refused in
+       the next clock. Every packet's header and bytes are checked against the
+       stream, and no frame may be dropped.
      - review finding 5, triggers, pins, tokens, dumps
      - 1, 2
    * - ``mem_fault``
@@ -98,8 +99,11 @@ Unit tests
        fetch-bound refusal, window overlap at instance commit, ring enable and
        mode commit, the quota-cut refusal with pinned counts driven by the
        test, trigger status, token level, dump and kurtosis flag counters and
-       the dump done interrupt driven by the test, accesses in the first clock
-       after reset, back-to-back accesses, random initial state.
+       the dump done interrupt driven by the test, a commit restart that waits
+       for the block boundary of the ring samples driven by the test, a commit
+       that changes no restart field and leaves the stream running, a stop
+       during the wait, accesses in the first clock after reset, back-to-back
+       accesses, random initial state.
      - review finding 6, second-review cases 2 and 3
      - 1 to 3
    * - ``regs_header``

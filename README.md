@@ -13,7 +13,9 @@ ADC X,Y -> ingest -> pfb -> fft -+-> requant -+-> channel stream (AXI4-Stream 12
                                  +-> detect -> normalize -> filterbank rings |
                                                    |                         v
 AXI4-Lite <-> regs      engine <- rings <----- memory manager (AXI4 512b) <--+
-                          +-> boxcar -> sifter -> candidate queues (regs)
+                          +-> boxcar -> sifter -> candidate queues (regs)     |
+                                         +-> triggers, pins -> dump reader ---+
+                                                                 +-> dump stream (AXI4-Stream 512b)
 ```
 
 ## Features
@@ -34,7 +36,8 @@ AXI4-Lite <-> regs      engine <- rings <----- memory manager (AXI4 512b) <--+
   pin quota per instance, pin walks through a one-operation-per-clock segment
   table sequencer, and round-robin dumps on a 512-bit AXI4-Stream port.
 - Detector with truncated squarers and four integration contexts, normalizer
-  with running statistics and filterbank ring writes.
+  with running statistics, spectral kurtosis flags, zero-DM subtraction and
+  filterbank ring writes.
 - Dedispersion engine with 64 lanes, up to 2,048 DM trials and delays up to
   4,096 samples, shared by four instances under a credit scheduler.
 - Boxcar detection of widths 1 to 128 with history records in memory, a
@@ -42,7 +45,7 @@ AXI4-Lite <-> regs      engine <- rings <----- memory manager (AXI4 512b) <--+
 - AXI4 memory manager with window checks, AXI4-Lite registers with admission
   control and per-instance interrupts.
 
-Not built yet: spectral kurtosis and zero-DM subtraction. See
+Not built yet: formal proofs, the coverage run and layout. See
 `doc/known_issues.rst`.
 
 ## Documents
@@ -84,6 +87,8 @@ there.
 | Dispersed pulses at S/N 10 | within one DM trial, S/N loss at most 5% | 23 of 26 pulses of widths 1 to 128 frames within one trial of their trial position, worst 7.2 trials (a 128-frame pulse, the same in the floating-point model), S/N within 0.7% of the floating-point model either way | `top_search_pulse` |
 | Full input rate at admitted load with ring writes | zero dropped samples | no frame, ring or sample drop, 1,808 of 1,808 frames | `top_search_rate` |
 | Full input rate at M = 4,096, four instances at 99.4% of the load limit, ring writes and dumps on | zero dropped samples | no frame or ring drop, 1,808 of 1,808 frames, every block searched, 4 segments dumped, engine 90.3% busy, memory writes 0.32 and reads 0.12 beats a clock | `top_search_rate_4096` |
+| One instance flooded at 100 times its candidate quota | others' candidate latency grows by at most one block, nothing lost | flood at 102 to 104 times the quota, worst latency of the other three 9,869, 15,770 and 19,041 clocks without and 9,879, 15,768 and 19,041 clocks with the flood, against a block period of 16,384 clocks or more, nothing lost | `top_iso_flood` |
+| Fetch-heavy block (N_DM = 1, delay 4,095, C = 16) | within its admission charge of 1,228 engine clocks | 1,063 and 1,028 clocks | `dedisp` |
 | Mode change 4,096 to 768 and back | exactly 12 invalid frames | 12, later frames match the model | `top_mode_change` |
 | Output FIFO at M = 4,096 with single-clock stalls | no drop | no drop | `top_output_drops` |
 | Candidate queue flooded with 300 candidates | drops counted, nothing reordered | 256 kept, 44 counted | `top_search_queue` |
