@@ -141,6 +141,15 @@ def main():
     for index in range(45):
         stim.frame_beats(768, scale=FULL if index < 25 else None)
         stim.gap()
+    # Reset while a sample of the N_t = 1 stream is being passed on
+    stim.frame_beats(768)
+    for _ in range(24):
+        stim.line()
+    stim.state = [IDLE] * NUM_INST
+    for _ in range(4):
+        stim.line(rst=0)
+    print(f"gen: reset while a sample is passed on, {len(stim.lines)} clocks")
+
     # Let the last samples of the streams out
     stim.idle(300)
     print(f"gen: {len(stim.lines)} clocks in all")
