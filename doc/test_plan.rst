@@ -384,12 +384,12 @@ beat count of that clock, from which the check takes the latency from the end
 of the candidate's block.
 
 ``top_search_rate_4096`` is the longest test. It runs 2.0 million clocks,
-which took 4.8 to 5.4 minutes in one simulator and 1.3 to 5.5 minutes in the
-other on a shared machine, and its generator takes 1 to 3 minutes to write the
-1.85 million input beats. It is meant to run in one simulator only, to keep
-``make test`` near its time aim, while both simulators still run the same
-harness and design in ``top_search_rate``. Until the test runner can mark a
-test for one simulator, it runs in both.
+which took 309 seconds in Verilator and 189 seconds in the other simulator on
+an otherwise idle 8-core machine, and its generator takes 1 to 3 minutes to
+write the 1.85 million input beats. It runs in the faster simulator only
+(``sims=`` in its ``test.cfg``), to keep ``.ci/run`` within its time aim, while
+both simulators run the same harness and design in ``top_search_rate``. Both
+simulators passed it when it was first run.
 
 Other checks
 ------------
