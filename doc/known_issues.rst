@@ -134,7 +134,29 @@ Search targets
   6.2 to 6.5 with a threshold of 6 in the 26 blocks it searches for pulses,
   each reproduced by the integer model.
 
-MUTANTS_PLACEHOLDER
+Mutants
+-------
+
+The mutation table ``dv/mutants/mutants.tsv`` holds 36 rows, 18 in control
+logic. Every row is killed except two waived as equivalent. Rows 8, 11 and 24
+left the table because their lines are gone, and rows 42 and 43 were drawn to
+make up the shares of the normalizer and the boxcar stage.
+
+* Mutant 13, because the requantizer's frame flag reset value is overwritten by
+  the first beat after reset, which always starts a frame.
+* Mutant 15, because the segment table sequencer answers every operation one
+  clock after taking it and the writer's reservation reaches the table at
+  least five clocks after its close, so the ring writer leaves its waiting
+  state in the same clock with or without the fault. It survived both
+  ``ring_mem`` and ``ring_trig`` after pins were built. The equivalence is
+  argued from the design, not proved.
+* Mutant 10 survived once the detector passed samples on right after their
+  last frame, because no reset met an output in progress any more. The
+  ``detect`` test now resets the detector while it passes a sample on, which
+  kills it.
+* Mutant 36 survived ``ring_trig`` until the test checked that a request lost
+  at the sifter's full trigger queue is refused in the next clock. The fault
+  only delays that refusal by one clock.
 
 Verification
 ------------

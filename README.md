@@ -92,7 +92,7 @@ there.
 | Mode change 4,096 to 768 and back | exactly 12 invalid frames | 12, later frames match the model | `top_mode_change` |
 | Output FIFO at M = 4,096 with single-clock stalls | no drop | no drop | `top_output_drops` |
 | Candidate queue flooded with 300 candidates | drops counted, nothing reordered | 256 kept, 44 counted | `top_search_queue` |
-| Mutants | every one killed, at most two waived | 28 of 30 killed, 2 waived as equivalent | `make mutants` |
+| Mutants | every one killed, at most two waived | 34 of 36 killed, 2 waived as equivalent | `make mutants` |
 | Full-design synthesis at the slow corner | one 450 MHz clock (2,222 ps) | 897,947 cells, 168,819 registers, 2,354 macros, 818,288 um2 of which 686,653 in macros; worst slack +12 ps by the layout estimate, -530.5 ps before buffering (see `doc/known_issues.rst`) | `make synth` |
 
 `make lint` and `make elab` pass with no warning on the top level and on every
