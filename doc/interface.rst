@@ -900,9 +900,16 @@ the time constant is 8 blocks.
 
    vb = 256 S2 - S1^2
 
-   first block after a restart or a DM-grid change:  m_d = S1,  V_d = vb
+   block n < max(W, 1) after a restart or a DM-grid change:  m_d = S1,  V_d = vb
 
    every later block:  m_d = m_d + ((S1 - m_d) >> 3),  V_d = V_d + ((vb - V_d) >> 3)
+
+Here n counts the blocks of the trial from 0 at the restart or DM-grid change,
+and W is the warm-up count ``BOXCAR[11:8]``. Every warm-up block seeds the
+statistics again, so the first searched block is scaled by the last warm-up
+block alone and never by the blank samples at the start of a stream. Set W so
+that the warm-up covers the normalizer's 2^k_n blank samples and the excised
+start samples, which is ceil(2^k_n / 256) + 1 blocks or more.
 
 The factor w^-1/2 is a shift when log2 w is even, and otherwise a shift of
 2^-1/2 taken as the borrow-save constant
