@@ -7,4 +7,5 @@ rtl/cor_boxcar_writer.sv
 rtl/cor_boxcar.sv
 rtl/cor_sifter_pkg.sv
 rtl/cor_sifter_queue.sv
+rtl/cor_sifter_match.sv
 rtl/cor_sifter.sv

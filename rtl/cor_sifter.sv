@@ -37,8 +37,10 @@ module cor_sifter
   localparam int TRIG_LEVEL_W = $clog2(TRIG_FIFO_DEPTH + 1);
   localparam logic [PEAK_COUNT_W-1:0] PEAK_COUNT_MAX = '1;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     SIFT_IDLE,
+    SIFT_EVAL,
+    SIFT_SELECT,
     SIFT_APPLY,
     SIFT_CLOSE
   } cor_sift_state_e;
@@ -49,7 +51,6 @@ module cor_sifter
   logic [EVENT_BITS-1:0] event_data;
   logic [EVENT_LEVEL_W-1:0] event_level;
   logic event_pop;
-  logic event_take;
   cor_peak_t event_head;
 
   // Block settings
@@ -57,15 +58,22 @@ module cor_sifter
   logic [BLOCK_SLOT_W-1:0] started_r[NUM_INST];
   cor_sift_cfg_t sift_cfg_r[NUM_INST];
   cor_sift_cfg_t current_cfg;
-  // The evaluation reads only the tolerances, the candidate stage only the
-  // quota and the dump threshold
-  /* verilator lint_off UNUSEDSIGNAL */
   cor_sift_cfg_t head_cfg;
-  cor_sift_cfg_t cfg;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_INST-1:0] block_seen_r;
   logic [TIME_W-1:0] block_r[NUM_INST];
   logic head_new_block;
+
+  // Staged head event, whose block number is not needed
+  logic staged_valid_r;
+  /* verilator lint_off UNUSEDSIGNAL */
+  cor_peak_t staged_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  cor_sift_cfg_t staged_cfg_r;
+  logic [CAND_TIME_W-1:0] staged_width;
+  logic [SPAN_W-1:0] staged_reach;
+  logic staged_early;
+  logic event_take;
+  logic take_slot;
 
   // Sequencer
   cor_sift_state_e state_r;
@@ -74,38 +82,47 @@ module cor_sifter
   /* verilator lint_off UNUSEDSIGNAL */
   cor_peak_t event_r;
   /* verilator lint_on UNUSEDSIGNAL */
+  // The candidate stage reads only the quota and the dump threshold
+  /* verilator lint_off UNUSEDSIGNAL */
+  cor_sift_cfg_t cfg_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  cor_sift_probe_t probe_r;
+  logic [CAND_TIME_W-1:0] peak_start_r;
 
   // Clusters of every instance
   logic [MAX_CLUSTERS-1:0] open_r[NUM_INST];
-  cor_cluster_t cluster_r[NUM_INST][MAX_CLUSTERS];
+  cor_cluster_t cluster[NUM_INST][MAX_CLUSTERS];
+  cor_cluster_t inst_cluster[MAX_CLUSTERS];
+  logic [MAX_CLUSTERS-1:0] inst_open;
+  logic [MAX_CLUSTERS-1:0] cluster_load[NUM_INST];
   logic stream_end;
 
-  // Evaluation of the head event against its instance's clusters
-  logic [MAX_CLUSTERS-1:0] head_open;
+  // Evaluation against the instance's clusters
   logic [MAX_CLUSTERS-1:0] match;
   logic [MAX_CLUSTERS-1:0] close;
+  logic [MAX_CLUSTERS-1:0] weakest;
   logic [MAX_CLUSTERS-1:0] match_r;
+  logic [MAX_CLUSTERS-1:0] free_r;
+  logic [MAX_CLUSTERS-1:0] weakest_r;
   logic [MAX_CLUSTERS-1:0] close_r;
   logic [MAX_CLUSTERS-1:0] close_nxt;
-  logic [MAX_CLUSTERS-1:0] free_r;
-  logic [CLUSTER_W-1:0] weakest;
-  logic [CLUSTER_W-1:0] weakest_r;
-  logic [CAND_TIME_W-1:0] head_start;
-  logic [CAND_TIME_W-1:0] peak_start_r;
-  logic [CLUSTER_W-1:0] match_index;
-  logic [CLUSTER_W-1:0] free_index;
-  logic [CLUSTER_W-1:0] close_index;
+  logic [MAX_CLUSTERS-1:0] close_first;
+  logic close_last;
 
-  // Apply step
-  logic apply_peak;
-  logic join_cluster;
-  logic open_evict;
-  logic [CLUSTER_W-1:0] target;
+  // Target selection and apply step
+  logic [MAX_CLUSTERS-1:0] target;
   cor_cluster_t target_old;
+  logic [MAX_CLUSTERS-1:0] target_r;
+  cor_cluster_t target_old_r;
+  logic join_r;
+  logic evict_r;
+  logic apply_peak;
+  logic open_evict;
   cor_cluster_t target_new;
 
   // Candidate emission
   logic emit;
+  cor_cluster_t close_cluster;
   cor_cluster_t emit_cluster;
   logic [INST_W-1:0] emit_inst;
   logic block_done;
@@ -139,10 +156,7 @@ module cor_sifter
   );
 
   assign event_head = cor_peak_t'(event_data);
-  assign head_open  = open_r[event_head.inst];
-
-  assign event_take = (state_r == SIFT_IDLE) && event_valid;
-  assign event_pop  = event_take;
+  assign event_pop  = event_valid && (!staged_valid_r || event_take);
 
   // Take each block's settings when the engine starts it, one slot per block
   // number modulo the slot count
@@ -174,151 +188,166 @@ module cor_sifter
     end
   end
 
-  // Latch the settings of a block at its first event
+  // Latch the settings of a block at its first event. The settings travel
+  // with each event from here on, because the next block's first event can
+  // be staged while the last closings of the previous block still emit.
   assign current_cfg = slot_cfg_r[event_head.inst][event_head.block[BLOCK_SLOT_W-1:0]];
   assign head_new_block = (event_head.kind != EVENT_STREAM_END) &&
       (!block_seen_r[event_head.inst] || (block_r[event_head.inst] != event_head.block));
   assign head_cfg = head_new_block ? current_cfg : sift_cfg_r[event_head.inst];
-  assign cfg = sift_cfg_r[event_r.inst];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       block_seen_r <= '0;
-    end else begin
-      if (event_take && head_new_block) block_seen_r[event_head.inst] <= 1'b1;
-      if (stream_end) block_seen_r[event_r.inst] <= 1'b0;
+    end else if (event_pop) begin
+      if (head_new_block) block_seen_r[event_head.inst] <= 1'b1;
+      if (event_head.kind == EVENT_STREAM_END) block_seen_r[event_head.inst] <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (event_take && head_new_block) begin
+    if (event_pop && head_new_block) begin
       block_r[event_head.inst] <= event_head.block;
       sift_cfg_r[event_head.inst] <= current_cfg;
     end
   end
 
-  // Clamp the peak's first sample at the stream start
-  always_comb begin
-    logic [CAND_TIME_W-1:0] width;
-    width = CAND_TIME_W'(1) << event_head.width_log2;
-    head_start = (event_head.sample >= width) ? event_head.sample - width + 1'b1 : '0;
-  end
-
-  // Compare the head event with every open cluster of its instance
-  always_comb begin
-    for (int index = 0; index < MAX_CLUSTERS; index++) begin
-      logic [DM_W-1:0] last_dm;
-      logic [2:0] best_width;
-      logic [DM_W:0] dm_gap;
-      logic [SPAN_W-1:0] peak_first;
-      logic [SPAN_W-1:0] peak_last;
-      logic [SPAN_W-1:0] cluster_first;
-      logic [SPAN_W-1:0] cluster_last;
-      logic [3:0] width_gap;
-      logic dm_near;
-      logic time_near;
-      logic width_near;
-
-      last_dm = cluster_r[event_head.inst][index].last_dm;
-      best_width = cluster_r[event_head.inst][index].best_width;
-
-      // DM distance to the last peak
-      dm_gap = (event_head.dm >= last_dm) ?
-          (DM_W + 1)'(event_head.dm - last_dm) :
-          (DM_W + 1)'(last_dm - event_head.dm);
-      dm_near = dm_gap <= (DM_W + 1)'(head_cfg.dm_tol);
-
-      // Widened peak against the cluster hull, both sides shifted up by the tolerance
-      peak_first = SPAN_W'(head_start);
-      peak_last = SPAN_W'(event_head.sample) + SPAN_W'(2 * head_cfg.time_tol);
-      cluster_first = SPAN_W'(cluster_r[event_head.inst][index].lo);
-      cluster_last = SPAN_W'(cluster_r[event_head.inst][index].hi) + SPAN_W'(head_cfg.time_tol);
-      time_near = (peak_first <= cluster_last) &&
-          (peak_last >= cluster_first + SPAN_W'(head_cfg.time_tol));
-
-      // Width ratio to the best peak
-      width_gap = (event_head.width_log2 >= best_width) ?
-          4'(event_head.width_log2 - best_width) :
-          4'(best_width - event_head.width_log2);
-      width_near = width_gap <= 4'(head_cfg.width_tol);
-
-      match[index] = head_open[index] && dm_near && time_near && width_near;
-
-      // Clusters the sweep has passed
-      close[index] = head_open[index] && ((event_head.kind == EVENT_BLOCK_END) ||
-          (32'(last_dm) + 32'(head_cfg.dm_tol) <= 32'(event_head.dm)));
+  // Stage the head event ahead of the sequencer
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      staged_valid_r <= 1'b0;
+    end else if (event_pop) begin
+      staged_valid_r <= 1'b1;
+    end else if (event_take) begin
+      staged_valid_r <= 1'b0;
     end
   end
 
-  // Pick the cluster with the lowest best S/N, the first one on a tie
-  always_comb begin
-    logic [SNR_W-1:0] lowest;
-    weakest = '0;
-    lowest  = cluster_r[event_head.inst][0].best_snr;
-    for (int index = 1; index < MAX_CLUSTERS; index++) begin
-      if (cluster_r[event_head.inst][index].best_snr < lowest) begin
-        lowest  = cluster_r[event_head.inst][index].best_snr;
-        weakest = CLUSTER_W'(index);
-      end
+  always_ff @(posedge clk) begin
+    if (event_pop) begin
+      staged_r <= event_head;
+      staged_cfg_r <= head_cfg;
     end
   end
 
-  // Register the evaluation
+  // Take the staged event when the sequencer is about to be free
+  assign take_slot = (state_r == SIFT_IDLE) || (state_r == SIFT_APPLY) ||
+      ((state_r == SIFT_CLOSE) && close_last);
+  assign event_take = staged_valid_r && take_slot;
+
+  // Reach of the staged peak. Its first sample is clamped at the stream
+  // start, and the time tolerance widens both ends.
+  assign staged_width = CAND_TIME_W'(1) << staged_r.width_log2;
+  assign staged_early = staged_r.sample < staged_width;
+  assign staged_reach = SPAN_W'(staged_width - 1'b1) + SPAN_W'(staged_cfg_r.time_tol);
+
   always_ff @(posedge clk) begin
     if (event_take) begin
-      event_r <= event_head;
-      peak_start_r <= head_start;
+      event_r <= staged_r;
+      cfg_r <= staged_cfg_r;
+      peak_start_r <= staged_early ? '0 : staged_r.sample - staged_width + 1'b1;
+      probe_r.dm_lo <= DM_SPAN_W'(staged_r.dm) - DM_SPAN_W'(staged_cfg_r.dm_tol);
+      probe_r.dm_hi <= DM_SPAN_W'(staged_r.dm) + DM_SPAN_W'(staged_cfg_r.dm_tol);
+      probe_r.first <= staged_early ? -SPAN_W'(staged_cfg_r.time_tol) :
+          SPAN_W'(staged_r.sample) - staged_reach;
+      probe_r.last <= SPAN_W'(staged_r.sample) + SPAN_W'(staged_cfg_r.time_tol);
+      probe_r.width_log2 <= staged_r.width_log2;
+      probe_r.width_tol <= staged_cfg_r.width_tol;
+      probe_r.block_end <= staged_r.kind == EVENT_BLOCK_END;
+    end
+  end
+
+  // Cluster registers, each with its own load enable, so that they stay
+  // flops and are never taken for a memory
+  for (genvar inst = 0; inst < NUM_INST; inst++) begin : g_inst
+    assign cluster_load[inst] = (apply_peak && (event_r.inst == INST_W'(inst))) ? target_r : '0;
+
+    for (genvar slot = 0; slot < MAX_CLUSTERS; slot++) begin : g_slot
+      cor_cluster_t cluster_r;
+
+      always_ff @(posedge clk) begin
+        if (cluster_load[inst][slot]) begin
+          cluster_r <= target_new;
+        end
+      end
+
+      assign cluster[inst][slot] = cluster_r;
+    end
+  end
+
+  // Clusters of the event's instance
+  always_comb begin
+    for (int slot = 0; slot < MAX_CLUSTERS; slot++) begin
+      inst_cluster[slot] = cluster[event_r.inst][slot];
+    end
+  end
+  assign inst_open = open_r[event_r.inst];
+
+  // Compare the event with every open cluster of its instance
+  cor_sifter_match u_match (
+      .i_cluster(inst_cluster),
+      .i_open(inst_open),
+      .i_probe(probe_r),
+      .o_match(match),
+      .o_close(close),
+      .o_weakest(weakest)
+  );
+
+  always_ff @(posedge clk) begin
+    if (state_r == SIFT_EVAL) begin
       match_r <= match;
-      free_r <= ~head_open;
+      free_r <= ~inst_open;
       weakest_r <= weakest;
     end
   end
 
-  // First set bit of each mask
-  always_comb begin
-    match_index = '0;
-    free_index  = '0;
-    close_index = '0;
-    for (int index = MAX_CLUSTERS - 1; index >= 0; index--) begin
-      if (match_r[index]) match_index = CLUSTER_W'(index);
-      if (free_r[index]) free_index = CLUSTER_W'(index);
-      if (close_r[index]) close_index = CLUSTER_W'(index);
-    end
-  end
-
-  // Join, open or evict for a peak
-  assign apply_peak   = (state_r == SIFT_APPLY) && (event_r.kind == EVENT_PEAK);
-  assign stream_end   = (state_r == SIFT_APPLY) && (event_r.kind == EVENT_STREAM_END);
-  assign join_cluster = apply_peak && (match_r != '0);
-  assign open_evict   = apply_peak && (match_r == '0) && (free_r == '0);
-
+  // First matching slot, else first free slot, else the weakest
   always_comb begin
     if (match_r != '0) begin
-      target = match_index;
+      target = lowest_one(match_r);
     end else if (free_r != '0) begin
-      target = free_index;
+      target = lowest_one(free_r);
     end else begin
       target = weakest_r;
     end
   end
 
-  assign target_old = cluster_r[event_r.inst][target];
+  always_comb begin
+    target_old = '0;
+    for (int slot = 0; slot < MAX_CLUSTERS; slot++) begin
+      if (target[slot]) target_old = target_old | inst_cluster[slot];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_r == SIFT_SELECT) begin
+      target_r <= target;
+      target_old_r <= target_old;
+      join_r <= match_r != '0;
+      evict_r <= (match_r == '0) && (free_r == '0);
+    end
+  end
+
+  // Join, open or evict for a peak
+  assign apply_peak = state_r == SIFT_APPLY;
+  assign stream_end = (state_r == SIFT_EVAL) && (event_r.kind == EVENT_STREAM_END);
+  assign open_evict = apply_peak && evict_r;
 
   always_comb begin
-    target_new = target_old;
-    if (join_cluster) begin
+    target_new = target_old_r;
+    if (join_r) begin
       target_new.last_dm = event_r.dm;
-      if (event_r.dm < target_old.min_dm) target_new.min_dm = event_r.dm;
-      if (event_r.dm > target_old.max_dm) target_new.max_dm = event_r.dm;
-      if (peak_start_r < target_old.lo) target_new.lo = peak_start_r;
-      if (event_r.sample > target_old.hi) target_new.hi = event_r.sample;
-      if (event_r.snr > target_old.best_snr) begin
+      if (event_r.dm < target_old_r.min_dm) target_new.min_dm = event_r.dm;
+      if (event_r.dm > target_old_r.max_dm) target_new.max_dm = event_r.dm;
+      if (peak_start_r < target_old_r.lo) target_new.lo = peak_start_r;
+      if (event_r.sample > target_old_r.hi) target_new.hi = event_r.sample;
+      if (event_r.snr > target_old_r.best_snr) begin
         target_new.best_sample = event_r.sample;
         target_new.best_dm = event_r.dm;
         target_new.best_width = event_r.width_log2;
         target_new.best_snr = event_r.snr;
       end
-      if (target_old.peaks != PEAK_COUNT_MAX) target_new.peaks = target_old.peaks + 1'b1;
+      if (target_old_r.peaks != PEAK_COUNT_MAX) target_new.peaks = target_old_r.peaks + 1'b1;
     end else begin
       target_new.last_dm = event_r.dm;
       target_new.min_dm = event_r.dm;
@@ -333,30 +362,41 @@ module cor_sifter
     end
   end
 
-  // Sequence one event at a time, closings one per clock
+  // Close the clusters the event has passed, one per clock
+  assign close_first = lowest_one(close_r);
+  assign close_last  = (close_r & ~close_first) == '0;
+
+  always_comb begin
+    close_cluster = '0;
+    for (int slot = 0; slot < MAX_CLUSTERS; slot++) begin
+      if (close_first[slot]) close_cluster = close_cluster | inst_cluster[slot];
+    end
+  end
+
+  // Sequence one event at a time: a peak is evaluated, placed and applied in
+  // three clocks, and the next event is taken in the last clock of the one
+  // before, so the evaluation always sees the applied clusters
   always_comb begin
     state_nxt = state_r;
     close_nxt = close_r;
     unique case (state_r)
-      SIFT_IDLE: begin
-        if (event_take) begin
-          state_nxt = SIFT_APPLY;
+      SIFT_IDLE:   state_nxt = SIFT_IDLE;
+      SIFT_EVAL: begin
+        if (event_r.kind == EVENT_PEAK) begin
+          state_nxt = SIFT_SELECT;
+        end else if (event_r.kind == EVENT_STREAM_END || close == '0) begin
+          state_nxt = SIFT_IDLE;
+        end else begin
+          state_nxt = SIFT_CLOSE;
           close_nxt = close;
         end
       end
-      SIFT_APPLY: begin
-        if (event_r.kind == EVENT_PEAK || event_r.kind == EVENT_STREAM_END || close_r == '0) begin
-          state_nxt = SIFT_IDLE;
-          close_nxt = '0;
-        end else begin
-          state_nxt = SIFT_CLOSE;
-        end
-      end
+      SIFT_SELECT: state_nxt = SIFT_APPLY;
+      SIFT_APPLY:  state_nxt = SIFT_IDLE;
       SIFT_CLOSE: begin
-        close_nxt = close_r & ~(MAX_CLUSTERS'(1) << close_index);
-        if (close_nxt == '0) begin
+        close_nxt = close_r & ~close_first;
+        if (close_last) begin
           state_nxt = SIFT_IDLE;
-          close_nxt = '0;
         end
       end
       default: begin
@@ -364,18 +404,20 @@ module cor_sifter
         close_nxt = '0;
       end
     endcase
+    if (event_take) begin
+      state_nxt = SIFT_EVAL;
+    end
   end
 
   // Emit an evicted or a closed cluster
   assign emit = open_evict || (state_r == SIFT_CLOSE);
-  assign emit_cluster = (state_r == SIFT_CLOSE) ? cluster_r[event_r.inst][close_index] : target_old;
+  assign emit_cluster = (state_r == SIFT_CLOSE) ? close_cluster : target_old_r;
   assign emit_inst = event_r.inst;
-  assign quota_ok = quota_count_r[emit_inst] < cfg.block_quota;
+  assign quota_ok = quota_count_r[emit_inst] < cfg_r.block_quota;
 
   // The block's last closing resets its quota
-  assign block_done = (event_r.kind == EVENT_BLOCK_END) && (
-      ((state_r == SIFT_APPLY) && (close_r == '0)) ||
-      ((state_r == SIFT_CLOSE) && (state_nxt == SIFT_IDLE)));
+  assign block_done = (event_r.kind == EVENT_BLOCK_END) &&
+      (((state_r == SIFT_EVAL) && (close == '0)) || ((state_r == SIFT_CLOSE) && close_last));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -393,7 +435,6 @@ module cor_sifter
       cand_valid_r <= emit && quota_ok;
       o_quota_drop_event <= '0;
 
-
       if (emit && quota_ok) begin
         quota_count_r[emit_inst] <= quota_count_r[emit_inst] + 1'b1;
       end
@@ -405,10 +446,10 @@ module cor_sifter
       end
 
       if (state_r == SIFT_CLOSE) begin
-        open_r[event_r.inst][close_index] <= 1'b0;
+        open_r[event_r.inst] <= open_r[event_r.inst] & ~close_first;
       end
       if (apply_peak) begin
-        open_r[event_r.inst][target] <= 1'b1;
+        open_r[event_r.inst] <= open_r[event_r.inst] | target_r;
       end
 
       // Drop the clusters of a block cut by a restart
@@ -419,19 +460,12 @@ module cor_sifter
     end
   end
 
-  // Cluster contents
-  always_ff @(posedge clk) begin
-    if (apply_peak) begin
-      cluster_r[event_r.inst][target] <= target_new;
-    end
-  end
-
   // Register the candidate
   always_ff @(posedge clk) begin
     if (emit) begin
       cand_inst_r <= emit_inst;
       cand_r <= cluster_cand(emit_cluster);
-      dump_r <= emit_cluster.best_snr >= cfg.dump_thresh;
+      dump_r <= emit_cluster.best_snr >= cfg_r.dump_thresh;
     end
   end
 
@@ -495,10 +529,49 @@ module cor_sifter
   a_peak_target :
   assert property (@(posedge clk) disable iff (!rst_n) open_evict |-> open_r[event_r.inst] == '1);
 
-  // Closings only take open clusters
+  // Closings take one open cluster per clock
   a_close_open :
+  assert property (@(posedge clk) disable iff (!rst_n) state_r == SIFT_CLOSE |-> $onehot(
+      close_first
+  ) && ((open_r[event_r.inst] & close_first) != '0));
+
+  // A peak joins an open cluster or takes exactly one slot
+  a_target_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) apply_peak |-> $onehot(target_r));
+  a_join_open :
   assert property (@(posedge clk) disable iff (!rst_n)
-      state_r == SIFT_CLOSE |-> open_r[event_r.inst][close_index]);
+      apply_peak && join_r |-> (open_r[event_r.inst] & target_r) != '0);
+  a_open_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apply_peak && !join_r && !evict_r |-> (open_r[event_r.inst] & target_r) == '0);
+
+  // A peak is placed in three clocks
+  a_peak_clocks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_r == SIFT_EVAL && event_r.kind == EVENT_PEAK |=>
+      state_r == SIFT_SELECT ##1 state_r == SIFT_APPLY);
+
+  // The weakest slot is the one a scan in slot order keeps. Only a full set
+  // of open clusters has defined values in every slot.
+  logic [MAX_CLUSTERS-1:0] scan_weakest;
+
+  always_comb begin
+    logic [SNR_W-1:0] lowest;
+    int pick;
+    pick   = 0;
+    lowest = inst_cluster[0].best_snr;
+    for (int slot = 1; slot < MAX_CLUSTERS; slot++) begin
+      if (inst_cluster[slot].best_snr < lowest) begin
+        lowest = inst_cluster[slot].best_snr;
+        pick   = slot;
+      end
+    end
+    scan_weakest = MAX_CLUSTERS'(1) << pick;
+  end
+
+  a_weakest :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_r == SIFT_EVAL && inst_open == '1 |-> weakest == scan_weakest);
 
   // Each slot holds the settings of the block that reads it. Events of the
   // old stream may still read slots after a restart, so the check waits for
@@ -516,7 +589,7 @@ module cor_sifter
         slot_written_r[inst]  <= '0;
       end
     end else begin
-      if (stream_end) check_r[event_r.inst] <= 1'b1;
+      if (event_pop && (event_head.kind == EVENT_STREAM_END)) check_r[event_head.inst] <= 1'b1;
       for (int inst = 0; inst < NUM_INST; inst++) begin
         if (i_inst_restart[inst]) begin
           started_block_r[inst] <= '0;
@@ -533,7 +606,7 @@ module cor_sifter
 
   a_slot_block :
   assert property (@(posedge clk) disable iff (!rst_n)
-      event_take && head_new_block && check_r[event_head.inst] |->
+      event_pop && head_new_block && check_r[event_head.inst] |->
       slot_written_r[event_head.inst][event_head.block[BLOCK_SLOT_W-1:0]] &&
       (slot_block_r[event_head.inst][event_head.block[BLOCK_SLOT_W-1:0]] == event_head.block));
 

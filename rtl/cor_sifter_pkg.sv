@@ -9,6 +9,7 @@ package cor_sifter_pkg;
   localparam int PEAK_COUNT_W = 16;
   localparam int QUOTA_W = 8;
   localparam int SPAN_W = CAND_TIME_W + 2;
+  localparam int DM_SPAN_W = DM_W + 2;
 
   // Open cluster, samples lo to hi are the hull of its peaks
   typedef struct packed {
@@ -37,6 +38,24 @@ package cor_sifter_pkg;
     logic [7:0] block_quota;
     logic [SNR_W-1:0] dump_thresh;
   } cor_sift_cfg_t;
+
+  // Peak reach for the cluster match, taken from the event and its block's
+  // tolerances one clock ahead. The DM range and the first sample are two's
+  // complement, because the tolerance can take them below zero.
+  typedef struct packed {
+    logic [DM_SPAN_W-1:0] dm_lo;
+    logic [DM_SPAN_W-1:0] dm_hi;
+    logic [SPAN_W-1:0] first;
+    logic [SPAN_W-1:0] last;
+    logic [2:0] width_log2;
+    logic [1:0] width_tol;
+    logic block_end;
+  } cor_sift_probe_t;
+
+  // Lowest set bit of a cluster mask
+  function automatic logic [MAX_CLUSTERS-1:0] lowest_one(logic [MAX_CLUSTERS-1:0] mask);
+    return mask & (~mask + 1'b1);
+  endfunction
 
   // Candidate of a closed cluster, which leaves the hull and the last DM behind
   /* verilator lint_off UNUSEDSIGNAL */
