@@ -1244,9 +1244,24 @@ Control port
 
 The control port is an AXI4-Lite slave. ``i_s_axil_awprot``,
 ``i_s_axil_arprot`` and the write strobes are ignored, so every write is a
-full 32-bit word. The write address and data may arrive in
-either order or together. The slave takes one read and one write at a time,
-back to back without idle clocks, and answers every access OKAY.
+full 32-bit word. The write address and data may arrive in either order or
+together, and every access is answered OKAY. The ready outputs are driven from
+registers, so no input reaches a ready in the same clock.
+
+A write is applied at the earliest in the clock after both its address and
+its data have been taken, and only in a clock in which the write response
+channel is free (``bvalid`` low, or high with ``bready``). ``bvalid`` rises in
+the clock after the write is applied. Writes are
+applied one per clock in the order of their handshakes. The slave holds up to
+two addresses and two data words that are not yet applied, and ``awready`` or
+``wready`` is low in the clock after its two slots fill. A read returns the
+register values of the clock in which it is answered, and ``rvalid`` rises in
+the next clock. It is answered in the clock of its handshake when the read
+response channel is free. Otherwise its address waits in a one-entry slot.
+``arready`` is low while the slot is full and while a pop settles (see
+Candidate queue). With ``bready`` and ``rready`` held high you can issue one
+read and one write, with address and data together, in every clock without
+idle clocks.
 
 ======================  ===============================================
 Signal                  Meaning

@@ -121,6 +121,7 @@ module cor_regs
   logic [AXIL_ADDR_W-1:0] rd_addr;
   logic [AXIL_DATA_W-1:0] rd_data;
   logic rd_hold;
+  logic rd_hold_nxt;
   logic [AXIL_ADDR_W-1:0] wr_word;
   logic [AXIL_ADDR_W-1:0] rd_word;
   logic wr_global;
@@ -158,6 +159,7 @@ module cor_regs
   // Candidate pops
   logic pop_write;
   logic [SETTLE_W-1:0] pop_settle_r;
+  logic [SETTLE_W-1:0] pop_settle_nxt;
 
   // Ignore protection, strobes and byte offsets because every access is a full word
   logic unused_ok;
@@ -194,7 +196,8 @@ module cor_regs
       .i_wr_hold(wr_hold),
       .o_rd_addr(rd_addr),
       .i_rd_data(rd_data),
-      .i_rd_hold(rd_hold)
+      .i_rd_hold(rd_hold),
+      .i_rd_hold_nxt(rd_hold_nxt)
   );
 
   // Decode word addresses
@@ -220,17 +223,27 @@ module cor_regs
   // earlier waits for it, so no read after the response sees the old head.
   assign pop_write = wr_valid && (|wr_inst) && (wr_word[GROUP_W-1:0] == INST_CAND_POP);
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      pop_settle_r <= '0;
-    end else if (pop_write) begin
-      pop_settle_r <= POP_SETTLE;
+  always_comb begin
+    pop_settle_nxt = pop_settle_r;
+    if (pop_write) begin
+      pop_settle_nxt = POP_SETTLE;
     end else if (pop_settle_r != '0) begin
-      pop_settle_r <= pop_settle_r - 1'b1;
+      pop_settle_nxt = pop_settle_r - 1'b1;
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pop_settle_r <= '0;
+    end else begin
+      pop_settle_r <= pop_settle_nxt;
+    end
+  end
+
+  // The port's read ready is a register, so it is given the hold of the
+  // next clock
   assign rd_hold = (pop_settle_r != '0);
+  assign rd_hold_nxt = (pop_settle_nxt != '0);
 
   // Global registers
   cor_regs_global u_global (

@@ -630,6 +630,87 @@ module tb_regs;
       fail($sformatf(
            "back-to-back writes: %0d stored, last %0h", coef_count - coef_start, coef_last_data));
     end
+    slot_limits();
+  endtask
+
+  // Fill the write and read slots while the responses wait. Each clock the
+  // response ready is raised and lowered again before the edge, and the
+  // ready outputs must not follow it.
+  task automatic slot_limits();
+    localparam logic [AXIL_DATA_W-1:0] SLOT_BASE = 32'h5107_0000;
+    localparam int WRITES_TAKEN = 3;
+    localparam int READS_TAKEN = 2;
+    int writes = 0;
+    int reads = 0;
+    int answers = 0;
+    bit aw_seen;
+    bit w_seen;
+    bit ar_seen;
+    for (int k = 0; k < 6; k++) begin
+      @(negedge clk);
+      awvalid = 1'b1;
+      wvalid  = 1'b1;
+      awaddr  = REG_SCRATCH;
+      wdata   = SLOT_BASE + 32'(writes);
+      bready  = 1'b0;
+      #1;
+      aw_seen = awready;
+      w_seen  = wready;
+      bready  = 1'b1;
+      #1;
+      if ((awready != aw_seen) || (wready != w_seen)) fail("write ready follows bready");
+      bready = 1'b0;
+      #1;
+      if (awready != wready) fail("write address and data slots differ");
+      if (awready && wready) writes++;
+      @(posedge clk);
+    end
+    @(negedge clk);
+    awvalid = 1'b0;
+    wvalid  = 1'b0;
+    if (writes != WRITES_TAKEN) fail($sformatf("%0d writes taken behind a held response", writes));
+    bready = 1'b1;
+    repeat (8) begin
+      #1;
+      if (bvalid) answers++;
+      @(posedge clk);
+      @(negedge clk);
+    end
+    bready = 1'b0;
+    if (answers != WRITES_TAKEN) fail($sformatf("%0d responses to %0d writes", answers, writes));
+
+    answers = 0;
+    for (int k = 0; k < 5; k++) begin
+      @(negedge clk);
+      arvalid = 1'b1;
+      araddr  = REG_SCRATCH;
+      rready  = 1'b0;
+      #1;
+      ar_seen = arready;
+      rready  = 1'b1;
+      #1;
+      if (arready != ar_seen) fail("read ready follows rready");
+      rready = 1'b0;
+      #1;
+      if (arready) reads++;
+      @(posedge clk);
+    end
+    @(negedge clk);
+    arvalid = 1'b0;
+    if (reads != READS_TAKEN) fail($sformatf("%0d reads taken behind a held response", reads));
+    rready = 1'b1;
+    repeat (6) begin
+      #1;
+      if (rvalid) begin
+        answers++;
+        if (rdata != SLOT_BASE + 32'(WRITES_TAKEN - 1)) fail($sformatf("slot read %0h", rdata));
+      end
+      @(posedge clk);
+      @(negedge clk);
+    end
+    rready = 1'b0;
+    if (answers != READS_TAKEN) fail($sformatf("%0d responses to %0d reads", answers, reads));
+    $display("slots took %0d writes and %0d reads behind held responses", writes, reads);
   endtask
 
   // Table data write that must wait for the mode change to take effect
