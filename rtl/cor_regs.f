@@ -4,6 +4,7 @@ rtl/cor_regs_counter.sv
 rtl/cor_regs_divider.sv
 rtl/cor_regs_axil.sv
 rtl/cor_regs_inst.sv
+rtl/cor_regs_admit_scan.sv
 rtl/cor_regs_admit.sv
 rtl/cor_regs_global.sv
 rtl/cor_regs.sv

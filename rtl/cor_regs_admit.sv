@@ -180,8 +180,6 @@ module cor_regs_admit
   logic [WORK_W-1:0] part_low_r;
   logic [WORK_W-1:0] work_r;
   logic [LOAD_NUM_W-1:0] load_r;
-  logic [END_W-1:0] inst_end_r[NUM_INST];
-  logic [END_W-1:0] ring_end_r;
 
   // Channel and ring checks
   logic [NUM_INST-1:0] chan_nf_bad_r;
@@ -214,11 +212,9 @@ module cor_regs_admit
   logic [LOAD_SUM_W-1:0] load_pairs[NUM_INST/2];
   logic [LOAD_SUM_W-1:0] others_load;
   logic [LOAD_SUM_W-1:0] load_pairs_r[NUM_INST/2];
-  logic [SEG_CNT_W-1:0] quota_terms[NUM_INST];
   logic overlap_any;
   logic ring_overlap_any;
   logic chan_size_bad;
-  logic [SEG_CNT_W-1:0] quota_term;
   logic [TILES_W-1:0] tiles;
   logic [PART_W-1:0] compute_low;
   logic [PART_W-1:0] compute_high;
@@ -249,81 +245,40 @@ module cor_regs_admit
     end
   end
 
-  // Track the end of every window in force
-  always_ff @(posedge clk) begin
-    for (int k = 0; k < NUM_INST; k++) begin
-      inst_end_r[k] <= END_W'(i_inst_cfg[k].window.base) + END_W'(i_inst_cfg[k].window.size);
-    end
-    ring_end_r <= END_W'(i_ring_window.base) + END_W'(i_ring_window.size);
-  end
-
-  // Sum pin quotas with the new quota in place, as a tree of pairs
-  always_comb begin
-    for (int k = 0; k < NUM_INST; k++) begin
-      if (sel_valid_r && (INST_W'(k) == sel_r)) begin
-        quota_term = quota_r;
-      end else if (i_inst_state[k] != INST_IDLE) begin
-        quota_term = i_inst_cfg[k].pin_quota;
-      end else begin
-        quota_term = '0;
-      end
-      quota_terms[k] = (i_inst_pinned[k] > quota_term) ? i_inst_pinned[k] : quota_term;
-    end
-    quota_sum = '0;
-    for (int pair = 0; pair < NUM_INST / 2; pair++) begin
-      quota_sum = quota_sum + (QUOTA_SUM_W'(quota_terms[2*pair]) + QUOTA_SUM_W'(quota_terms[2*pair+1]));
-    end
-  end
-
-  // Pair the loads of the other running instances, the pairs are added a clock later
-  always_comb begin
-    for (int pair = 0; pair < NUM_INST / 2; pair++) begin
-      load_pairs[pair] = '0;
-      for (int k = 2 * pair; k < 2 * pair + 2; k++) begin
-        if ((INST_W'(k) != sel_r) && (i_inst_state[k] == INST_RUNNING)) begin
-          load_pairs[pair] = load_pairs[pair] + LOAD_SUM_W'(i_inst_load[k]);
-        end
-      end
-    end
-  end
+  // Sums and window compares over the instances
+  cor_regs_admit_scan #(
+      .NEED_W(NEED_W),
+      .END_W(END_W),
+      .RING_END_W(RING_END_W),
+      .QUOTA_SUM_W(QUOTA_SUM_W),
+      .LOAD_SUM_W(LOAD_SUM_W)
+  ) u_scan (
+      .clk(clk),
+      .rst_n(rst_n),
+      .i_sel_valid(sel_valid_r),
+      .i_sel(sel_r),
+      .i_quota(quota_r),
+      .i_window_base(window_r.base),
+      .i_end(end_r),
+      .i_ring_new_end(ring_new_end_r),
+      .i_chan_need(chan_need_r),
+      .i_inst_cfg(i_inst_cfg),
+      .i_inst_state(i_inst_state),
+      .i_inst_load(i_inst_load),
+      .i_inst_pinned(i_inst_pinned),
+      .i_ring_window(i_ring_window),
+      .i_ring_enabled(i_ring_enabled),
+      .o_quota_sum(quota_sum),
+      .o_load_pairs(load_pairs),
+      .o_overlap(overlap_any),
+      .o_ring_overlap(ring_overlap_any),
+      .o_chan_size_bad(chan_size_bad)
+  );
 
   always_comb begin
     others_load = '0;
     for (int pair = 0; pair < NUM_INST / 2; pair++) begin
       others_load = others_load + load_pairs_r[pair];
-    end
-  end
-
-  // Compare the new window with every other window in force
-  always_comb begin
-    overlap_any = 1'b0;
-    ring_overlap_any = 1'b0;
-    for (int k = 0; k < NUM_INST; k++) begin
-      if ((INST_W'(k) != sel_r) && (i_inst_state[k] != INST_IDLE) &&
-          (END_W'(window_r.base) < inst_end_r[k]) &&
-          (END_W'(i_inst_cfg[k].window.base) < end_r)) begin
-        overlap_any = 1'b1;
-      end
-      if ((i_inst_state[k] != INST_IDLE) &&
-          (RING_END_W'(i_ring_window.base) < RING_END_W'(inst_end_r[k])) &&
-          (RING_END_W'(i_inst_cfg[k].window.base) < ring_new_end_r)) begin
-        ring_overlap_any = 1'b1;
-      end
-    end
-    if (i_ring_enabled && (END_W'(window_r.base) < ring_end_r) &&
-        (END_W'(i_ring_window.base) < end_r)) begin
-      overlap_any = 1'b1;
-    end
-  end
-
-  // Running instances against the new channel count
-  always_comb begin
-    chan_size_bad = 1'b0;
-    for (int k = 0; k < NUM_INST; k++) begin
-      if ((i_inst_state[k] == INST_RUNNING) &&
-          (i_inst_cfg[k].window.size < AXI_ADDR_W'(chan_need_r[k]))) begin
-        chan_size_bad = 1'b1;
-      end
     end
   end
 
