@@ -103,7 +103,9 @@ Unit tests
        for the block boundary of the ring samples driven by the test, a commit
        that changes no restart field and leaves the stream running, a stop
        during the wait, accesses in the first clock after reset, back-to-back
-       accesses, random initial state.
+       accesses, the write and read slots filled behind held responses with
+       no ready following ``bready`` or ``rready`` within a clock, random
+       initial state.
      - review finding 6, second-review cases 2 and 3
      - 1 to 3
    * - ``regs_header``

@@ -69,9 +69,11 @@ module cor_sifter
   cor_peak_t staged_r;
   /* verilator lint_on UNUSEDSIGNAL */
   cor_sift_cfg_t staged_cfg_r;
-  logic [CAND_TIME_W-1:0] staged_width;
-  logic [SPAN_W-1:0] staged_reach;
+  logic [WIDTH_MASK_W-1:0] head_mask;
+  logic [WIDTH_MASK_W-1:0] staged_mask_r;
+  logic [REACH_W-1:0] staged_reach_r;
   logic staged_early;
+  logic [CAND_TIME_W:0] staged_start;
   logic event_take;
   logic take_slot;
 
@@ -93,6 +95,7 @@ module cor_sifter
   logic [MAX_CLUSTERS-1:0] open_r[NUM_INST];
   cor_cluster_t cluster[NUM_INST][MAX_CLUSTERS];
   cor_cluster_t inst_cluster[MAX_CLUSTERS];
+  logic [NUM_INST-1:0] slot_inst_r[MAX_CLUSTERS];
   logic [MAX_CLUSTERS-1:0] inst_open;
   logic [MAX_CLUSTERS-1:0] cluster_load[NUM_INST];
   logic stream_end;
@@ -223,10 +226,16 @@ module cor_sifter
     end
   end
 
+  // The peak's width less one, and that plus the time tolerance, are summed
+  // here, so that the clock that takes the event has one wide subtraction
+  assign head_mask = (WIDTH_MASK_W'(1) << event_head.width_log2) - 1'b1;
+
   always_ff @(posedge clk) begin
     if (event_pop) begin
       staged_r <= event_head;
       staged_cfg_r <= head_cfg;
+      staged_mask_r <= head_mask;
+      staged_reach_r <= REACH_W'(head_mask) + REACH_W'(head_cfg.time_tol);
     end
   end
 
@@ -237,19 +246,18 @@ module cor_sifter
 
   // Reach of the staged peak. Its first sample is clamped at the stream
   // start, and the time tolerance widens both ends.
-  assign staged_width = CAND_TIME_W'(1) << staged_r.width_log2;
-  assign staged_early = staged_r.sample < staged_width;
-  assign staged_reach = SPAN_W'(staged_width - 1'b1) + SPAN_W'(staged_cfg_r.time_tol);
+  assign staged_early = staged_r.sample <= CAND_TIME_W'(staged_mask_r);
+  assign staged_start = (CAND_TIME_W + 1)'(staged_r.sample) - (CAND_TIME_W + 1)'(staged_mask_r);
 
   always_ff @(posedge clk) begin
     if (event_take) begin
       event_r <= staged_r;
       cfg_r <= staged_cfg_r;
-      peak_start_r <= staged_early ? '0 : staged_r.sample - staged_width + 1'b1;
+      peak_start_r <= staged_start[CAND_TIME_W] ? '0 : staged_start[CAND_TIME_W-1:0];
       probe_r.dm_lo <= DM_SPAN_W'(staged_r.dm) - DM_SPAN_W'(staged_cfg_r.dm_tol);
       probe_r.dm_hi <= DM_SPAN_W'(staged_r.dm) + DM_SPAN_W'(staged_cfg_r.dm_tol);
       probe_r.first <= staged_early ? -SPAN_W'(staged_cfg_r.time_tol) :
-          SPAN_W'(staged_r.sample) - staged_reach;
+          SPAN_W'(staged_r.sample) - SPAN_W'(staged_reach_r);
       probe_r.last <= SPAN_W'(staged_r.sample) + SPAN_W'(staged_cfg_r.time_tol);
       probe_r.width_log2 <= staged_r.width_log2;
       probe_r.width_tol <= staged_cfg_r.width_tol;
@@ -275,10 +283,23 @@ module cor_sifter
     end
   end
 
-  // Clusters of the event's instance
+  // Select the clusters of the event's instance. Each slot has its own copy
+  // of the one-hot instance select, because a single select would drive the
+  // whole cluster array and be buffered into the critical path.
+  always_ff @(posedge clk) begin
+    if (event_take) begin
+      for (int slot = 0; slot < MAX_CLUSTERS; slot++) begin
+        slot_inst_r[slot] <= NUM_INST'(1) << staged_r.inst;
+      end
+    end
+  end
+
   always_comb begin
     for (int slot = 0; slot < MAX_CLUSTERS; slot++) begin
-      inst_cluster[slot] = cluster[event_r.inst][slot];
+      inst_cluster[slot] = '0;
+      for (int inst = 0; inst < NUM_INST; inst++) begin
+        if (slot_inst_r[slot][inst]) inst_cluster[slot] = inst_cluster[slot] | cluster[inst][slot];
+      end
     end
   end
   assign inst_open = open_r[event_r.inst];
@@ -544,6 +565,12 @@ module cor_sifter
   a_open_free :
   assert property (@(posedge clk) disable iff (!rst_n)
       apply_peak && !join_r && !evict_r |-> (open_r[event_r.inst] & target_r) == '0);
+
+  // Every slot's instance select follows the event in flight
+  a_slot_inst :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_r != SIFT_IDLE |-> slot_inst_r[MAX_CLUSTERS-1] == (NUM_INST'(1) << event_r.inst) &&
+      slot_inst_r[0] == (NUM_INST'(1) << event_r.inst));
 
   // A peak is placed in three clocks
   a_peak_clocks :

@@ -10,6 +10,8 @@ package cor_sifter_pkg;
   localparam int QUOTA_W = 8;
   localparam int SPAN_W = CAND_TIME_W + 2;
   localparam int DM_SPAN_W = DM_W + 2;
+  localparam int WIDTH_MASK_W = 8;
+  localparam int REACH_W = WIDTH_MASK_W + 1;
 
   // Open cluster, samples lo to hi are the hull of its peaks
   typedef struct packed {
