@@ -9,9 +9,17 @@ package cor_pkg;
   localparam int CHAN_CNT_W = CHAN_W + 1;
   localparam int NUM_INST = 4;
   localparam int INST_W = 2;
+`ifdef COR_QUEUE_DEPTH
+  localparam int QUEUE_DEPTH = `COR_QUEUE_DEPTH;
+`else
   localparam int QUEUE_DEPTH = 256;
+`endif
+`ifdef COR_MAX_SEGMENTS
+  localparam int MAX_SEGMENTS = `COR_MAX_SEGMENTS;
+`else
   localparam int MAX_SEGMENTS = 1024;
-  localparam int SEG_W = 10;
+`endif
+  localparam int SEG_W = $clog2(MAX_SEGMENTS);
   localparam int SEG_CNT_W = SEG_W + 1;
   localparam int NUM_LANES = 64;
   localparam int MAX_DM = 2048;
