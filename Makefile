@@ -11,7 +11,7 @@ LIST_DIR := $(BUILD)/lists
 
 include tools/tools.mk
 
-.PHONY: all lint elab synth test gen-check lists clean
+.PHONY: all lint elab synth test formal gen-check lists clean
 
 all: lint elab test
 
@@ -77,6 +77,10 @@ gen-check:
 # Run every test on both simulators
 test:
 	$(PYTHON) dv/run.py -j $(JOBS) --build-dir $(BUILD)/tests
+
+# Run every formal proof and fail on any result but a pass
+formal:
+	$(PYTHON) dv/formal/run.py -j $(JOBS) --build-dir $(BUILD)/formal
 
 # Apply each fault of the mutation table to a copy and run its test
 .PHONY: mutants

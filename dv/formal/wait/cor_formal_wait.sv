@@ -1,0 +1,126 @@
+// Engine scheduler bounded-wait proof wrapper
+
+module cor_formal_wait
+  import cor_pkg::*;
+  import cor_dedisp_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input cor_inst_cfg_t i_inst_cfg[NUM_INST],
+    input cor_inst_state_e i_inst_state[NUM_INST],
+    input logic [NUM_INST-1:0] i_inst_restart,
+    input logic [LOAD_W-1:0] i_inst_load[NUM_INST],
+    input cor_mode_e i_mode,
+    input logic [TIME_W-1:0] i_ring_samples[NUM_INST],
+    input logic [NUM_INST-1:0] i_fault,
+    input logic i_job_ready,
+    input logic [NUM_INST-1:0] i_reading_valid,
+    input logic [BLOCK_W-1:0] i_reading_block[NUM_INST]
+);
+
+  logic [NUM_INST-1:0] kill;
+  logic job_valid;
+  cor_dedisp_job_t job;
+  logic [TIME_W-1:0] oldest_sample[NUM_INST];
+
+  cor_dedisp_sched u_sched (
+      .clk(clk),
+      .rst_n(rst_n),
+      .i_inst_cfg(i_inst_cfg),
+      .i_inst_state(i_inst_state),
+      .i_inst_restart(i_inst_restart),
+      .i_inst_load(i_inst_load),
+      .i_mode(i_mode),
+      .i_ring_samples(i_ring_samples),
+      .i_fault(i_fault),
+      .o_kill(kill),
+      .i_job_ready(i_job_ready),
+      .o_job_valid(job_valid),
+      .o_job(job),
+      .i_reading_valid(i_reading_valid),
+      .i_reading_block(i_reading_block),
+      .o_oldest_sample(oldest_sample)
+  );
+
+  // Start in reset
+  logic started_r = 1'b0;
+  logic live_r = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started_r <= 1'b1;
+    live_r <= rst_n;
+  end
+
+  always_comb begin
+    if (!started_r) begin
+      assume (!rst_n);
+    end
+  end
+
+  // The scheduler's own view of which instances wait with a ready job and
+  // credit that is not negative
+  logic [NUM_INST-1:0] eligible;
+  logic [NUM_INST-1:0] eligible_r;
+  logic [NUM_INST-1:0] candidate_r;
+
+  assign eligible = u_sched.eligible;
+
+  // A grant shows as a new job on the fetcher port in the next clock
+  logic job_valid_r;
+  logic grant_seen;
+  logic [NUM_INST-1:0] granted;
+
+  assign grant_seen = job_valid && !job_valid_r;
+  assign granted = grant_seen ? (NUM_INST'(1) << job.inst) : '0;
+
+  // Record which instances were granted while each one waited
+  logic [NUM_INST-1:0][NUM_INST-1:0] since_r;
+  logic waiting_r;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      job_valid_r <= 1'b0;
+      eligible_r <= '0;
+      candidate_r <= '0;
+      waiting_r <= 1'b0;
+      since_r <= '0;
+    end else begin
+      job_valid_r <= job_valid;
+      eligible_r  <= eligible;
+      candidate_r <= u_sched.candidate;
+      waiting_r   <= (eligible != '0) && i_job_ready && !job_valid;
+      for (int i = 0; i < NUM_INST; i++) begin
+        for (int j = 0; j < NUM_INST; j++) begin
+          if (!eligible[i] || granted[i]) begin
+            since_r[i][j] <= 1'b0;
+          end else if (granted[j] && eligible_r[i]) begin
+            since_r[i][j] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Check the bound and that a free fetcher is never left idle
+  for (genvar i = 0; i < NUM_INST; i++) begin : g_wait
+    for (genvar j = 0; j < NUM_INST; j++) begin : g_other
+      always_ff @(posedge clk) begin
+        if (rst_n && live_r && eligible_r[i] && granted[j]) begin
+          c_bounded_wait : assert (!since_r[i][j]);
+        end
+      end
+    end
+    always_ff @(posedge clk) begin
+      if (rst_n && live_r && granted[i]) begin
+        c_grant_ready : assert (candidate_r[i]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n && live_r && waiting_r) begin
+      c_work_conserving : assert (grant_seen);
+    end
+  end
+
+endmodule

@@ -1,0 +1,13 @@
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -D FORMAL rtl/cor_pkg.sv rtl/cor_dedisp_pkg.sv rtl/cor_dedisp_sched.sv cor_formal_wait.sv --top cor_formal_wait
+prep -top cor_formal_wait
+
+[files]
+rtl ../../../rtl
+cor_formal_wait.sv
