@@ -268,6 +268,28 @@ module cor_ingest
 
   // A mid-row switch never happens
   assert property (@(posedge clk) disable iff (!rst_n) switch_now |-> (beat_r == '0));
+
+  // Follow the word order of each row
+  logic [HOP_WORD_W-1:0] next_word_r;
+  logic next_start_r;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      next_word_r  <= '0;
+      next_start_r <= 1'b1;
+    end else if (o_word_valid) begin
+      next_word_r  <= o_word.hop_last ? '0 : o_word.word + 1'b1;
+      next_start_r <= o_word.hop_last;
+    end
+  end
+
+  // Every word of a row leaves once and in order, and a mode starts on a row
+  a_word_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      o_word_valid |-> (o_word.word == next_word_r) || o_word.mode_start);
+  a_mode_start_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      o_word_valid && o_word.mode_start |-> (o_word.word == '0) && next_start_r);
 `endif
 
 endmodule

@@ -337,6 +337,14 @@ module cor_mem_port
       o_ax_valid |-> ({1'b0, o_ax_addr[PAGE_LOG2-1:0]} +
           ((PAGE_LOG2 + 1)'(o_ax_len) + 1'b1) * (PAGE_LOG2 + 1)'(BEAT_BYTES)) <= (PAGE_LOG2 + 1)'(PAGE_BYTES));
 
+  // Issued bursts lie inside the owner's window as it stands at the issue
+  a_issue_in_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s2_go && s2_ok |-> (int'(s2_req_r.owner) < NUM_OWNERS) && window_en_pad[s2_req_r.owner] &&
+      (s2_req_r.addr >= window_pad[s2_req_r.owner].base) &&
+      (SPAN_W'(s2_req_r.addr) + (SPAN_W'(s2_req_r.len) + SPAN_W'(1)) * SPAN_W'(BEAT_BYTES) <=
+       SPAN_W'(window_pad[s2_req_r.owner].base) + SPAN_W'(window_pad[s2_req_r.owner].size)));
+
   // Outstanding limits
   a_total_bound :
   assert property (@(posedge clk) disable iff (!rst_n) out_total_r <= OUT_W'(MAX_OUT));

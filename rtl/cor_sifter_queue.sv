@@ -80,7 +80,7 @@ module cor_sifter_queue
     end
   end
 
-  // Immediate checks over the tracker, for the proof
+  // Immediate checks over the tracker
   always_ff @(posedge clk) begin
     if (rst_n && tracking_r) begin
       c_ahead_bound : assert (ahead_r < fifo_level);
