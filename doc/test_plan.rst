@@ -9,7 +9,7 @@ implementation inside the test, never from the design. A test lives in
 or whose check cannot parse its input, fails. Tests that fail in the current
 tree are listed with their reasons in ``dv/known_failures.txt``.
 
-Every test folder below is built. The tests, proofs and checks that are
+Every test folder below is built. The tests and checks that are
 planned but not built yet are listed at the end.
 
 Unit tests
@@ -448,10 +448,35 @@ full input rate at admitted load, ring writes on, zero drops     ``top_search_ra
                                                                  ``top_search_rate_4096``
 ===============================================================  ======================
 
+Formal proofs
+-------------
+
+``make formal`` proves each property below with SymbiYosys on the unit that
+owns it, and the same property runs as a concurrent assertion in simulation.
+``doc/formal.rst`` gives each proof's wrapper, assumptions, engine, depth and
+run time.
+
+=======================  =======================================================
+Proof                    Property
+=======================  =======================================================
+``formal_frames``        every input sample enters the hop row, word and lane
+                         its position implies, once, across mode changes and
+                         gaps
+``formal_wait``          an instance with a ready job and a credit that is not
+                         negative is granted before any other is granted twice
+``formal_window.write``  no write burst leaves its owner's window or a 4 KB
+                         page
+``formal_window.read``   no read burst leaves its owner's window or a 4 KB page
+``formal_pins.seq``      the writer's current and reserved segments are never
+                         pinned
+``formal_pins.walk``     pins stay within the quota of their span
+``formal_queue``         candidate queues lose, duplicate and reorder nothing
+=======================  =======================================================
+
 Not built yet
 -------------
 
-These tests and proofs are planned and have no folder yet.
+These tests are planned and have no folder yet.
 
 .. list-table::
    :header-rows: 1
@@ -485,22 +510,6 @@ These tests and proofs are planned and have no folder yet.
      - A window violation and an overrun fault at the top level, and two
        instances faulting in one clock with different causes.
      - fault causes 1 and 3
-
-Each property below is to be proved at small sizes with SymbiYosys and also
-written as a concurrent assertion that runs in simulation. A bounded proof
-states its depth, and an undecided proof fails. None is built yet.
-
-=================  ============================================================
-Proof              Property
-=================  ============================================================
-``formal_frames``  every input sample enters exactly the frames its hop implies
-``formal_wait``    an instance with a ready job and a credit that is not
-                   negative is granted before any other is granted twice
-``formal_window``  no burst leaves its owner's window
-``formal_pins``    the writer never writes a pinned segment, and pins stay
-                   within quota
-``formal_queue``   candidate queues lose, duplicate and reorder nothing
-=================  ============================================================
 
 Cover points
 ------------

@@ -1,0 +1,234 @@
+Coriander-FRB formal proofs
+===========================
+
+Five properties of the block are proved with SymbiYosys on the units that own
+them. Each proof wraps its unit in a module under ``dv/formal/<proof>/``,
+leaves every unit input free except for the assumptions listed below, and
+checks the property with immediate assertions over helper state in the
+wrapper. Yosys reads SystemVerilog through ``read_slang``, which accepts only
+immediate assertions and clocked single-expression properties in a proof, so
+the same properties are written a second time as concurrent assertions at the
+end of the units, where they run in every unit and top-level test.
+
+``read_slang`` defines ``SYNTHESIS`` unless told otherwise, and every unit
+keeps its concurrent assertions inside ``ifndef SYNTHESIS``. The proofs
+therefore read the units exactly as synthesis does, and the simulators, which
+do not define ``SYNTHESIS``, keep every assertion.
+
+A wrapper starts in reset and may reset the unit again at any clock. Its
+helper registers have initial values, which only the proof uses, to mark the
+first clock. Where a wrapper needs a unit's internal state, for a definition
+the ports do not show or for an induction lemma, it names the signal through
+the hierarchy. Every lemma is itself asserted, so a wrong lemma fails the
+proof instead of weakening it.
+
+Running the proofs
+------------------
+
+``make formal`` runs every proof with ``dv/formal/run.py``, ``JOBS`` at a
+time, and writes the work folders and logs to ``build/formal``. It prints one
+line per proof with its name, engine, result, depth and run time, and ends
+with ``N passed, N failed``. Only a proof that SymbiYosys reports as PASS with
+exit code 0 passes. A failure, an undecided induction (UNKNOWN), an error or
+a time-out (300 s by default) fails the target.
+
+======================  ================================================
+Option of ``run.py``    Meaning
+======================  ================================================
+``--proof NAME``        run only this proof (repeatable)
+``-j N``                proofs run in parallel
+``--timeout S``         seconds before a proof is stopped and failed
+``--list``              list the proofs, run nothing
+======================  ================================================
+
+Proofs
+------
+
+The sizes are set with the build-size macros of ``rtl/cor_pkg.sv``. Every
+other size is the shipped one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 17 30 17 16 20
+
+   * - Proof
+     - Wrapper and unit
+     - Size
+     - Engine
+     - Result
+   * - ``formal_frames``
+     - ``cor_formal_frames``, ``cor_ingest``
+     - shipped (M up to 4,096)
+     - smtbmc bitwuzla
+     - unbounded, k-induction at depth 4
+   * - ``formal_wait``
+     - ``cor_formal_wait``, ``cor_dedisp_sched``
+     - shipped (4 instances)
+     - abc pdr
+     - unbounded
+   * - ``formal_window.write``
+     - ``cor_formal_window``, ``cor_mem_port`` as the write port
+     - shipped (6 clients)
+     - smtbmc bitwuzla
+     - unbounded, k-induction at depth 6
+   * - ``formal_window.read``
+     - ``cor_formal_window``, ``cor_mem_port`` as the read port
+     - shipped (3 clients)
+     - smtbmc bitwuzla
+     - unbounded, k-induction at depth 6
+   * - ``formal_pins.seq``
+     - ``cor_formal_pins_seq``, ``cor_ring_seq``
+     - 8 segments
+     - abc pdr
+     - unbounded
+   * - ``formal_pins.walk``
+     - ``cor_formal_pins_walk``, ``cor_ring_walk``
+     - 8 segments
+     - abc pdr
+     - unbounded
+   * - ``formal_queue``
+     - ``cor_formal_queue``, ``cor_sifter_queue``
+     - 64 entries, RAM path
+     - smtbmc bitwuzla
+     - unbounded, k-induction at depth 4
+
+All seven pass. ``make formal JOBS=2`` took 58 s of wall time. The single
+proofs took 6 s (frames), 27 s (wait), 16 s and 12 s (window, write and
+read), 31 s and 7 s (pins, sequencer and walk) and 12 s (queue).
+
+Each proof was also run once against a copy of the design with a planted
+fault, to show that its checks can fail: the ingest's lanes swapped in one
+word, the round robin starting at the last granted instance, a window end
+check 64 bytes too wide, the sequencer's reservation check removed, the
+walk's quota compare relaxed to at most, and the queue FIFO reading its tail.
+Each fault failed its proof, with a counterexample of 3 to 16 clocks.
+
+Samples and frames (``formal_frames``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The solver tags one sample of one accepted beat. The wrapper numbers the
+beats of each mode from its first sample, M/4 beats to a hop row, and checks
+that the tagged sample leaves in the word and lane its position in the row
+implies (sample 3b + k of the row goes to word (3b + k)/4, lane
+(3b + k) mod 4), in the row its count implies, once, with its own X and Y
+data. It also checks that the words of a row leave in order from 0 and that
+each mode starts on word 0 of a row. A mode switch acknowledged by the ingest
+must fall after the last beat of a row, or before the mode's first sample. A
+gap beat inside a row must set the gap flag of the word that holds its first
+sample, and a gap beat that starts a row must set the row gap flag, so the
+filter can flag exactly the frames whose window spans the break.
+
+The frames a hop row enters (rows m to m + 15 for frame m) follow from the
+row number and are not checked in the filter's history banks by this proof.
+
+Assumptions: the filter holds a switch request and its mode until the
+acknowledge, as ``cor_pfb`` does. The ADC ports are free, including counts,
+one-sided beats and gaps.
+
+Bounded wait (``formal_wait``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The wrapper sees a grant as a new job on the fetcher port and records, for
+each instance that is eligible (ready with a credit that is not negative, the
+scheduler's own ``eligible``), which other instances were granted while it
+waited. It checks that no instance is granted twice while another waits
+eligible, that a grant goes only to a ready instance that is not being
+killed, and that the scheduler grants in the clock after an eligible
+instance finds the fetcher free. Configurations, loads, ring fill levels,
+instance states, restarts, faults and fetcher stalls are all free, so the
+proof covers any mix of job sizes, stalls and restarts.
+
+Assumptions: none beyond reset.
+
+Memory windows (``formal_window``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The solver tags one request that the port takes from a client. The wrapper
+counts the requests taken and not yet decided, which the port decides in
+order, and checks the tagged one when it is decided. The port must pass it
+exactly when its owner is known and enabled, its start lies at or above the
+window base, its end at or below base plus size, its address is beat aligned
+and it stays inside one 4 KB page. A pass must issue the same address and
+length with the client's ID in the same clock, and a refusal must fault the
+owner. Every new burst on the address channel must match a pass. The proof
+runs with the caps and priority of the write port and of the read port.
+
+Assumptions: the windows and their enables hold still, because a window
+changes only with a restart of its instance, and a completion names only a
+client with an issued burst. Client requests and the address channel's
+ready are free.
+
+Pins and quotas (``formal_pins``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``formal_pins.seq`` models the writer's reservations on the sequencer. The
+writer reserves a segment through the table, moves only to a segment the
+sequencer has reserved for it, and reserves again only after a move. The
+proof checks that the writer's current segment, its reserved segment and a
+segment at the moment its reservation succeeds are never pinned, and that
+each instance's pin bitmap holds exactly the pins its walk has set since its
+last unpin. Reservations, closes, dump reads and pin reads race freely, so
+the case where a pin read and a reservation meet on one segment is covered.
+
+``formal_pins.walk`` checks on the walk that an instance never holds more
+pins than the quota its span was accepted with, that every pin set has room
+under that quota, and that the walk reports the pins it holds.
+
+Assumptions: the writer clears the table only with no operation waiting and
+holds one reservation at a time; the walk sets a pin only on a slot the
+sequencer has just read and found holdable; the trigger unit accepts a span
+only for an instance that holds none; the dump scheduler ends a span only
+after its walk is done. These are the contracts of ``cor_ring_writer``,
+``cor_ring_walk``, ``cor_ring_trig`` and ``cor_ring_sched``, which are not in
+the proofs. A quota cut while segments are pinned takes effect for the next
+span, which admission counts at the larger of the new quota and the pins
+held. That rule lives in the register block and is not proved here.
+
+Candidate queues (``formal_queue``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Push, pop and candidate data are free, including a push and a pop in one
+clock, a push to a full queue and a pop of an empty one. The solver tags two
+accepted entries, the second after the first. Each records how many entries
+were ahead of it and must be at the head with its own data when that count
+reaches zero, and the first must leave before the second. The level shown to
+software must be 0 or the true count, an entry must be visible two clocks
+after the clock that pushed it, and the queue must report full exactly when it
+holds 64 entries. At 64 entries of 128 bits the FIFO uses its RAM path, as
+the shipped 256 entries do, so the proof covers the prefetch buffer and the
+register file macro models.
+
+Concurrent assertions in the units
+----------------------------------
+
+=================  =========================================================
+Proof              Assertions
+=================  =========================================================
+``formal_frames``  ``cor_ingest``: ``a_word_order``, ``a_mode_start_row`` and
+                   the row and switch checks; ``cor_pfb_hist``: no bank read
+                   and written in one clock, taps in distinct banks
+``formal_wait``    ``cor_dedisp_sched``: ``a_bounded_wait``, ``a_grant_ready``
+``formal_window``  ``cor_mem_port``: ``a_issue_in_window``,
+                   ``a_no_page_cross``
+``formal_pins``    ``cor_ring_seq``: ``a_reserved_unpinned``,
+                   ``a_current_unpinned``, ``a_pin_not_writer``;
+                   ``cor_ring``: ``a_written_unpinned``;
+                   ``cor_ring_walk``: ``a_within_quota``
+``formal_queue``   ``cor_sifter_queue``: ``a_tracked_level``,
+                   ``a_tracked_head``, ``a_no_push_full``
+=================  =========================================================
+
+Limits
+------
+
+* ``formal_frames`` covers the ingest's packing into hop rows. The filter's
+  mapping of rows to history banks and of taps to rows is checked only by the
+  ``pfb`` test and the history bank assertions.
+* ``formal_pins`` proves the sequencer and the walk separately under the
+  writer's and the walk's contracts. The composed ring (writer, sequencer,
+  walk, trigger unit) is not proved, and the contracts are checked only in
+  simulation.
+* ``formal_window`` proves the check in ``cor_mem_port``. It does not prove
+  that the clients' address makers never produce a burst that the port
+  refuses.
+* The wrappers compare row numbers modulo 256 and hold the windows still.
