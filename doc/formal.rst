@@ -101,7 +101,15 @@ fault, to show that its checks can fail: the ingest's lanes swapped in one
 word, the round robin starting at the last granted instance, a window end
 check 64 bytes too wide, the sequencer's reservation check removed, the
 walk's quota compare relaxed to at most, and the queue FIFO reading its tail.
-Each fault failed its proof, with a counterexample of 3 to 16 clocks.
+Each fault failed its proof, with a counterexample of 3 to 16 clocks. A
+cover run of the wrappers, which ``make formal`` does not repeat, reached a
+tagged sample in the second row of a mode, a gap inside a row and at a row
+start, a switch after a full row, a tagged request passed and refused, two
+tagged queue entries popped in order, a push and a pop in one clock, a pin set
+while the writer holds a reservation, a refused reservation, a walk at its
+quota and a cut walk. For ``formal_wait`` the same run did not reach a grant
+to a third instance while the first still waited within 300 s, so that case
+is shown only by the planted fault.
 
 Samples and frames (``formal_frames``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
