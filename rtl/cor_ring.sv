@@ -315,6 +315,10 @@ module cor_ring
       o_wr_req_valid && i_wr_req_ready |->
       !pinned[SEG_W'((o_wr_req.addr - i_ring_window.base) >> i_seg_log2)]);
 
+  // A span ends only after its walk is done
+  a_span_end_walked :
+  assert property (@(posedge clk) disable iff (!rst_n) (span_end & ~walk_done) == '0);
+
   // A release leaves no pin behind
   a_release_unpins :
   assert property (@(posedge clk) disable iff (!rst_n) release_spans |=> !(|pinned));

@@ -659,6 +659,12 @@ module cor_ring_writer
   a_pending_unpinned :
   assert property (@(posedge clk) disable iff (!rst_n) pending_r |-> !i_pinned[res_seg_r]);
 
+  // The table sees one reservation at a time, and the writer moves only to it
+  a_one_reservation :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_valid && !close_pending_r |-> !res_valid_r);
+  a_move_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) move |-> res_valid_r);
+
   // Slots close far enough apart that the marks never overflow
   a_mark_room :
   assert property (@(posedge clk) disable iff (!rst_n)
