@@ -220,8 +220,12 @@ Proof              Assertions
                    ``a_no_page_cross``
 ``formal_pins``    ``cor_ring_seq``: ``a_reserved_unpinned``,
                    ``a_current_unpinned``, ``a_pin_not_writer``;
-                   ``cor_ring``: ``a_written_unpinned``;
-                   ``cor_ring_walk``: ``a_within_quota``
+                   ``cor_ring``: ``a_written_unpinned``, and
+                   ``a_span_end_walked`` for the dump scheduler's contract;
+                   ``cor_ring_writer``: ``a_one_reservation`` and
+                   ``a_move_reserved`` for the writer's contract;
+                   ``cor_ring_walk``: ``a_within_quota``, and
+                   ``a_start_idle`` for the trigger unit's contract
 ``formal_queue``   ``cor_sifter_queue``: ``a_tracked_level``,
                    ``a_tracked_head``, ``a_no_push_full``
 =================  =========================================================
@@ -234,8 +238,8 @@ Limits
   ``pfb`` test and the history bank assertions.
 * ``formal_pins`` proves the sequencer and the walk separately under the
   writer's and the walk's contracts. The composed ring (writer, sequencer,
-  walk, trigger unit) is not proved, and the contracts are checked only in
-  simulation.
+  walk, trigger unit) is not proved, and the contracts are checked only by
+  the assertions listed above, in simulation.
 * ``formal_window`` proves the check in ``cor_mem_port``. It does not prove
   that the clients' address makers never produce a burst that the port
   refuses.
