@@ -92,24 +92,31 @@ other size is the shipped one.
      - smtbmc bitwuzla
      - unbounded, k-induction at depth 4
 
-All seven pass. ``make formal JOBS=2`` took 58 s of wall time. The single
-proofs took 6 s (frames), 27 s (wait), 16 s and 12 s (window, write and
-read), 31 s and 7 s (pins, sequencer and walk) and 12 s (queue).
+Every proof but ``formal_wait`` also has a cover task, run by ``make formal``
+as ``formal_frames.cover``, ``formal_window.cover``, ``formal_pins.seq_cover``,
+``formal_pins.walk_cover`` and ``formal_queue.cover``. A cover task passes
+only when a bounded search reaches every cover statement at the end of its
+wrapper, which shows that the cases the checks are written for can happen
+under the wrapper's assumptions. The window cover runs on the write port. The
+covers reach a tagged
+sample in the second row of a mode, a gap inside a row and at a row start, a
+switch after a full row, a tagged request passed and refused, two tagged
+queue entries popped in order, a push and a pop in one clock, a pin set while
+the writer holds a reservation, a refused reservation, a walk at its quota
+and a cut walk. A bounded search for ``formal_wait`` did not reach a grant to
+a third instance while the first still waited within 300 s, so that proof has
+no cover task.
+
+All twelve tasks pass. ``make formal JOBS=2`` took 93 s of wall time and
+161 s of processor time. The frames cover takes 75 s of it, and every other
+task between 2 s and 27 s.
 
 Each proof was also run once against a copy of the design with a planted
 fault, to show that its checks can fail: the ingest's lanes swapped in one
 word, the round robin starting at the last granted instance, a window end
 check 64 bytes too wide, the sequencer's reservation check removed, the
 walk's quota compare relaxed to at most, and the queue FIFO reading its tail.
-Each fault failed its proof, with a counterexample of 3 to 16 clocks. A
-cover run of the wrappers, which ``make formal`` does not repeat, reached a
-tagged sample in the second row of a mode, a gap inside a row and at a row
-start, a switch after a full row, a tagged request passed and refused, two
-tagged queue entries popped in order, a push and a pop in one clock, a pin set
-while the writer holds a reservation, a refused reservation, a walk at its
-quota and a cut walk. For ``formal_wait`` the same run did not reach a grant
-to a third instance while the first still waited within 300 s, so that case
-is shown only by the planted fault.
+Each fault failed its proof, with a counterexample of 3 to 16 clocks.
 
 Samples and frames (``formal_frames``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

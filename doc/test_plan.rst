@@ -454,7 +454,8 @@ Formal proofs
 ``make formal`` proves each property below with SymbiYosys on the unit that
 owns it, and the same property runs as a concurrent assertion in simulation.
 ``doc/formal.rst`` gives each proof's wrapper, assumptions, engine, depth and
-run time.
+run time. Every proof but ``formal_wait`` has a cover task that must reach the
+cases its checks are written for.
 
 =======================  =======================================================
 Proof                    Property

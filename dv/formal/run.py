@@ -13,41 +13,55 @@ import time
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 FORMAL_DIR = os.path.join(ROOT, "dv", "formal")
 
-# Proof name, SymbiYosys file and task
+# Proof name, SymbiYosys file and task. A cover task passes only when it
+# reaches every cover statement of its wrapper, which shows that the checks
+# of the proof can be reached.
 PROOFS = [
     ("formal_frames", "frames/frames.sby", "ingest"),
+    ("formal_frames.cover", "frames/frames.sby", "ingest_cover"),
     ("formal_wait", "wait/wait.sby", None),
     ("formal_window.write", "window/window.sby", "write"),
     ("formal_window.read", "window/window.sby", "read"),
+    ("formal_window.cover", "window/window.sby", "write_cover"),
     ("formal_pins.seq", "pins/pins.sby", "seq"),
     ("formal_pins.walk", "pins/pins.sby", "walk"),
-    ("formal_queue", "queue/queue.sby", None),
+    ("formal_pins.seq_cover", "pins/pins.sby", "seq_cover"),
+    ("formal_pins.walk_cover", "pins/pins.sby", "walk_cover"),
+    ("formal_queue", "queue/queue.sby", "prove"),
+    ("formal_queue.cover", "queue/queue.sby", "cover"),
 ]
 
 
 def sby_options(path, task):
-    """Return the [options] and [engines] lines that apply to a task."""
+    """Return the [options] and the first [engines] line that apply to a task."""
     options = {}
     engine = None
     section = None
+    tags = {task} if task else set()
     with open(path, encoding="utf-8") as handle:
-        for raw in handle:
-            line = raw.strip()
-            if not line or line.startswith("#"):
+        lines = [raw.strip() for raw in handle]
+    for line in lines:
+        if line.startswith("["):
+            section = line.strip("[]")
+        elif section == "tasks" and line and task and line.split()[0] == task:
+            tags.update(line.split()[1:])
+    section = None
+    for line in lines:
+        if not line or line.startswith("#"):
+            continue
+        if line.startswith("["):
+            section = line.strip("[]")
+            continue
+        match = re.match(r"^([\w ]+):\s*(.*)$", line)
+        if match and section in ("options", "engines"):
+            if not tags.intersection(match.group(1).split()):
                 continue
-            if line.startswith("["):
-                section = line.strip("[]")
-                continue
-            match = re.match(r"^([\w ]+):\s*(.*)$", line)
-            if match and section in ("options", "engines"):
-                if task is None or task not in match.group(1).split():
-                    continue
-                line = match.group(2)
-            if section == "options":
-                key, _, value = line.partition(" ")
-                options[key] = value.strip()
-            elif section == "engines" and engine is None:
-                engine = line
+            line = match.group(2)
+        if section == "options":
+            key, _, value = line.partition(" ")
+            options[key] = value.strip()
+        elif section == "engines" and engine is None:
+            engine = line
     return options, engine
 
 
@@ -82,7 +96,9 @@ def run_proof(name, sby_file, task, build_dir, timeout):
         if code != 0 and result == "PASS":
             result = "ERROR"
     mode = options.get("mode", "prove")
-    if result == "PASS" and mode == "bmc":
+    if result == "PASS" and mode == "cover":
+        depth = "every cover reached, depth " + options.get("depth", "20")
+    elif result == "PASS" and mode == "bmc":
         depth = "bounded, depth " + options.get("depth", "20")
     elif result == "PASS" and "successful proof by k-induction" in text:
         depth = "unbounded (k-induction, depth %s)" % options.get("depth", "20")

@@ -354,4 +354,15 @@ module cor_formal_frames
     end
   end
 
+  // Cases the cover run must reach
+  always_comb begin
+    if (rst_n && live_r) begin
+      v_gap_in_row : cover (tag_here && tag_gap_r && tag_first_r && !tag_row_start_r);
+      v_gap_row_start : cover (tag_here && tag_gap_r && tag_first_r && tag_row_start_r);
+      v_second_row : cover (tag_here && tag_row_r == ROW_W'(1));
+      v_switch_row_end : cover (switch_ack && any_before_r);
+      v_new_mode_word : cover (tag_here && word.mode_start && u_ingest.mode_r != MODE_256);
+    end
+  end
+
 endmodule

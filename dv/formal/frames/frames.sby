@@ -1,9 +1,12 @@
 [tasks]
-ingest
+ingest prove_mode
+ingest_cover cover_mode
 
 [options]
-mode prove
-depth 4
+prove_mode: mode prove
+prove_mode: depth 4
+cover_mode: mode cover
+cover_mode: depth 70
 
 [engines]
 smtbmc bitwuzla

@@ -169,4 +169,13 @@ module cor_formal_pins_seq
     end
   end
 
+  // Cases the cover run must reach
+  always_comb begin
+    if (rst_n && live_r) begin
+      v_pin_beside_reservation : cover (pin_done && i_pin_set && res_valid_r);
+      v_reservation_refused : cover (asked_r && wr_done && !wr_ok);
+      v_move_with_pins : cover (i_move && res_valid_r && pinned != '0);
+    end
+  end
+
 endmodule

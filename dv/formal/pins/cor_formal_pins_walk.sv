@@ -130,4 +130,12 @@ module cor_formal_pins_walk
     end
   end
 
+  // Cases the cover run must reach
+  always_comb begin
+    if (rst_n && live_r) begin
+      v_quota_reached : cover (pins_r[0] == quota_r[0] && quota_r[0] == SEG_CNT_W'(2));
+      v_walk_cut : cover (cut[0]);
+    end
+  end
+
 endmodule

@@ -210,4 +210,12 @@ module cor_formal_queue
     end
   end
 
+  // Cases the cover run must reach
+  always_comb begin
+    if (rst_n && live_r) begin
+      v_both_left : cover (done_r == 2'b11);
+      v_push_pop : cover (accept && pop && count_r > COUNT_W'(1));
+    end
+  end
+
 endmodule

@@ -1,6 +1,12 @@
+[tasks]
+prove prove_mode
+cover cover_mode
+
 [options]
-mode prove
-depth 4
+prove_mode: mode prove
+prove_mode: depth 4
+cover_mode: mode cover
+cover_mode: depth 10
 
 [engines]
 smtbmc bitwuzla

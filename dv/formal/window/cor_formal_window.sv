@@ -271,4 +271,14 @@ module cor_formal_window
     end
   end
 
+  // Cases the cover run must reach
+  always_comb begin
+    if (rst_n && live_r) begin
+      v_tag_pass : cover (tagged_r && decide && ahead_r == '0 && req_pass != '0);
+      v_tag_fault : cover (tagged_r && decide && ahead_r == '0 && req_fault != '0);
+      v_tag_behind :
+      cover (tagged_r && decide && ahead_r == '0 && req_pass != '0 && undecided_r == COUNT_W'(2));
+    end
+  end
+
 endmodule
