@@ -61,6 +61,12 @@ other size is the shipped one.
      - shipped (M up to 4,096)
      - smtbmc bitwuzla
      - unbounded, k-induction at depth 4
+   * - ``formal_frames.hist``
+     - ``cor_formal_hist``, ``cor_pfb`` with its history, coefficient and
+       multiply units reduced to their ports
+     - shipped (M up to 4,096)
+     - smtbmc bitwuzla
+     - unbounded, k-induction at depth 6
    * - ``formal_wait``
      - ``cor_formal_wait``, ``cor_dedisp_sched``
      - shipped (4 instances)
@@ -133,12 +139,46 @@ gap beat inside a row must set the gap flag of the word that holds its first
 sample, and a gap beat that starts a row must set the row gap flag, so the
 filter can flag exactly the frames whose window spans the break.
 
-The frames a hop row enters (rows m to m + 15 for frame m) follow from the
-row number and are not checked in the filter's history banks by this proof.
-
 Assumptions: the filter holds a switch request and its mode until the
 acknowledge, as ``cor_pfb`` does. The ADC ports are free, including counts,
 one-sided beats and gaps.
+
+History addressing (``formal_frames.hist``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The second task takes the hop rows from the ingest port of ``cor_pfb`` and
+checks where the filter reads them. The history, coefficient and multiply
+units are replaced by modules with the same ports and no logic, because the
+property concerns addresses only. The wrapper counts the rows of each mode
+and the bank each row fills, with its own counters, and derives from them
+when frames must start and what they must read.
+
+* Frames start only at row ends. Without a mode change, frame m starts at
+  the end of row m + 15, from row 15 on. After a switch, the row that ends
+  with the switch starts no frame, and the first new frame starts at the
+  first row end at or after row 3 that finds the filter's output pipeline
+  and the FFT drained (the filter's own ``drained``). Every row end after it
+  starts a frame until the next switch.
+* A frame reads for M/4 clocks, in the mode its rows were filled in, and the
+  first new frame and the 11 after it carry the invalid flag. Without a
+  switch since reset no frame is invalid.
+* In every read clock, tap k of branch group b (branches 4b to 4b + 3) reads
+  word w of the bank that holds window row r, counted from the bank of the
+  frame's first row, with 3ur + w = 4uk + b, w < 3u and r < 16, where
+  u = M/16. This is sample kM + p of the window for branch p = 4b, which
+  lies in hop row m + floor((kM + p)/D). The first branch group of frame m is
+  (m mod 4) M/16, and the groups then wrap at M/4.
+* The 12 taps read 12 different banks, and none of them is the bank being
+  written in that clock.
+* Every word is written into the bank of the row it belongs to.
+
+Assumptions: the ingest acknowledges only a pending switch request, either
+with the last word of a row or before any word of the current mode, and the
+last word of a row comes at least M/4 clocks after the last word of the row
+before (one beat of three samples per clock at most), or M/4 - 1 clocks after
+a switch that had no sample of the old mode. The word contents, the gap
+marks, commits, shadow configurations, coefficient writes and the FFT's idle
+flag are free.
 
 Bounded wait (``formal_wait``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -221,7 +261,9 @@ Proof              Assertions
 =================  =========================================================
 ``formal_frames``  ``cor_ingest``: ``a_word_order``, ``a_mode_start_row`` and
                    the row and switch checks; ``cor_pfb_hist``: no bank read
-                   and written in one clock, taps in distinct banks
+                   and written in one clock, taps in distinct banks;
+                   ``cor_pfb``: the row and word each tap reads
+                   (``g_tap_row_check``)
 ``formal_wait``    ``cor_dedisp_sched``: ``a_bounded_wait``, ``a_grant_ready``
 ``formal_window``  ``cor_mem_port``: ``a_issue_in_window``,
                    ``a_no_page_cross``
@@ -240,9 +282,13 @@ Proof              Assertions
 Limits
 ------
 
-* ``formal_frames`` covers the ingest's packing into hop rows. The filter's
-  mapping of rows to history banks and of taps to rows is checked only by the
-  ``pfb`` test and the history bank assertions.
+* ``formal_frames.hist`` assumes the ingest's row spacing of M/4 clocks,
+  which ``formal_frames`` does not prove, and takes the drained condition
+  from the filter itself. It has no cover task, because the first frame
+  needs at least four rows of 64 beats, deeper than a bounded search reaches
+  in the time of ``make formal``. A copy of the filter with the first branch
+  group taken from the row count without the + 1 failed the induction step
+  on the tap check, but no trace from reset was produced for it.
 * ``formal_pins`` proves the sequencer and the walk separately under the
   writer's and the walk's contracts. The composed ring (writer, sequencer,
   walk, trigger unit) is not proved, and the contracts are checked only by

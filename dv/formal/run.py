@@ -19,6 +19,7 @@ FORMAL_DIR = os.path.join(ROOT, "dv", "formal")
 PROOFS = [
     ("formal_frames", "frames/frames.sby", "ingest"),
     ("formal_frames.cover", "frames/frames.sby", "ingest_cover"),
+    ("formal_frames.hist", "frames/frames.sby", "hist"),
     ("formal_wait", "wait/wait.sby", None),
     ("formal_window.write", "window/window.sby", "write"),
     ("formal_window.read", "window/window.sby", "read"),

@@ -1,10 +1,12 @@
 [tasks]
 ingest prove_mode
 ingest_cover cover_mode
+hist prove_mode
 
 [options]
 prove_mode: mode prove
-prove_mode: depth 4
+ingest: depth 4
+hist: depth 6
 cover_mode: mode cover
 cover_mode: depth 70
 
@@ -12,9 +14,15 @@ cover_mode: depth 70
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL rtl/cor_pkg.sv rtl/cor_ingest.sv cor_formal_frames.sv --top cor_formal_frames
-prep -top cor_formal_frames
+ingest: read_slang -D FORMAL rtl/cor_pkg.sv rtl/cor_ingest.sv cor_formal_frames.sv --top cor_formal_frames
+ingest_cover: read_slang -D FORMAL rtl/cor_pkg.sv rtl/cor_ingest.sv cor_formal_frames.sv --top cor_formal_frames
+ingest: prep -top cor_formal_frames
+ingest_cover: prep -top cor_formal_frames
+hist: read_slang -D FORMAL rtl/cor_pkg.sv stub/cor_pfb_hist.sv stub/cor_pfb_coef.sv stub/cor_pfb_mac.sv rtl/cor_pfb.sv cor_formal_hist.sv --top cor_formal_hist
+hist: prep -top cor_formal_hist
 
 [files]
 rtl ../../../rtl
+stub
 cor_formal_frames.sv
+cor_formal_hist.sv
