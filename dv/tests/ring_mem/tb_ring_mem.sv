@@ -340,6 +340,17 @@ module tb_ring_mem;
     return {16{32'(addr[31:0] ^ 32'hA5A5_0000)}};
   endfunction
 
+  // First ring write after an enable
+  logic first_ring_watch = 1'b0;
+  logic [AXI_ADDR_W-1:0] first_ring_addr;
+
+  always @(posedge clk) begin
+    if (rst_n && first_ring_watch && ring_req_valid && wr_req_ready[WR_RING]) begin
+      first_ring_addr  <= ring_req.addr;
+      first_ring_watch <= 1'b0;
+    end
+  end
+
   // Clock count, watchdog and logs
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -1164,6 +1175,32 @@ module tb_ring_mem;
 
     $display("tb: phase 4, pins and the segment finder");
     pin_checks();
+
+    // Phase 5, a stop whose close meets the next slot's reservation
+    $display("tb: phase 5, stops right after a segment move");
+    for (int delay = 0; delay <= 12; delay++) begin
+      ring_enable <= 1'b1;
+      idle(1200);
+      first_ring_addr  = '0;
+      first_ring_watch = 1'b1;
+      for (int index = 0; index < 22; index++) begin
+        send_frame(3000 + 32 * delay + index, 10, 768);
+      end
+      req_valid <= 1'b0;
+      if (first_ring_watch) begin
+        fail($sformatf("no ring write after enable %0d", delay));
+      end else if (first_ring_addr != RING_BASE) begin
+        fail($sformatf(
+             "ring enable %0d wrote first at %h, expected the ring base", delay, first_ring_addr));
+      end
+      first_ring_watch = 1'b0;
+      idle(delay);
+      ring_enable <= 1'b0;
+      idle(800);
+      if (ring_running) fail($sformatf("ring still running after stop %0d", delay));
+      if (ring_fault) fail($sformatf("ring fault after stop %0d", delay));
+    end
+    $display("tb: ring enabled again and wrote from its base after 13 stops");
 
     $display("tb: done at cycle %0d", cycle);
     if (errors == 0) $display("TEST PASSED");
