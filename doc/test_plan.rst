@@ -67,7 +67,9 @@ Unit tests
    * - ``ring_mem``
      - Ring bytes and segment table against the model, early close at a mode
        change, nothing dropped at 100 clocks of latency, window refusal, 4 KB
-       rule, error response, reset in mid-traffic.
+       rule, error response, reset in mid-traffic, a stop 0 to 12 clocks after
+       a segment move followed by a new enable that writes from the ring
+       base.
      - ring writer, memory manager
      - 1, 2
    * - ``ring_trig``
