@@ -132,8 +132,10 @@ beats of each mode from its first sample, M/4 beats to a hop row, and checks
 that the tagged sample leaves in the word and lane its position in the row
 implies (sample 3b + k of the row goes to word (3b + k)/4, lane
 (3b + k) mod 4), in the row its count implies, once, with its own X and Y
-data. It also checks that the words of a row leave in order from 0 and that
-each mode starts on word 0 of a row. A mode switch acknowledged by the ingest
+data. It also checks that the words of a row leave in order from 0, that
+each mode starts on word 0 of a row, and that the word marked as a row's
+last leaves exactly one clock after the row's last beat is taken, so rows
+leave at least M/4 clocks apart. A mode switch acknowledged by the ingest
 must fall after the last beat of a row, or before the mode's first sample. A
 gap beat inside a row must set the gap flag of the word that holds its first
 sample, and a gap beat that starts a row must set the row gap flag, so the
@@ -282,9 +284,11 @@ Proof              Assertions
 Limits
 ------
 
-* ``formal_frames.hist`` assumes the ingest's row spacing of M/4 clocks,
-  which ``formal_frames`` does not prove, and takes the drained condition
-  from the filter itself. It has no cover task, because the first frame
+* ``formal_frames.hist`` assumes the ingest's row spacing of M/4 clocks.
+  ``formal_frames`` proves the fixed delay from a row's last beat to its last
+  word, from which the spacing follows, but the two proofs are not composed
+  in one model. The hist task takes the drained condition from the filter
+  itself. It has no cover task, because the first frame
   needs at least four rows of 64 beats, deeper than a bounded search reaches
   in the time of ``make formal``. A copy of the filter with the first branch
   group taken from the row count without the + 1 failed the induction step

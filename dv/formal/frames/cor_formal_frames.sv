@@ -344,6 +344,7 @@ module cor_formal_frames
           c_tag_row_gap : assert (word_row_gap);
         end
       end
+      c_row_end_word : assert ((word_valid && word.hop_last) == row_end_r);
       if (switch_ack) begin
         c_switch_boundary : assert (req_r && (row_end_r || !any_before_r));
       end
