@@ -594,6 +594,22 @@ module cor_pfb
 
   // Commit done only while pending
   assert property (@(posedge clk) disable iff (!rst_n) commit_done |-> pending_r);
+
+  // Tap k of branch group b reads word w of window row r with 3u r + w = 4u k + b
+  for (genvar k = 0; k < NUM_TAPS; k++) begin : g_tap_row_check
+    logic [BANK_W:0] tap_row;
+    logic [HOP_WORD_W+BANK_W+2:0] tap_pos;
+    logic [HOP_WORD_W+BANK_W+2:0] branch_pos;
+
+    assign tap_row = (tap_bank_r[k] >= base_r) ? (BANK_W + 1)'(tap_bank_r[k] - base_r)
+                                               : (BANK_W + 1)'(tap_bank_r[k] + NUM_HIST_BANKS - base_r);
+    assign tap_pos = 3 * unit_r * tap_row + tap_word_r[k];
+    assign branch_pos = 4 * k * unit_r + b_r;
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sweep_active_r |-> (tap_row < WINDOW_HOPS) && (tap_word_r[k] < 3 * unit_r)
+        && (tap_pos == branch_pos));
+  end
 `endif
 
 endmodule
