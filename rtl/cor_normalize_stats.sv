@@ -28,8 +28,9 @@ module cor_normalize_stats
   localparam int STAGES = 9;
   localparam int HALF_W = POW_W / 2;
   localparam int PROD_W = POW_W + RSQRT_W;
-  localparam int ROUND_W = PROD_W + 1;
   localparam int SHIFT_W = 6;
+  localparam int CLAMP_W = SAMPLE_W + 1;
+  localparam int ROUND_W = CLAMP_W + 1;
   localparam logic signed [ROUND_W:0] OUT_MAX = (ROUND_W + 1)'(127);
   localparam logic signed [ROUND_W:0] OUT_MIN = -(ROUND_W + 1)'(128);
 
@@ -73,9 +74,9 @@ module cor_normalize_stats
   logic [FFT_LANES-1:0] zero6_r;
   logic [FFT_LANES-1:0][VAR_W-1:0] variance7_r;
   logic [FFT_LANES-1:0][PROD_W-1:0] prod7_r;
-  logic [FFT_LANES-1:0][EXP_W-1:0] exponent7_r;
+  logic [FFT_LANES-1:0][SHIFT_W-1:0] shift7_r;
   logic [FFT_LANES-1:0] zero7_r;
-  logic [FFT_LANES-1:0][ROUND_W-1:0] rounded8_r;
+  logic [FFT_LANES-1:0][CLAMP_W-1:0] scaled8_r;
   logic [FFT_LANES-1:0] zero8_r;
   logic [FFT_LANES-1:0][SAMPLE_W-1:0] out9_r;
   logic [FFT_LANES-1:0] neg_r[3:7];
@@ -227,7 +228,9 @@ module cor_normalize_stats
       ) >>> beat_r[5].log2));
       prod7_r[lane] <= (PROD_W'(prod_high6_r[lane]) << HALF_W) + PROD_W'(prod_low6_r[lane]);
     end
-    exponent7_r <= exponent6_r;
+    for (int lane = 0; lane < FFT_LANES; lane++) begin
+      shift7_r[lane] <= SHIFT_W'(OUT_SHIFT - 1) + SHIFT_W'(exponent6_r[lane]);
+    end
     zero7_r <= zero6_r;
     mean_r[7] <= mean_r[6];
     neg_r[6] <= neg_r[5];
@@ -259,25 +262,26 @@ module cor_normalize_stats
     end
   end
 
-  // Round by the exponent
+  // Shift down to one bit above the rounding point. Every value of CLAMP_W
+  // bits or more saturates, so wider ones are clamped here and the rounding
+  // add of the next clock stays narrow.
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < FFT_LANES; lane++) begin
-      logic [SHIFT_W-1:0] shift;
-      logic [ROUND_W-1:0] half;
-      shift = SHIFT_W'(OUT_SHIFT) + SHIFT_W'(exponent7_r[lane]);
-      half  = ROUND_W'(1) << (shift - SHIFT_W'(1));
-      rounded8_r[lane] <= (ROUND_W'(prod7_r[lane]) + half) >> shift;
-      zero8_r[lane] <= zero7_r[lane] || !live_r[7][lane];
+      logic [PROD_W-1:0] scaled;
+      scaled = prod7_r[lane] >> shift7_r[lane];
+      scaled8_r[lane] <= (|scaled[PROD_W-1:CLAMP_W]) ? '1 : scaled[CLAMP_W-1:0];
+      zero8_r[lane]   <= zero7_r[lane] || !live_r[7][lane];
     end
     neg_r[7] <= neg_r[6];
   end
 
-  // Apply the sign and saturate
+  // Round half up, apply the sign and saturate
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < FFT_LANES; lane++) begin
+      logic [ROUND_W-1:0] rounded;
       logic signed [ROUND_W:0] value;
-      value = neg_r[7][lane] ? -$signed({1'b0, rounded8_r[lane]}) :
-          $signed({1'b0, rounded8_r[lane]});
+      rounded = (ROUND_W'(scaled8_r[lane]) + 1'b1) >> 1;
+      value   = neg_r[7][lane] ? -$signed({1'b0, rounded}) : $signed({1'b0, rounded});
       if (zero8_r[lane] || beat_r[7].excise || beat_r[7].warm) begin
         out9_r[lane] <= '0;
       end else if (value > OUT_MAX) begin
