@@ -22,6 +22,8 @@ module cor_mem_fifo #(
 
   logic [ADDR_W-1:0] wr_ptr_r;
   logic [ADDR_W-1:0] rd_ptr_r;
+  logic [ADDR_W-1:0] wr_next_r;
+  logic [ADDR_W-1:0] rd_next_r;
   logic [LEVEL_W-1:0] ram_count_r;
   logic [LEVEL_W-1:0] level_r;
   logic read_pending_r;
@@ -38,7 +40,7 @@ module cor_mem_fifo #(
   // Push and pop
   assign o_ready = rst_n && (ram_count_r < LEVEL_W'(DEPTH));
   assign push = i_valid && o_ready;
-  assign o_valid = rst_n && (skid_count_r != '0);
+  assign o_valid = skid_count_r != '0;
   assign pop = o_valid && i_ready;
   assign o_data = skid_data_r[0];
   assign o_level = level_r;
@@ -60,21 +62,27 @@ module cor_mem_fifo #(
       .o_rd_data(ram_rdata)
   );
 
-  // Pointers and counts
+  // Step each pointer to a register that holds its successor, so the increment
+  // starts from a flop of small fan-out and not from the address net of every
+  // RAM tile
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       wr_ptr_r <= '0;
       rd_ptr_r <= '0;
+      wr_next_r <= ADDR_W'(1);
+      rd_next_r <= ADDR_W'(1);
       ram_count_r <= '0;
       level_r <= '0;
       read_pending_r <= 1'b0;
       skid_count_r <= '0;
     end else begin
       if (push) begin
-        wr_ptr_r <= wr_ptr_r + 1'b1;
+        wr_ptr_r  <= wr_next_r;
+        wr_next_r <= wr_next_r + 1'b1;
       end
       if (read_en) begin
-        rd_ptr_r <= rd_ptr_r + 1'b1;
+        rd_ptr_r  <= rd_next_r;
+        rd_next_r <= rd_next_r + 1'b1;
       end
       ram_count_r <= ram_count_r + LEVEL_W'(push) - LEVEL_W'(read_en);
       level_r <= level_r + LEVEL_W'(push) - LEVEL_W'(pop);
@@ -104,6 +112,9 @@ module cor_mem_fifo #(
   a_level_sum :
   assert property (@(posedge clk) disable iff (!rst_n)
       level_r == ram_count_r + LEVEL_W'(read_pending_r) + LEVEL_W'(skid_count_r));
+  a_next_pointers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (wr_next_r == wr_ptr_r + 1'b1) && (rd_next_r == rd_ptr_r + 1'b1));
   a_output_stable :
   assert property (@(posedge clk) disable iff (!rst_n) o_valid && !i_ready |=> o_valid && $stable(
       o_data

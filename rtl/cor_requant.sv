@@ -80,8 +80,10 @@ module cor_requant
   logic admit_r;
   logic admit_now;
   logic fifo_push;
+  logic fifo_pop;
   logic fifo_ready;
   logic [FIFO_LEVEL_W-1:0] fifo_level;
+  logic [FIFO_LEVEL_W-1:0] fifo_free_r;
   logic [FIFO_LEVEL_W-1:0] frame_beats;
   cor_chan_tuser_t tuser;
   logic [FIFO_WIDTH-1:0] fifo_in;
@@ -240,16 +242,20 @@ module cor_requant
 
   assign o_req_valid = valid_r[5];
 
-  // Admit a frame only if all its beats fit
+  // Admit a frame only if all its beats fit. The free count mirrors the FIFO
+  // level, so that the room check is a compare and not an add.
   assign frame_beats = FIFO_LEVEL_W'(mode_channels(meta_r[5].mode) >> 2);
-  assign admit_now   = (fifo_level + frame_beats) <= FIFO_LEVEL_W'(FIFO_DEPTH);
+  assign admit_now   = frame_beats <= fifo_free_r;
   assign fifo_push   = o_req_valid && (o_req.sof ? admit_now : admit_r);
+  assign fifo_pop    = o_chan_tvalid && i_chan_tready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       admit_r <= 1'b0;
       o_frame_drop_event <= 1'b0;
+      fifo_free_r <= FIFO_LEVEL_W'(FIFO_DEPTH);
     end else begin
+      fifo_free_r <= fifo_free_r - FIFO_LEVEL_W'(fifo_push) + FIFO_LEVEL_W'(fifo_pop);
       if (o_req_valid && o_req.sof) begin
         admit_r <= admit_now;
       end
@@ -311,6 +317,9 @@ module cor_requant
   assert property (@(posedge clk) disable iff (!rst_n) fifo_push |-> fifo_ready);
   a_level_bound :
   assert property (@(posedge clk) disable iff (!rst_n) fifo_level <= FIFO_LEVEL_W'(FIFO_DEPTH));
+  a_free_mirror :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fifo_free_r + fifo_level == FIFO_LEVEL_W'(FIFO_DEPTH));
   a_sat_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
       o_req_sat_count <= SAT_EVENT_W'(NUM_SAMPLES));
