@@ -63,13 +63,8 @@ module cor_ring_writer
   localparam int BURST_BEAT_W = $clog2(BURST_REQ_BEATS);
   localparam int BURST_BYTES = RING_BURST_BEATS * BEAT_BYTES;
   localparam int BUF_BURSTS = 4;
-  localparam int SHIFTED_W = SEG_W + SEG_LOG2_MAX;
 
   localparam int OUT_W = $clog2(MAX_WRITES + 1);
-  localparam int BURST_COUNT_W = 16;
-  localparam int MARKS = 4;
-  localparam int MARK_PTR_W = $clog2(MARKS);
-  localparam int MARK_COUNT_W = $clog2(MARKS + 1);
 
   typedef enum logic [1:0] {
     RING_IDLE,
@@ -77,15 +72,6 @@ module cor_ring_writer
     RING_ARMED,
     RING_RUN
   } ring_state_e;
-
-  typedef enum logic [2:0] {
-    RES_IDLE,
-    RES_PICK,
-    RES_SHIFT,
-    RES_SUM,
-    RES_OP,
-    RES_WAIT
-  } res_state_e;
 
   ring_state_e state_r;
   logic fault_r;
@@ -115,6 +101,7 @@ module cor_ring_writer
   logic commit_sof;
   logic commit_pending;
   logic move;
+  logic moving;
 
   // Current slot, and the frame start to rewind to
   logic [SEG_W-1:0] cur_seg_r;
@@ -123,6 +110,8 @@ module cor_ring_writer
   logic [SEG_BYTES_W-1:0] offset_base;
   logic [SEG_BYTES_W-1:0] seg_bytes;
   logic [AXI_ADDR_W-1:0] burst_addr_r;
+  logic [AXI_ADDR_W-1:0] burst_addr_next;
+  logic [SEG_BYTES_W-1:0] offset_next;
   logic [AXI_ADDR_W-1:0] addr_now;
   logic [EPOCH_W-1:0] slot_epoch_r;
   logic slot_first_valid_r;
@@ -139,36 +128,18 @@ module cor_ring_writer
   logic [FRAME_W-1:0] slot_cont_frame_r;
   logic [FRAME_W-1:0] last_kept_frame_r;
   logic [SLOT_SEQ_W-1:0] closed_slots_r;
-  logic [SLOT_SEQ_W-1:0] finished_slots_r;
-
-  // Bursts admitted and answered, and the count each closed slot waits for
-  logic [BURST_COUNT_W-1:0] admitted_r;
-  logic [BURST_COUNT_W-1:0] answered_r;
-  logic [BURST_COUNT_W-1:0] mark_r[MARKS];
-  logic [MARK_PTR_W-1:0] mark_head_r;
-  logic [MARK_PTR_W-1:0] mark_tail_r;
-  logic [MARK_COUNT_W-1:0] mark_count_r;
-  logic [BURST_COUNT_W-1:0] mark_gap;
-  logic slot_landed;
 
   // Reservation of the next segment
-  res_state_e res_state_r;
-  logic res_valid_r;
-  logic [SEG_W-1:0] res_seg_r;
-  logic [AXI_ADDR_W-1:0] res_addr_r;
-  logic [SLOT_SEQ_W-1:0] res_seq_r;
-  logic [SEG_W-1:0] cand_seg_r;
-  logic [SHIFTED_W-1:0] cand_shift_r;
-  logic [AXI_ADDR_W-1:0] cand_addr_r;
   logic res_kick;
-  logic res_from_zero;
-  logic [SEG_W-1:0] res_after;
-  logic [SEG_W-1:0] pick_after_r;
-  logic pick_from_zero_r;
-  logic pick_start;
-  logic pick_done;
-  logic pick_found;
-  logic [SEG_W-1:0] pick_segment;
+  logic res_idle;
+  logic res_valid;
+  logic [SEG_W-1:0] res_seg;
+  logic [AXI_ADDR_W-1:0] res_addr;
+  logic [AXI_ADDR_W-1:0] res_addr_next;
+  logic [SLOT_SEQ_W-1:0] res_seq;
+  logic res_op_valid;
+  logic [SEG_W-1:0] res_op_segment;
+  logic res_fail;
 
   // Segment table port
   logic close_pending_r;
@@ -178,10 +149,7 @@ module cor_ring_writer
   logic seq_valid;
   logic seq_ready;
   cor_seg_req_t seq_req;
-  logic seq_done;
-  logic seq_ok;
   logic close_take;
-  logic reserve_inflight_r;
 
   // Burst buffer
   logic buffer_busy;
@@ -190,11 +158,9 @@ module cor_ring_writer
   assign seg_bytes = SEG_BYTES_W'(1) << i_seg_log2;
   assign stop_request = !i_enable || fault_r;
   assign seq_ready = i_seq_ready;
-  assign seq_done = i_seq_done;
-  assign seq_ok = i_seq_ok;
 
   // Decide what happens to this beat
-  assign start_now = (state_r == RING_ARMED) && i_req_valid && i_req.sof && res_valid_r &&
+  assign start_now = (state_r == RING_ARMED) && i_req_valid && i_req.sof && res_valid &&
       !stop_request;
   assign take = start_now || ((state_r == RING_RUN) && i_req_valid && !(stop_request && i_req.sof));
   assign burst_start = beat_r == '0;
@@ -205,21 +171,27 @@ module cor_ring_writer
   assign mid_switch = (state_r == RING_RUN) && burst_start && !i_req.sof && !frame_cut_r &&
       (offset_r == seg_bytes);
   assign switch_now = take && (start_now || sof_switch || mid_switch);
-  assign missing = switch_now && !res_valid_r;
+  assign missing = switch_now && !res_valid;
   assign admit = burst_start && room && (i_req.sof || !frame_cut_r) && !missing;
   assign keep = burst_start ? admit : burst_keep_r;
-  assign commit_sof = take && res_valid_r && (start_now || sof_switch);
+  assign commit_sof = take && res_valid && (start_now || sof_switch);
   assign commit_pending = take && i_req.eof && pending_r;
   assign move = commit_sof || commit_pending;
-  assign addr_now = (switch_now && res_valid_r) ? res_addr_r : burst_addr_r;
-  assign offset_base = (switch_now && res_valid_r) ? '0 : offset_r;
+  assign moving = switch_now && res_valid;
+  assign addr_now = moving ? res_addr : burst_addr_r;
+  assign offset_base = moving ? '0 : offset_r;
+
+  // Form both successors from registers, so that the carry chains run beside
+  // the move decision and not behind it
+  assign burst_addr_next = moving ? res_addr_next : burst_addr_r + AXI_ADDR_W'(BURST_BYTES);
+  assign offset_next = moving ? SEG_BYTES_W'(BURST_BYTES) : offset_r + SEG_BYTES_W'(BURST_BYTES);
 
   // A frame that loses a burst is dropped whole and the position rewinds to its start
   assign cut_now = take && burst_start && !i_req.sof && !frame_cut_r && !admit;
   assign drop_now = take && burst_start && !admit && (i_req.sof || !frame_cut_r);
 
   // Run, clear, arm and stop the writer
-  assign clear_now = (state_r == RING_IDLE) && i_enable && !fault_r && (res_state_r == RES_IDLE) &&
+  assign clear_now = (state_r == RING_IDLE) && i_enable && !fault_r && res_idle &&
       !close_pending_r && !i_seq_clearing && i_dump_idle;
   assign stop_now = (state_r == RING_RUN) && stop_request && !in_frame_r && !take;
 
@@ -256,8 +228,7 @@ module cor_ring_writer
 
   // Latch faults until the ring is disabled. A move that finds its reservation still in
   // progress drops the frame instead, which needs two moves within about ten clocks.
-  assign fault_set = (i_wr_resp_valid && i_wr_resp_err) || i_wr_req_fault || (pick_done && !pick_found) ||
-      i_fault;
+  assign fault_set = (i_wr_resp_valid && i_wr_resp_err) || i_wr_req_fault || res_fail || i_fault;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -311,8 +282,8 @@ module cor_ring_writer
       pending_r <= 1'b0;
     end else if (take && burst_start) begin
       if (admit) begin
-        burst_addr_r <= addr_now + AXI_ADDR_W'(BURST_BYTES);
-        offset_r <= offset_base + SEG_BYTES_W'(BURST_BYTES);
+        burst_addr_r <= burst_addr_next;
+        offset_r <= offset_next;
         if (mid_switch) begin
           pending_r <= 1'b1;
         end
@@ -321,7 +292,7 @@ module cor_ring_writer
         offset_r <= frame_offset_r;
         pending_r <= 1'b0;
       end else if (commit_sof) begin
-        burst_addr_r <= res_addr_r;
+        burst_addr_r <= res_addr;
         offset_r <= '0;
       end
     end else if (commit_pending) begin
@@ -348,16 +319,16 @@ module cor_ring_writer
       slot_first_offset_r <= '0;
       slot_dropped_r <= 1'b0;
     end else if (commit_sof) begin
-      cur_seg_r <= res_seg_r;
-      slot_r <= res_seq_r;
+      cur_seg_r <= res_seg;
+      slot_r <= res_seq;
       slot_epoch_r <= i_req.epoch;
       slot_first_valid_r <= admit;
       slot_first_frame_r <= i_req.frame;
       slot_first_offset_r <= '0;
       slot_dropped_r <= !admit;
     end else if (commit_pending) begin
-      cur_seg_r <= res_seg_r;
-      slot_r <= res_seq_r;
+      cur_seg_r <= res_seg;
+      slot_r <= res_seq;
       slot_first_valid_r <= 1'b0;
       slot_dropped_r <= 1'b0;
     end else if (take && burst_start) begin
@@ -443,108 +414,41 @@ module cor_ring_writer
 
   // Reserve the next segment one slot ahead
   assign res_kick = ((state_r == RING_CLEAR) && !i_seq_clearing && !stop_request) || move;
-  assign res_from_zero = !move;
-  assign res_after = res_seg_r;
-  assign pick_start = res_kick || ((res_state_r == RES_WAIT) && seq_done && !seq_ok);
 
-  always_ff @(posedge clk) begin
-    if (res_kick) begin
-      pick_from_zero_r <= res_from_zero;
-      pick_after_r <= res_after;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      res_state_r <= RES_IDLE;
-      res_valid_r <= 1'b0;
-      res_seq_r <= '0;
-      reserve_inflight_r <= 1'b0;
-    end else begin
-      if (res_kick) begin
-        res_valid_r <= 1'b0;
-        res_seq_r   <= move ? res_seq_r + 1'b1 : '0;
-      end
-      if (seq_valid && seq_ready && !close_pending_r) begin
-        reserve_inflight_r <= 1'b1;
-      end else if (seq_done) begin
-        reserve_inflight_r <= 1'b0;
-      end
-      unique case (res_state_r)
-        RES_IDLE: begin
-          if (res_kick) begin
-            res_state_r <= RES_PICK;
-          end
-        end
-        RES_PICK: begin
-          if (pick_done) begin
-            res_state_r <= pick_found ? RES_SHIFT : RES_IDLE;
-          end
-        end
-        RES_SHIFT: begin
-          res_state_r <= RES_SUM;
-        end
-        RES_SUM: begin
-          res_state_r <= RES_OP;
-        end
-        RES_OP: begin
-          if (seq_ready && !close_pending_r) begin
-            res_state_r <= RES_WAIT;
-          end
-        end
-        default: begin
-          if (seq_done && reserve_inflight_r) begin
-            if (seq_ok) begin
-              res_valid_r <= 1'b1;
-              res_state_r <= RES_IDLE;
-            end else begin
-              res_state_r <= RES_PICK;
-            end
-          end
-        end
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (pick_done) begin
-      cand_seg_r <= pick_segment;
-    end
-    if (res_state_r == RES_SHIFT) begin
-      cand_shift_r <= SHIFTED_W'(cand_seg_r) << i_seg_log2;
-    end
-    if (res_state_r == RES_SUM) begin
-      cand_addr_r <= i_ring_window.base + AXI_ADDR_W'(cand_shift_r);
-    end
-    if (res_state_r == RES_WAIT && seq_done && reserve_inflight_r && seq_ok) begin
-      res_seg_r  <= cand_seg_r;
-      res_addr_r <= cand_addr_r;
-    end
-  end
-
-  cor_ring_pick u_pick (
+  cor_ring_reserve u_reserve (
       .clk(clk),
       .rst_n(rst_n),
-      .i_start(pick_start),
-      .i_from_zero(res_kick ? res_from_zero : pick_from_zero_r),
-      .i_after(res_kick ? res_after : pick_after_r),
-      .i_pinned(i_pinned),
+      .i_kick(res_kick),
+      .i_move(move),
+      .i_ring_base(i_ring_window.base),
+      .i_seg_log2(i_seg_log2),
       .i_nseg(i_nseg),
-      .o_done(pick_done),
-      .o_found(pick_found),
-      .o_segment(pick_segment)
+      .i_pinned(i_pinned),
+      .i_close_pending(close_pending_r),
+      .i_seq_ready(i_seq_ready),
+      .i_seq_done(i_seq_done),
+      .i_seq_ok(i_seq_ok),
+      .o_op_valid(res_op_valid),
+      .o_op_segment(res_op_segment),
+      .o_idle(res_idle),
+      .o_valid(res_valid),
+      .o_segment(res_seg),
+      .o_seq(res_seq),
+      .o_addr(res_addr),
+      .o_addr_next(res_addr_next),
+      .o_fail(res_fail)
   );
 
   // Segment table, closes first
-  assign seq_valid = close_pending_r || (res_state_r == RES_OP);
+  assign seq_valid = close_pending_r || res_op_valid;
 
   always_comb begin
     seq_req = close_req_r;
     if (!close_pending_r) begin
       seq_req = '0;
       seq_req.op = SEG_OP_RESERVE;
-      seq_req.segment = cand_seg_r;
-      seq_req.entry.seq = res_seq_r;
+      seq_req.segment = res_op_segment;
+      seq_req.entry.seq = res_seq;
     end
   end
 
@@ -572,47 +476,16 @@ module cor_ring_writer
   assign o_close_info.tail_frame = close_req_r.entry.tail_frame;
   assign o_close_info.tail_done = close_req_r.entry.tail_done;
 
-  // A slot is finished once every burst admitted before its close has been answered, so that a
-  // dump never reads memory that a ring write has yet to reach
-  assign mark_gap = answered_r - mark_r[mark_head_r];
-  assign slot_landed = (mark_count_r != '0) && !mark_gap[BURST_COUNT_W-1];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      admitted_r <= '0;
-      answered_r <= '0;
-      mark_head_r <= '0;
-      mark_tail_r <= '0;
-      mark_count_r <= '0;
-      finished_slots_r <= '0;
-    end else begin
-      admitted_r <= admitted_r + BURST_COUNT_W'(take && admit);
-      answered_r <= answered_r + BURST_COUNT_W'(i_wr_resp_valid || i_wr_req_fault);
-      if (clear_now) begin
-        mark_head_r <= '0;
-        mark_tail_r <= '0;
-        mark_count_r <= '0;
-        finished_slots_r <= '0;
-      end else begin
-        if (close_take) begin
-          mark_tail_r <= mark_tail_r + 1'b1;
-        end
-        if (slot_landed) begin
-          mark_head_r <= mark_head_r + 1'b1;
-          finished_slots_r <= finished_slots_r + 1'b1;
-        end
-        mark_count_r <= mark_count_r + MARK_COUNT_W'(close_take) - MARK_COUNT_W'(slot_landed);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (close_take) begin
-      mark_r[mark_tail_r] <= admitted_r + BURST_COUNT_W'(take && admit);
-    end
-  end
-
-  assign o_closed_slots = finished_slots_r;
+  // Count slots whose bursts have all been answered
+  cor_ring_landing u_landing (
+      .clk(clk),
+      .rst_n(rst_n),
+      .i_clear(clear_now),
+      .i_admit(take && admit),
+      .i_answer(i_wr_resp_valid || i_wr_req_fault),
+      .i_close(close_take),
+      .o_finished_slots(o_closed_slots)
+  );
 
   // Buffer admitted bursts for the memory manager
   cor_ring_buffer #(
@@ -651,18 +524,13 @@ module cor_ring_writer
   // The writer never writes a pinned segment
   a_write_unpinned :
   assert property (@(posedge clk) disable iff (!rst_n)
-      take && admit |-> !i_pinned[(switch_now || pending_r) ? res_seg_r : cur_seg_r]);
+      take && admit |-> !i_pinned[(switch_now || pending_r) ? res_seg : cur_seg_r]);
 
   // Every byte of a slot stays unpinned until the slot is closed
   a_current_unpinned :
   assert property (@(posedge clk) disable iff (!rst_n) (state_r == RING_RUN) |-> !i_pinned[cur_seg_r]);
   a_pending_unpinned :
-  assert property (@(posedge clk) disable iff (!rst_n) pending_r |-> !i_pinned[res_seg_r]);
-
-  // Slots close far enough apart that the marks never overflow
-  a_mark_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      close_take |-> mark_count_r < MARK_COUNT_W'(MARKS) || slot_landed);
+  assert property (@(posedge clk) disable iff (!rst_n) pending_r |-> !i_pinned[res_seg]);
 
   // Closes are taken in slot order
   a_close_order :

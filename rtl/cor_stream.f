@@ -2,6 +2,8 @@ rtl/cor_ring_pkg.sv
 rtl/cor_mem_fifo.sv
 rtl/cor_requant.sv
 rtl/cor_ring_pick.sv
+rtl/cor_ring_reserve.sv
+rtl/cor_ring_landing.sv
 rtl/cor_ring_seq.sv
 rtl/cor_ring_trig.sv
 rtl/cor_ring_walk.sv

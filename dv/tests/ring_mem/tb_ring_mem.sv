@@ -359,7 +359,7 @@ module tb_ring_mem;
         $fdisplay(burst_file, "%0d %h", u_ring.u_writer.i_req.frame, u_ring.u_writer.addr_now);
       end
       if (u_ring.u_writer.move) begin
-        $fdisplay(slot_file, "%0d %0d", u_ring.u_writer.res_seq_r, u_ring.u_writer.res_seg_r);
+        $fdisplay(slot_file, "%0d %0d", u_ring.u_writer.res_seq, u_ring.u_writer.res_seg);
       end
       if (ring_drop_event) $fdisplay(drop_file, "%0d", prev_frame);
     end
@@ -453,14 +453,15 @@ module tb_ring_mem;
     end
   end
 
-  // Outputs quiet in reset and in the first clock after it
+  // Outputs quiet after a clock edge that samples reset low, which covers reset
+  // and the first clock after it
   logic in_reset_r = 1'b1;
   always @(posedge clk) begin
     in_reset_r <= !rst_n;
   end
 
   always @(negedge clk) begin
-    if (!rst_n || in_reset_r) begin
+    if (in_reset_r) begin
       if (awvalid || wvalid || arvalid || bready || rready || (|wr_req_ready) ||
           (|wr_data_ready) || (|rd_req_ready) || (|rd_data_valid) || (|wr_resp_valid)) begin
         errors++;
