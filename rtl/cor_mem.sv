@@ -152,6 +152,8 @@ module cor_mem
 
   // Write data skid buffer
   logic [SKID_W-1:0] w_skid_count_r;
+  logic [SKID_W-1:0] w_skid_count_nxt;
+  logic w_valid_r;
   logic [AXI_DATA_W-1:0] w_skid_data_r[SKID_DEPTH];
   logic w_skid_last_r[SKID_DEPTH];
   logic w_skid_room;
@@ -281,16 +283,21 @@ module cor_mem
   end
 
   // Register the data channel
-  assign w_skid_room  = w_skid_count_r < SKID_W'(SKID_DEPTH);
-  assign w_skid_push  = w_pull && !wq_head.discard;
-  assign w_skid_pop   = o_m_axi_wvalid && i_m_axi_wready;
+  assign w_skid_room = w_skid_count_r < SKID_W'(SKID_DEPTH);
+  assign w_skid_push = w_pull && !wq_head.discard;
+  assign w_skid_pop = o_m_axi_wvalid && i_m_axi_wready;
   assign w_skid_index = w_skid_count_r[0] ^ w_skid_pop;
+  assign w_skid_count_nxt = w_skid_count_r + SKID_W'(w_skid_push) - SKID_W'(w_skid_pop);
 
+  // Drive the write valid from its own reset flop, so that no path runs from
+  // the reset port to an output port
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       w_skid_count_r <= '0;
+      w_valid_r <= 1'b0;
     end else begin
-      w_skid_count_r <= w_skid_count_r + SKID_W'(w_skid_push) - SKID_W'(w_skid_pop);
+      w_skid_count_r <= w_skid_count_nxt;
+      w_valid_r <= w_skid_count_nxt != '0;
     end
   end
 
@@ -305,13 +312,13 @@ module cor_mem
     end
   end
 
-  assign o_m_axi_wvalid = rst_n && (w_skid_count_r != '0);
+  assign o_m_axi_wvalid = w_valid_r;
   assign o_m_axi_wdata = w_skid_data_r[0];
   assign o_m_axi_wlast = w_skid_last_r[0];
   assign o_m_axi_wstrb = '1;
 
   // Route write responses by ID
-  assign o_m_axi_bready = rst_n && alive_r;
+  assign o_m_axi_bready = alive_r;
   assign b_take = i_m_axi_bvalid && o_m_axi_bready;
   assign wr_done = b_take;
   assign wr_done_client = WR_CLIENT_W'(i_m_axi_bid);
@@ -371,7 +378,7 @@ module cor_mem
   assign o_m_axi_arburst = AXI_BURST_INCR;
 
   // Route read data by ID, the manager never refuses a beat
-  assign o_m_axi_rready = rst_n && alive_r;
+  assign o_m_axi_rready = alive_r;
   assign r_take = i_m_axi_rvalid && o_m_axi_rready;
   assign r_client = RD_CLIENT_W'(i_m_axi_rid - AXI_ID_W'(RD_ID_BASE));
   assign rd_done = r_take && i_m_axi_rlast;
@@ -444,6 +451,9 @@ module cor_mem
   ) && $stable(
       o_m_axi_wlast
   ));
+
+  a_w_valid_count :
+  assert property (@(posedge clk) disable iff (!rst_n) o_m_axi_wvalid == (w_skid_count_r != '0));
 
   // Data order queue
   a_wq_bound :

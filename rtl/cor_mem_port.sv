@@ -238,7 +238,7 @@ module cor_mem_port
     end
   end
 
-  assign o_ax_valid = rst_n && ax_valid_r;
+  assign o_ax_valid = ax_valid_r;
 
   always_ff @(posedge clk) begin
     if (ax_free && s2_go && s2_ok) begin

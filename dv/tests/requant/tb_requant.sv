@@ -135,9 +135,10 @@ module tb_requant;
     end
   end
 
-  // No valid output in reset or in the first clock after it
+  // No valid output after a clock edge that samples reset low, which covers
+  // reset and the first clock after it
   always @(negedge clk) begin
-    if ((!rst_n || in_reset_r) && chan_tvalid) begin
+    if (in_reset_r && chan_tvalid) begin
       errors++;
       $error("tb: o_chan_tvalid high in or just after reset at cycle %0d", cycle);
     end
