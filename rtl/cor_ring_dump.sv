@@ -56,8 +56,6 @@ module cor_ring_dump
   localparam int BQ_COUNT_W = BQ_W + 1;
   localparam int PQ_W = $clog2(PACKETS);
   localparam int PQ_COUNT_W = $clog2(PACKETS + 1);
-  localparam int OUT_DEPTH = 4;
-  localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
 
   typedef struct packed {
     logic [INST_W-1:0] inst;
@@ -66,17 +64,6 @@ module cor_ring_dump
     logic [SEG_BEATS_W-1:0] beats;
     logic [BEAT_LOG2-1:0] tail_bytes;
   } packet_t;
-
-  // Stream beat fields, tail_bytes 0 means a full last beat
-  typedef struct packed {
-    logic header;
-    logic last;
-    logic error;
-    logic [PQ_W-1:0] packet;
-    logic [INST_W-1:0] inst;
-    logic last_of_span;
-    logic [BEAT_LOG2-1:0] tail_bytes;
-  } beat_tag_t;
 
   typedef struct packed {
     logic [BQ_W-1:0]  slot;
@@ -154,21 +141,7 @@ module cor_ring_dump
   logic push_data;
   logic burst_end;
   logic packet_end;
-  beat_tag_t seq_tag;
-
-  // Buffer read pipeline and output queue
   logic [AXI_DATA_W-1:0] ram_rd_data;
-  logic [AXI_DATA_W-1:0] ram_q_r;
-  logic s1_valid_r;
-  beat_tag_t s1_tag_r;
-  logic s2_valid_r;
-  beat_tag_t s2_tag_r;
-  logic [DUMP_TDATA_W-1:0] s2_data;
-  logic [DUMP_TDATA_W-1:0] out_data_r[OUT_DEPTH];
-  beat_tag_t out_tag_r[OUT_DEPTH];
-  logic [OUT_COUNT_W-1:0] out_count_r;
-  logic out_pop;
-  logic [OUT_COUNT_W-1:0] out_slot;
 
   // Hold every ready and valid low in the first clock after reset
   always_ff @(posedge clk) begin
@@ -391,7 +364,6 @@ module cor_ring_dump
 
   // Sequence each packet's header and data beats
   assign seq_load = !seq_active_r && (seq_todo_r != '0);
-  assign seq_credit = (32'(out_count_r) + 32'(s1_valid_r) + 32'(s2_valid_r)) < OUT_DEPTH;
   assign data_ready = (bq_count_r != '0) &&
       (bq_bad_r[bq_out_ptr_r] || (seq_beat_r < bq_received_r[bq_out_ptr_r]));
   assign push_header = seq_active_r && seq_header_r && seq_credit;
@@ -428,101 +400,37 @@ module cor_ring_dump
     end
   end
 
-  assign seq_tag = '{
-          header: push_header,
-          last: packet_end,
-          error: push_data && (bq_bad_r[bq_out_ptr_r] || beat_err_r[seq_pos_r]),
-          packet: seq_packet_r,
-          inst: pq_r[seq_packet_r].inst,
-          last_of_span: pq_r[seq_packet_r].last_of_span,
-          tail_bytes: pq_r[seq_packet_r].tail_bytes
-      };
-
-  // Register the buffer output before use
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      s1_valid_r <= 1'b0;
-      s2_valid_r <= 1'b0;
-      s1_tag_r   <= '0;
-      s2_tag_r   <= '0;
-    end else begin
-      s1_valid_r <= push_header || push_data;
-      s2_valid_r <= s1_valid_r;
-      s1_tag_r   <= seq_tag;
-      s2_tag_r   <= s1_tag_r;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (s1_valid_r && !s1_tag_r.header) begin
-      ram_q_r <= ram_rd_data;
-    end
-  end
-
-  // Send error beats as zero
-  always_comb begin
-    if (s2_tag_r.header) begin
-      s2_data = pq_header_r[s2_tag_r.packet];
-    end else if (s2_tag_r.error) begin
-      s2_data = '0;
-    end else begin
-      s2_data = ram_q_r;
-    end
-  end
-
-  // Queue beats for the stream, head in entry 0
-  assign out_pop  = o_dump_tvalid && i_dump_tready;
-  assign out_slot = out_count_r - OUT_COUNT_W'(out_pop);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      out_count_r <= '0;
-      for (int slot = 0; slot < OUT_DEPTH; slot++) begin
-        out_tag_r[slot] <= '0;
-      end
-    end else begin
-      out_count_r <= out_count_r + OUT_COUNT_W'(s2_valid_r) - OUT_COUNT_W'(out_pop);
-      for (int slot = 0; slot < OUT_DEPTH; slot++) begin
-        if (s2_valid_r && (out_slot == OUT_COUNT_W'(slot))) begin
-          out_tag_r[slot] <= s2_tag_r;
-        end else if (out_pop && (slot < OUT_DEPTH - 1)) begin
-          out_tag_r[slot] <= out_tag_r[slot+1];
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int slot = 0; slot < OUT_DEPTH; slot++) begin
-      if (s2_valid_r && (out_slot == OUT_COUNT_W'(slot))) begin
-        out_data_r[slot] <= s2_data;
-      end else if (out_pop && (slot < OUT_DEPTH - 1)) begin
-        out_data_r[slot] <= out_data_r[slot+1];
-      end
-    end
-  end
-
-  // Drive the stream from the queue head
-  assign o_dump_tvalid = rst_n && (out_count_r != '0);
-  assign o_dump_tdata = out_data_r[0];
-  assign o_dump_tlast = out_tag_r[0].last;
-  assign o_dump_tid = out_tag_r[0].inst;
-  assign o_dump_tuser = {1'b0, out_tag_r[0].error, out_tag_r[0].last_of_span, out_tag_r[0].header};
-
-  always_comb begin
-    o_dump_tkeep = '1;
-    if (out_tag_r[0].last && !out_tag_r[0].header && (out_tag_r[0].tail_bytes != '0)) begin
-      for (int lane = 0; lane < DUMP_TKEEP_W; lane++) begin
-        o_dump_tkeep[lane] = BEAT_LOG2'(lane) < out_tag_r[0].tail_bytes;
-      end
-    end
-  end
+  // Queue the beats for the stream
+  cor_ring_dump_out #(
+      .PACKETS(PACKETS)
+  ) u_out (
+      .clk(clk),
+      .rst_n(rst_n),
+      .i_push(push_header || push_data),
+      .i_header(push_header),
+      .i_last(packet_end),
+      .i_error(push_data && (bq_bad_r[bq_out_ptr_r] || beat_err_r[seq_pos_r])),
+      .i_packet(seq_packet_r),
+      .i_inst(pq_r[seq_packet_r].inst),
+      .i_last_of_span(pq_r[seq_packet_r].last_of_span),
+      .i_tail_bytes(pq_r[seq_packet_r].tail_bytes),
+      .i_ram_data(ram_rd_data),
+      .i_headers(pq_header_r),
+      .o_credit(seq_credit),
+      .o_head_last_of_span(o_done_last_of_span),
+      .o_dump_tvalid(o_dump_tvalid),
+      .i_dump_tready(i_dump_tready),
+      .o_dump_tdata(o_dump_tdata),
+      .o_dump_tkeep(o_dump_tkeep),
+      .o_dump_tlast(o_dump_tlast),
+      .o_dump_tuser(o_dump_tuser),
+      .o_dump_tid(o_dump_tid)
+  );
 
   // Report packets, errors and idle. o_done_valid comes from the stream
   // handshake in the same clock, so it depends on i_dump_tready.
-  assign o_done_valid = out_pop && o_dump_tlast;
+  assign o_done_valid = o_dump_tvalid && i_dump_tready && o_dump_tlast;
   assign o_done_inst = o_dump_tid;
-  assign o_done_last_of_span = out_tag_r[0].last_of_span;
   assign o_idle = (pq_count_r == '0) && (reads_count_r == '0);
 
   always_ff @(posedge clk) begin
@@ -553,29 +461,13 @@ module cor_ring_dump
     if (!rst_n) begin
       packet_beats_r <= 0;
       done_ptr_r <= '0;
-    end else if (out_pop) begin
+    end else if (o_dump_tvalid && i_dump_tready) begin
       packet_beats_r <= o_dump_tlast ? 0 : packet_beats_r + 1;
       if (o_dump_tlast) begin
         done_ptr_r <= done_ptr_r + 1'b1;
       end
     end
   end
-
-  // Stream handshake
-  a_stream_held :
-  assert property (@(posedge clk) disable iff (!rst_n) o_dump_tvalid && !i_dump_tready |=> o_dump_tvalid);
-  a_stream_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) o_dump_tvalid && !i_dump_tready |=> $stable(
-      o_dump_tdata
-  ) && $stable(
-      o_dump_tkeep
-  ) && $stable(
-      o_dump_tlast
-  ) && $stable(
-      o_dump_tuser
-  ) && $stable(
-      o_dump_tid
-  ));
 
   // Packet framing and length
   a_header_first :
@@ -628,9 +520,6 @@ module cor_ring_dump
   a_burst_in_packet :
   assert property (@(posedge clk) disable iff (!rst_n)
       push_data && (seq_left_r == SEG_BEATS_W'(1)) |-> burst_end);
-  a_output_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      32'(out_count_r) + 32'(s1_valid_r) + 32'(s2_valid_r) <= OUT_DEPTH);
   a_packet_bound :
   assert property (@(posedge clk) disable iff (!rst_n) pq_count_r <= PQ_COUNT_W'(PACKETS));
 

@@ -8,6 +8,7 @@ rtl/cor_ring_seq.sv
 rtl/cor_ring_trig.sv
 rtl/cor_ring_walk.sv
 rtl/cor_ring_sched.sv
+rtl/cor_ring_dump_out.sv
 rtl/cor_ring_dump.sv
 rtl/cor_ring_buffer.sv
 rtl/cor_ring_writer.sv

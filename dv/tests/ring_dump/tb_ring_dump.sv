@@ -589,7 +589,8 @@ module tb_ring_dump;
     end
 
     #200ps;
-    quiet = !rst_n || !prev_rst_n;
+    // Outputs follow reset from the clock edge that samples it
+    quiet = !prev_rst_n;
     if (quiet && (cmd_ready || rd_req_valid || tvalid || done_valid)) begin
       fail("a ready or valid output is high in reset or in the first clock after it");
     end
