@@ -68,6 +68,7 @@ module cor_mem_port
   logic [CLIENT_SLOTS-1:0] eligible;
   cor_mem_req_t req_pad[CLIENT_SLOTS];
   cor_window_t window_pad[OWNER_SLOTS];
+  logic [SPAN_W-1:0] window_end_pad[OWNER_SLOTS];
   logic [OWNER_SLOTS-1:0] window_en_pad;
   logic grant_any;
   logic [CLIENT_W-1:0] grant_client;
@@ -116,13 +117,17 @@ module cor_mem_port
     end
   end
 
+  // Sum each window's end before the owner is chosen, so that the carry chain
+  // runs beside the owner select and not behind it
   for (genvar o = 0; o < OWNER_SLOTS; o++) begin : g_window_pad
     if (o < NUM_OWNERS) begin : g_owner
       assign window_pad[o] = i_window[o];
       assign window_en_pad[o] = i_window_en[o];
+      assign window_end_pad[o] = SPAN_W'(i_window[o].base) + SPAN_W'(i_window[o].size);
     end else begin : g_spare
       assign window_pad[o] = '0;
       assign window_en_pad[o] = 1'b0;
+      assign window_end_pad[o] = '0;
     end
   end
 
@@ -212,8 +217,7 @@ module cor_mem_port
       s2_req_r <= s1_req_r;
       s2_req_end_r <= SPAN_W'(s1_req_r.addr) + (SPAN_W'(s1_req_r.len) + SPAN_W'(1)) * SPAN_W'(BEAT_BYTES);
       s2_win_base_r <= owner_known ? window_pad[s1_req_r.owner].base : '1;
-      s2_win_end_r <= owner_known ?
-          SPAN_W'(window_pad[s1_req_r.owner].base) + SPAN_W'(window_pad[s1_req_r.owner].size) : '0;
+      s2_win_end_r <= owner_known ? window_end_pad[s1_req_r.owner] : '0;
       s2_shape_ok_r <= owner_known && window_en_pad[s1_req_r.owner] && (offset_bits == '0) &&
           (s1_req_r.len < AXI_LEN_W'(PAGE_BYTES / BEAT_BYTES)) && !page_last[PAGE_BEATS_W];
     end
