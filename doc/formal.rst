@@ -113,9 +113,9 @@ and a cut walk. A bounded search for ``formal_wait`` did not reach a grant to
 a third instance while the first still waited within 300 s, so that proof has
 no cover task.
 
-All thirteen tasks pass. ``make formal JOBS=2`` took 121 s of wall time and
-207 s of processor time. The frames cover takes 90 s of it, the history task
-25 s, and every other task between 2 s and 33 s.
+All thirteen tasks pass. ``make formal JOBS=2`` took 94 s of wall time and
+188 s of processor time. The frames cover takes 69 s of it, the history task
+21 s, and every other task between 2 s and 27 s.
 
 Each proof was also run once against a copy of the design with a planted
 fault, to show that its checks can fail: the ingest's lanes swapped in one
