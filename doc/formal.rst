@@ -61,6 +61,12 @@ other size is the shipped one.
      - shipped (M up to 4,096)
      - smtbmc bitwuzla
      - unbounded, k-induction at depth 4
+   * - ``formal_frames.hist``
+     - ``cor_formal_hist``, ``cor_pfb`` with its history, coefficient and
+       multiply units reduced to their ports
+     - shipped (M up to 4,096)
+     - smtbmc bitwuzla
+     - unbounded, k-induction at depth 6
    * - ``formal_wait``
      - ``cor_formal_wait``, ``cor_dedisp_sched``
      - shipped (4 instances)
@@ -107,9 +113,9 @@ and a cut walk. A bounded search for ``formal_wait`` did not reach a grant to
 a third instance while the first still waited within 300 s, so that proof has
 no cover task.
 
-All twelve tasks pass. ``make formal JOBS=2`` took 93 s of wall time and
-161 s of processor time. The frames cover takes 75 s of it, and every other
-task between 2 s and 27 s.
+All thirteen tasks pass. ``make formal JOBS=2`` took 94 s of wall time and
+188 s of processor time. The frames cover takes 69 s of it, the history task
+21 s, and every other task between 2 s and 27 s.
 
 Each proof was also run once against a copy of the design with a planted
 fault, to show that its checks can fail: the ingest's lanes swapped in one
@@ -126,19 +132,55 @@ beats of each mode from its first sample, M/4 beats to a hop row, and checks
 that the tagged sample leaves in the word and lane its position in the row
 implies (sample 3b + k of the row goes to word (3b + k)/4, lane
 (3b + k) mod 4), in the row its count implies, once, with its own X and Y
-data. It also checks that the words of a row leave in order from 0 and that
-each mode starts on word 0 of a row. A mode switch acknowledged by the ingest
+data. It also checks that the words of a row leave in order from 0, that
+each mode starts on word 0 of a row, and that the word marked as a row's
+last leaves exactly one clock after the row's last beat is taken, so rows
+leave at least M/4 clocks apart. A mode switch acknowledged by the ingest
 must fall after the last beat of a row, or before the mode's first sample. A
 gap beat inside a row must set the gap flag of the word that holds its first
 sample, and a gap beat that starts a row must set the row gap flag, so the
 filter can flag exactly the frames whose window spans the break.
 
-The frames a hop row enters (rows m to m + 15 for frame m) follow from the
-row number and are not checked in the filter's history banks by this proof.
-
 Assumptions: the filter holds a switch request and its mode until the
 acknowledge, as ``cor_pfb`` does. The ADC ports are free, including counts,
 one-sided beats and gaps.
+
+History addressing (``formal_frames.hist``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The second task takes the hop rows from the ingest port of ``cor_pfb`` and
+checks where the filter reads them. The history, coefficient and multiply
+units are replaced by modules with the same ports and no logic, because the
+property concerns addresses only. The wrapper counts the rows of each mode
+and the bank each row fills, with its own counters, and derives from them
+when frames must start and what they must read.
+
+* Frames start only at row ends. Without a mode change, frame m starts at
+  the end of row m + 15, from row 15 on. After a switch, the row that ends
+  with the switch starts no frame, and the first new frame starts at the
+  first row end at or after row 3 that finds the filter's output pipeline
+  and the FFT drained (the filter's own ``drained``). Every row end after it
+  starts a frame until the next switch.
+* A frame reads for M/4 clocks, in the mode its rows were filled in, and the
+  first new frame and the 11 after it carry the invalid flag. Without a
+  switch since reset no frame is invalid.
+* In every read clock, tap k of branch group b (branches 4b to 4b + 3) reads
+  word w of the bank that holds window row r, counted from the bank of the
+  frame's first row, with 3ur + w = 4uk + b, w < 3u and r < 16, where
+  u = M/16. This is sample kM + p of the window for branch p = 4b, which
+  lies in hop row m + floor((kM + p)/D). The first branch group of frame m is
+  (m mod 4) M/16, and the groups then wrap at M/4.
+* The 12 taps read 12 different banks, and none of them is the bank being
+  written in that clock.
+* Every word is written into the bank of the row it belongs to.
+
+Assumptions: the ingest acknowledges only a pending switch request, either
+with the last word of a row or before any word of the current mode, and the
+last word of a row comes at least M/4 clocks after the last word of the row
+before (one beat of three samples per clock at most), or M/4 - 1 clocks after
+a switch that had no sample of the old mode. The word contents, the gap
+marks, commits, shadow configurations, coefficient writes and the FFT's idle
+flag are free.
 
 Bounded wait (``formal_wait``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -221,7 +263,9 @@ Proof              Assertions
 =================  =========================================================
 ``formal_frames``  ``cor_ingest``: ``a_word_order``, ``a_mode_start_row`` and
                    the row and switch checks; ``cor_pfb_hist``: no bank read
-                   and written in one clock, taps in distinct banks
+                   and written in one clock, taps in distinct banks;
+                   ``cor_pfb``: the row and word each tap reads
+                   (``g_tap_row_check``)
 ``formal_wait``    ``cor_dedisp_sched``: ``a_bounded_wait``, ``a_grant_ready``
 ``formal_window``  ``cor_mem_port``: ``a_issue_in_window``,
                    ``a_no_page_cross``
@@ -240,9 +284,15 @@ Proof              Assertions
 Limits
 ------
 
-* ``formal_frames`` covers the ingest's packing into hop rows. The filter's
-  mapping of rows to history banks and of taps to rows is checked only by the
-  ``pfb`` test and the history bank assertions.
+* ``formal_frames.hist`` assumes the ingest's row spacing of M/4 clocks.
+  ``formal_frames`` proves the fixed delay from a row's last beat to its last
+  word, from which the spacing follows, but the two proofs are not composed
+  in one model. The hist task takes the drained condition from the filter
+  itself. It has no cover task, because the first frame
+  needs at least four rows of 64 beats, deeper than a bounded search reaches
+  in the time of ``make formal``. A copy of the filter with the first branch
+  group taken from the row count without the + 1 failed the induction step
+  on the tap check, but no trace from reset was produced for it.
 * ``formal_pins`` proves the sequencer and the walk separately under the
   writer's and the walk's contracts. The composed ring (writer, sequencer,
   walk, trigger unit) is not proved, and the contracts are checked only by
