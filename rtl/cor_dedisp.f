@@ -1,5 +1,7 @@
 rtl/cor_dedisp_pkg.sv
 rtl/cor_dedisp_window.sv
+rtl/cor_dedisp_delay.sv
+rtl/cor_dedisp_beat.sv
 rtl/cor_dedisp_fetch.sv
 rtl/cor_dedisp_sk.sv
 rtl/cor_dedisp_accum.sv

@@ -62,11 +62,8 @@ module cor_dedisp_fetch
   localparam int DECIDE_DEPTH = 8;
   localparam int DECIDE_PTR_W = $clog2(DECIDE_DEPTH);
   localparam int READ_SLOTS = 3;
-  localparam int RUN_BEATS = 16;
-  localparam int RUN_W = $clog2(RUN_BEATS + 1);
   localparam int RUN_TILES_W = 3;
   localparam int OUT_W = $clog2(FETCH_MAX_READS + 1);
-  localparam int PREP_STAGES = 4;
   localparam int ROW_BYTES_W = CHAN_CNT_W + 4;
   localparam int ROW_ADDR_W = ROW_BYTES_W + REL_TILE_W;
   localparam int PAGE_BEATS_W = 7;
@@ -85,11 +82,7 @@ module cor_dedisp_fetch
     HALF_LOADED
   } half_e;
 
-  typedef struct packed {
-    logic half;
-    logic [REL_TILE_W-1:0] tile;
-    logic [GROUP_W-1:0] group;
-  } tag_t;
+  typedef cor_dedisp_read_t tag_t;
 
   state_e state_r;
   half_e half_state_r[2];
@@ -98,15 +91,13 @@ module cor_dedisp_fetch
   logic [OUT_W-1:0] pend_r[2];
   cor_dedisp_task_t task_r[2];
   logic [1:0] task_stale_r;
-  logic [1:0][BLOCK_CHANS-1:0][UFRAC_W-1:0] ufrac_r;
-  logic [1:0][BLOCK_CHANS-1:0][REL_TILE_W-1:0] tile_lo_r;
-  logic [1:0][BLOCK_CHANS-1:0][REL_TILE_W-1:0] tile_hi_r;
+  logic [1:0][BLOCK_CHANS-1:0][REL_TILE_W-1:0] tile_lo;
+  logic [1:0][BLOCK_CHANS-1:0][REL_TILE_W-1:0] tile_hi;
 
   // Current job
   logic job_active_r;
   cor_dedisp_job_t job_r;
   logic job_stale_r;
-  logic [BDM_W-1:0] bdm_hi_r;
   logic [CBLOCK_W-1:0] cblock_r;
   logic [CBLOCK_W-1:0] cblock_count;
   logic [CHAN_W-1:0] cprime_r;
@@ -117,21 +108,9 @@ module cor_dedisp_fetch
   // Delay preparation
   logic [BLOCK_CHAN_W:0] prep_issue_r;
   logic [BLOCK_CHAN_W:0] prep_done_r;
-  logic [PREP_STAGES-1:0] prep_valid_r;
-  logic [PREP_STAGES-1:0][BLOCK_CHAN_W-1:0] prep_index_r;
   logic table_read;
-  logic [UFRAC_W-1:0] table_rdata[2];
-  logic [UFRAC_W-1:0] prep_ufrac_r;
-  logic [UFRAC_W-1:0] prep_ufrac_mid_r;
-  logic [UFRAC_W-1:0] prep_ufrac_hold_r;
-  logic [BDM_W+7:0] prep_lo_lo_r;
-  logic [BDM_W+7:0] prep_lo_hi_r;
-  logic [BDM_W+7:0] prep_hi_lo_r;
-  logic [BDM_W+7:0] prep_hi_hi_r;
-  logic [ENGINE_DELAY_W-1:0] prep_delay_lo_r;
-  logic [ENGINE_DELAY_W-1:0] prep_delay_hi_r;
-  logic [BDM_W+UFRAC_W-1:0] prep_product_lo;
-  logic [BDM_W+UFRAC_W-1:0] prep_product_hi;
+  logic prep_busy;
+  logic prep_entry;
   logic [REL_TILE_W-1:0] prep_tile_lo;
   logic [REL_TILE_W-1:0] prep_tile_hi;
   logic [REL_TILE_W-1:0] union_lo_r;
@@ -196,18 +175,6 @@ module cor_dedisp_fetch
   logic [INST_W-1:0] slot_inst[READ_SLOTS];
   logic [BLOCK_W-1:0] slot_block[READ_SLOTS];
 
-  // Beat write stage
-  logic [UNIT_W-1:0] beat_unit;
-  logic [FFT_LANES-1:0] beat_lane_en;
-  logic [GROUP_W-1:0] beat_group;
-  logic [RUN_W-1:0] beat_pos;
-  logic beat_wide;
-  logic [REL_TILE_W-1:0] beat_tile;
-  logic [INST_W-1:0] beat_inst;
-  logic [BLOCK_W-1:0] beat_block;
-  logic [1:0] beat_sk_code;
-  logic [BLOCK_W+3:0] beat_stream_tile;
-
   // Job geometry
   assign cblock_count = CBLOCK_W'((32'(job_r.chans) + BLOCK_CHANS - 1) >> BLOCK_CHAN_W);
   assign last_cblock = (cblock_r == cblock_count - 1'b1);
@@ -224,40 +191,28 @@ module cor_dedisp_fetch
   // Delay table, active and shadow banks
   assign table_read = (state_r == ST_PREP) && (prep_issue_r < nchan) && !job_stale_r;
 
-  for (genvar b = 0; b < 2; b++) begin : g_table
-    logic write;
-
-    assign write = i_delay_wr_valid && (i_delay_bank != 1'(b));
-
-    cor_ram_sp #(
-        .DEPTH(MAX_CHANNELS),
-        .WIDTH(UFRAC_W)
-    ) u_table (
-        .clk(clk),
-        .i_en(write || (table_read && (i_delay_bank == 1'(b)))),
-        .i_we(write),
-        .i_addr(write ? i_delay_wr_addr : cprime_r),
-        .i_wdata(i_delay_wr_data),
-        .o_rdata(table_rdata[b])
-    );
-  end
-
-  // Delay products, split in bytes of u for timing
-  assign prep_product_lo = (BDM_W + UFRAC_W)'(prep_lo_lo_r) + ((BDM_W + UFRAC_W)'(prep_lo_hi_r) << 8);
-  assign prep_product_hi = (BDM_W + UFRAC_W)'(prep_hi_lo_r) + ((BDM_W + UFRAC_W)'(prep_hi_hi_r) << 8);
-  assign prep_tile_lo = REL_TILE_W'(prep_delay_lo_r >> 4);
-  assign prep_tile_hi = REL_TILE_W'((32'(prep_delay_hi_r) + BLOCK_SAMPLES - 1) >> 4);
-
-  always_ff @(posedge clk) begin
-    prep_ufrac_r <= table_rdata[i_delay_bank];
-    prep_lo_lo_r <= job_r.bdm_lo * prep_ufrac_r[7:0];
-    prep_lo_hi_r <= job_r.bdm_lo * prep_ufrac_r[15:8];
-    prep_hi_lo_r <= bdm_hi_r * prep_ufrac_r[7:0];
-    prep_hi_hi_r <= bdm_hi_r * prep_ufrac_r[15:8];
-    prep_delay_lo_r <= ENGINE_DELAY_W'((prep_product_lo + (1 << 23)) >> 24);
-    prep_delay_hi_r <= ENGINE_DELAY_W'((prep_product_hi + (1 << 23)) >> 24);
-    bdm_hi_r <= job_r.bdm_lo + BDM_W'(job_r.trials - 1'b1) * BDM_W'(job_r.dm_step);
-  end
+  cor_dedisp_delay u_delay (
+      .clk(clk),
+      .rst_n(rst_n),
+      .i_delay_wr_valid(i_delay_wr_valid),
+      .i_delay_wr_addr(i_delay_wr_addr),
+      .i_delay_wr_data(i_delay_wr_data),
+      .i_delay_bank(i_delay_bank),
+      .i_read(table_read),
+      .i_read_chan(cprime_r),
+      .i_read_index(BLOCK_CHAN_W'(prep_issue_r)),
+      .i_bdm_lo(job_r.bdm_lo),
+      .i_trials(job_r.trials),
+      .i_dm_step(job_r.dm_step),
+      .i_half(fill_half_r),
+      .o_busy(prep_busy),
+      .o_entry_valid(prep_entry),
+      .o_entry_tile_lo(prep_tile_lo),
+      .o_entry_tile_hi(prep_tile_hi),
+      .o_ufrac(o_task_ufrac),
+      .o_tile_lo(tile_lo),
+      .o_tile_hi(tile_hi)
+  );
 
   // Burst address
   assign burst_addr = cblock_base_r + AXI_ADDR_W'(row_addr_r) + (AXI_ADDR_W'(group_r) << 6);
@@ -358,7 +313,6 @@ module cor_dedisp_fetch
       task_stale_r <= '0;
       prep_issue_r <= '0;
       prep_done_r <= '0;
-      prep_valid_r <= '0;
       req_valid_r <= 1'b0;
       outstanding_r <= '0;
       decide_wr_r <= '0;
@@ -374,7 +328,6 @@ module cor_dedisp_fetch
     end else begin
       o_fault <= '0;
       outstanding_r <= outstanding_nxt;
-      prep_valid_r <= {prep_valid_r[PREP_STAGES-2:0], table_read};
 
       // Mark killed jobs
       if (i_kill[job_r.inst]) begin
@@ -425,7 +378,7 @@ module cor_dedisp_fetch
             prep_issue_r <= prep_issue_r + 1'b1;
             cprime_r <= cprime_r + CHAN_W'(job_r.nf);
           end
-          if (job_stale_r && prep_valid_r == '0) begin
+          if (job_stale_r && !prep_busy) begin
             state_r <= ST_ISSUE;
           end else if (prep_done_r == nchan) begin
             state_r <= ST_BASE;
@@ -469,7 +422,7 @@ module cor_dedisp_fetch
       endcase
 
       // Store each channel's tile range and delay fraction
-      if (prep_valid_r[PREP_STAGES-1]) begin
+      if (prep_entry) begin
         prep_done_r <= prep_done_r + 1'b1;
         if (prep_tile_lo < union_lo_r) begin
           union_lo_r <= prep_tile_lo;
@@ -544,74 +497,37 @@ module cor_dedisp_fetch
     end
   end
 
-  // Write the prepared channel entries
-  always_ff @(posedge clk) begin
-    prep_index_r <= {prep_index_r[PREP_STAGES-2:0], BLOCK_CHAN_W'(prep_issue_r)};
-    if (prep_valid_r[PREP_STAGES-1]) begin
-      ufrac_r[fill_half_r][prep_index_r[PREP_STAGES-1]]   <= prep_ufrac_hold_r;
-      tile_lo_r[fill_half_r][prep_index_r[PREP_STAGES-1]] <= prep_tile_lo;
-      tile_hi_r[fill_half_r][prep_index_r[PREP_STAGES-1]] <= prep_tile_hi;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    prep_ufrac_mid_r  <= prep_ufrac_r;
-    prep_ufrac_hold_r <= prep_ufrac_mid_r;
-  end
-
-  // Write each beat into its unit of every channel whose window holds the tile
-  assign beat_pos = RUN_W'(tag_head.group) + RUN_W'(beat_count_r);
-  assign beat_wide = (task_r[tag_head.half].nchan == (BLOCK_CHAN_W + 1)'(BLOCK_CHANS));
-  assign beat_group = beat_wide ? beat_pos[GROUP_W-1:0] : {1'b0, beat_pos[GROUP_W-2:0]};
-  assign beat_tile = tag_head.tile + (beat_wide ? REL_TILE_W'(beat_pos[RUN_W-1:3]) :
-      REL_TILE_W'(beat_pos[RUN_W-1:2]));
-  assign beat_inst = task_r[tag_head.half].job.inst;
-  assign beat_block = task_r[tag_head.half].job.block;
-  assign beat_sk_code = task_r[tag_head.half].job.sk_code;
-  assign beat_unit = UNIT_W'({beat_block[1:0], 4'd0} + beat_tile);
-  assign beat_stream_tile = {beat_block, 4'd0} + (BLOCK_W + 4)'(beat_tile);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      o_win_wr_en <= 1'b0;
-      o_sk_req_valid <= 1'b0;
-    end else begin
-      o_win_wr_en <= i_rd_data_valid && !i_rd_err;
-      o_sk_req_valid <= i_rd_data_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    o_win_wr_half <= tag_head.half;
-    o_win_wr_bank <= beat_unit[WIN_BANK_W-1:0];
-    o_win_wr_addr <= {beat_group, beat_unit[UNIT_W-1:WIN_BANK_W]};
-    o_win_wr_group <= beat_group;
-    o_win_wr_data <= i_rd_data;
-    o_win_wr_lane_en <= beat_lane_en;
-  end
-
-  // Look up the flags of the beat's tile, which lies in one SK window of
-  // 16 << sk_code tiles
-  always_ff @(posedge clk) begin
-    o_sk_req.inst   <= beat_inst;
-    o_sk_req.window <= SK_WINDOW_W'(beat_stream_tile >> (4 + 32'(beat_sk_code)));
-    o_sk_req.word   <= SK_WORD_W'(task_r[tag_head.half].cblock);
-  end
-
-  always_comb begin
-    for (int l = 0; l < FFT_LANES; l++) begin
-      logic [BLOCK_CHAN_W-1:0] chan;
-      chan = {beat_group, 2'(l)};
-      beat_lane_en[l] = (beat_tile >= tile_lo_r[tag_head.half][chan]) &&
-          (beat_tile <= tile_hi_r[tag_head.half][chan]);
-    end
-  end
+  // Place each beat in the window buffer
+  cor_dedisp_beat u_beat (
+      .clk(clk),
+      .rst_n(rst_n),
+      .i_rd_data_valid(i_rd_data_valid),
+      .i_rd_data(i_rd_data),
+      .i_rd_err(i_rd_err),
+      .i_read(tag_head),
+      .i_beat_count(beat_count_r),
+      .i_nchan(task_r[tag_head.half].nchan),
+      .i_cblock(SK_WORD_W'(task_r[tag_head.half].cblock)),
+      .i_inst(task_r[tag_head.half].job.inst),
+      .i_block(task_r[tag_head.half].job.block),
+      .i_sk_code(task_r[tag_head.half].job.sk_code),
+      .i_tile_lo(tile_lo[tag_head.half]),
+      .i_tile_hi(tile_hi[tag_head.half]),
+      .o_win_wr_en(o_win_wr_en),
+      .o_win_wr_half(o_win_wr_half),
+      .o_win_wr_bank(o_win_wr_bank),
+      .o_win_wr_addr(o_win_wr_addr),
+      .o_win_wr_lane_en(o_win_wr_lane_en),
+      .o_win_wr_group(o_win_wr_group),
+      .o_win_wr_data(o_win_wr_data),
+      .o_sk_req_valid(o_sk_req_valid),
+      .o_sk_req(o_sk_req)
+  );
 
   // Outputs
   assign o_rd_req_valid = req_valid_r;
   assign o_rd_req = req_r;
   assign o_task_stale = task_stale_r;
-  assign o_task_ufrac = ufrac_r;
 
   // Report the oldest live block and any killed job of each instance
   always_comb begin
@@ -683,12 +599,6 @@ module cor_dedisp_fetch
   a_no_page_cross :
   assert property (@(posedge clk) disable iff (!rst_n)
       o_rd_req_valid |-> 32'(o_rd_req.addr[11:0]) + (32'(o_rd_req.len) + 1) * BEAT_BYTES <= PAGE_BYTES);
-
-  // Delays stay within the specification's limit, and each channel's tiles fit the window
-  a_delay_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      prep_valid_r[PREP_STAGES-1] |-> prep_delay_hi_r <= ENGINE_DELAY_W'(MAX_DELAY) &&
-      prep_delay_lo_r <= prep_delay_hi_r && 32'(prep_tile_hi - prep_tile_lo) < WIN_UNITS);
 
   // Halves are released only when loaded
   a_release_loaded :

@@ -34,6 +34,8 @@ package cor_dedisp_pkg;
   localparam int ACC_ADDR_W = $clog2(ACC_DEPTH);
   localparam int ACC_ROW_W = NUM_LANES * ACC_W;
   localparam int DRAIN_PARTS = NUM_LANES / DRAIN_LANES;
+  localparam int RUN_BEATS = 16;
+  localparam int RUN_W = $clog2(RUN_BEATS + 1);
 
   // Credit in half engine clocks, held within plus and minus the largest job
   localparam int CREDIT_FRAC_W = 23;
@@ -64,6 +66,13 @@ package cor_dedisp_pkg;
     logic first_of_job;
     logic last_of_job;
   } cor_dedisp_task_t;
+
+  // Window place of one issued read
+  typedef struct packed {
+    logic half;
+    logic [REL_TILE_W-1:0] tile;
+    logic [GROUP_W-1:0] group;
+  } cor_dedisp_read_t;
 
   // Job fields that the drain needs
   typedef struct packed {
