@@ -48,7 +48,8 @@ module cor_dedisp
     output cor_drain_beat_t o_drain,
     output logic [NUM_INST-1:0] o_block_done,
     output logic [NUM_INST-1:0] o_fetch_busy,
-    output logic [NUM_INST-1:0] o_block_start
+    output logic [NUM_INST-1:0] o_block_start,
+    output cor_inst_cfg_t o_block_cfg[NUM_INST]
 );
 
   logic [NUM_INST-1:0] kill;
@@ -110,6 +111,7 @@ module cor_dedisp
       .i_job_ready(job_ready),
       .o_job_valid(job_valid),
       .o_job(job),
+      .o_block_cfg(o_block_cfg),
       .i_reading_valid(reading_valid),
       .i_reading_block(reading_block),
       .o_oldest_sample(o_oldest_sample)
@@ -239,8 +241,9 @@ module cor_dedisp
       .o_block_done(o_block_done)
   );
 
-  // Mark a block's start in the clock after the grant of its first job. A
-  // grant needs the previous job taken, so the job valid falls between jobs.
+  // Mark a block's start in the clock after the grant of its first job, when
+  // the block's configuration is presented. A grant needs the previous job
+  // taken, so the job valid falls between jobs.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       job_seen_r <= 1'b0;

@@ -22,6 +22,9 @@ module cor_dedisp_sched
     output logic o_job_valid,
     output cor_dedisp_job_t o_job,
 
+    // Configuration of each instance's latest started block
+    output cor_inst_cfg_t o_block_cfg[NUM_INST],
+
     // Oldest block of each instance whose reads are not complete
     input  logic [NUM_INST-1:0] i_reading_valid,
     input  logic [ BLOCK_W-1:0] i_reading_block[NUM_INST],
@@ -46,6 +49,9 @@ module cor_dedisp_sched
   // Block descriptor of each instance
   prep_e prep_r[NUM_INST];
   logic [NUM_INST-1:0] desc_valid_r;
+  logic [NUM_INST-1:0] reload;
+  cor_inst_cfg_t cfg_r[NUM_INST];
+  cor_inst_cfg_t block_cfg_r[NUM_INST];
   logic [NDM_W-1:0] ndm_r[NUM_INST];
   logic [DM0_W-1:0] dm0_r[NUM_INST];
   logic [DMSTEP_W-1:0] step_r[NUM_INST];
@@ -150,6 +156,11 @@ module cor_dedisp_sched
         i_mode, i_inst_cfg[i].nf
     ));
 
+    // Load again for a block not yet started, but never in the clock of its
+    // first grant, which takes the descriptor as it stands
+    assign reload[i] = (prep_r[i] == PREP_IDLE) && !(grant && grant_inst == INST_W'(i)) &&
+        (!desc_valid_r[i] || (job_index_r[i] == '0 && config_moved));
+
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         prep_r[i] <= PREP_IDLE;
@@ -158,12 +169,13 @@ module cor_dedisp_sched
         unique case (prep_r[i])
           PREP_IDLE: begin
             // A block not yet started follows a configuration change
-            if (!desc_valid_r[i] || (job_index_r[i] == '0 && config_moved)) begin
+            if (reload[i]) begin
               desc_valid_r[i] <= 1'b0;
               prep_r[i] <= PREP_LOAD;
             end
           end
           PREP_LOAD: begin
+            cfg_r[i] <= i_inst_cfg[i];
             ndm_r[i] <= i_inst_cfg[i].ndm;
             dm0_r[i] <= i_inst_cfg[i].dm0;
             step_r[i] <= i_inst_cfg[i].dm_step;
@@ -235,7 +247,7 @@ module cor_dedisp_sched
       end
     end else begin
       for (int i = 0; i < NUM_INST; i++) begin
-        ready_r[i] <= desc_valid_r[i] && running[i] && !kill[i] && prep_r[i] == PREP_IDLE &&
+        ready_r[i] <= desc_valid_r[i] && !reload[i] && running[i] && !kill[i] && prep_r[i] == PREP_IDLE &&
             (i_ring_samples[i] > ({next_block_r[i], 8'hFF} + TIME_W'(dmax_r[i])));
         if (i_fault[i]) begin
           fault_hold_r[i] <= 1'b1;
@@ -401,6 +413,18 @@ module cor_dedisp_sched
 
   assign o_job_valid = job_valid_r;
   assign o_job = job_r;
+
+  // Hand on the configuration that the block's jobs were prepared from, so
+  // that the boxcar stage and the sifter start the block with the same grid
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < NUM_INST; i++) begin
+      if (grant && grant_inst == INST_W'(i) && job_index_r[i] == '0) begin
+        block_cfg_r[i] <= cfg_r[i];
+      end
+    end
+  end
+
+  assign o_block_cfg = block_cfg_r;
 
   // Oldest block whose reads have not completed
   always_ff @(posedge clk) begin
