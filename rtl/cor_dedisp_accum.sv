@@ -68,6 +68,10 @@ module cor_dedisp_accum
   cor_dedisp_task_t cur_task;
   /* verilator lint_on UNUSEDSIGNAL */
   logic cur_stale;
+  logic next_first;
+  logic [BDM_W-1:0] next_bdm_lo;
+  logic next_stale;
+  logic next_start;
   logic [BLOCK_CHAN_W:0] chan_r;
   logic [TRIAL_IDX_W:0] trial_r;
   logic [1:0] row_r;
@@ -118,8 +122,15 @@ module cor_dedisp_accum
   logic [ACC_BANK_W-1:0] drain_bank_r;
   logic drain_half_r;
 
-  assign cur_task  = i_task[cur_half_r];
+  assign cur_task = i_task[cur_half_r];
   assign cur_stale = i_task_stale[cur_half_r];
+  assign next_first = i_task[!cur_half_r].first_of_job;
+  assign next_bdm_lo = i_task[!cur_half_r].job.bdm_lo;
+  assign next_stale = i_task_stale[!cur_half_r];
+
+  // The other half's task can follow the current one without a gap
+  assign next_start = i_task_valid[!cur_half_r] && !consumed_r[!cur_half_r] &&
+      (next_stale || !next_first || free_found);
 
   // Lowest free bank
   always_comb begin
@@ -244,6 +255,20 @@ module cor_dedisp_accum
         consumed_r[cur_half_r] <= 1'b1;
         if (cur_task.last_of_job) begin
           bank_valid_r <= 1'b0;
+        end
+
+        // Start the other half's task in the next clock if it is loaded
+        if (next_start) begin
+          state_r <= ST_RUN;
+          chan_r  <= '0;
+          trial_r <= '0;
+          row_r   <= '0;
+          bdm_r   <= next_bdm_lo;
+          if (!next_stale && next_first) begin
+            bank_r <= free_bank;
+            bank_valid_r <= 1'b1;
+            bank_busy_r[free_bank] <= 1'b1;
+          end
         end
       end
 

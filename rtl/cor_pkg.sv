@@ -74,7 +74,7 @@ package cor_pkg;
   localparam int AXIL_STRB_W = AXIL_DATA_W / 8;
   localparam int MAX_READS = 16;
   localparam int MAX_WRITES = 8;
-  localparam int FETCH_MAX_READS = 12;
+  localparam int FETCH_MAX_READS = 14;
   localparam int BEAT_BYTES = AXI_DATA_W / 8;
   localparam int PAGE_BYTES = 4096;
 

@@ -28,11 +28,12 @@ def expected_jobs(inst):
     return jobs
 
 
-def delays(inst, table):
+def delays(inst, table, grid=None):
     """Delay of every trial and instance channel, from the specification's formula."""
     nf = inst["nf"]
     channels = inst["channels"]
-    bottom = inst["dm0"] + np.arange(inst["ndm"], dtype=np.int64) * inst["step"]
+    dm0, step = grid if grid else (inst["dm0"], inst["step"])
+    bottom = dm0 + np.arange(inst["ndm"], dtype=np.int64) * step
     fraction = table[np.arange(channels) * nf + nf // 2].astype(np.int64)
     return (bottom[:, None] * fraction[None, :] + (1 << 23)) >> 24
 
@@ -52,12 +53,147 @@ def dedispersed(ring, delay, block, flags, nsk):
     return total
 
 
-def charged_clocks(inst):
-    """Engine clocks that admission charges for one block of the instance."""
-    delay_max = -(-(inst["dm0"] + (inst["ndm"] - 1) * inst["step"]) // 256)
+def charged_clocks(inst, sizes=None, grid=None):
+    """Engine clocks that admission charges for one block of the instance, or for jobs of it."""
+    dm0, step = grid if grid else (inst["dm0"], inst["step"])
+    delay_max = -(-(dm0 + (inst["ndm"] - 1) * step) // 256)
     tiles = -(-(delay_max + 256) // 16) + 1
-    work = sum(max(128 * size, 9 * tiles) for size in job_sizes(inst["ndm"]))
+    work = sum(max(128 * size, 9 * tiles) for size in (sizes or job_sizes(inst["ndm"])))
     return work * inst["channels"] / 32
+
+
+def block_grids(lines, instances, switch):
+    """Grid of each started block from the engine's block configuration, checked.
+
+    Every block of an instance without a change must carry its own grid. The
+    changed instance must take the old grid before the changed block, the new
+    one after it, and one of the two, the same for every job, at that block.
+    """
+    failures = 0
+    grids = {}
+    for line in lines:
+        fields = line.split()
+        if not fields or fields[0] != "B":
+            continue
+        inst, block, ndm, dm0, step = (int(value) for value in fields[2:7])
+        if inst not in instances:
+            print(f"check: block start for instance {inst}, which is not running")
+            failures += 1
+            continue
+        cfg = instances[inst]
+        old = (cfg["dm0"], cfg["step"])
+        new = (switch["dm0"], switch["step"]) if switch and switch["inst"] == inst else old
+        if switch and switch["inst"] == inst:
+            if block < switch["block"]:
+                allowed = [old]
+            elif block > switch["block"]:
+                allowed = [new]
+            else:
+                allowed = [old, new]
+        else:
+            allowed = [old]
+        if ndm != cfg["ndm"] or (dm0, step) not in allowed:
+            print(f"check: instance {inst} block {block} started with N_DM {ndm}, DM0 {dm0}, step "
+                  f"{step}, expected N_DM {cfg['ndm']} and one of {allowed}")
+            failures += 1
+        grids.setdefault(inst, {})[block] = (dm0, step)
+    if switch:
+        chosen = grids.get(switch["inst"], {}).get(switch["block"])
+        name = {(switch["dm0"], switch["step"]): "new", None: "none"}.get(chosen, "old")
+        print(f"check: instance {switch['inst']} block {switch['block']} runs the {name} grid, "
+              f"changed at clock {switch['offset']} from its first grant")
+        if chosen is None:
+            failures += 1
+    return grids, failures
+
+
+def check_job_charges(lines, instances, grids, enforce=True):
+    """Engine clocks of the jobs against the admission charges of those jobs.
+
+    The fetch of one job overlaps the accumulation of the job before it, so a
+    job is measured as part of its run: the jobs that follow each other without
+    a wait. From the end of a run's first job, the engine clocks to the end of
+    every later job of the run, less the clocks in which the accumulator waited
+    for a bank that the drain held, must stay within the sum of those jobs'
+    charges. A run ends where the fetcher could take a job while no instance
+    had a block ready, or where a restart, fault or reset came. Its first job
+    then also waits for its first window, which the charge does not cover, so
+    that job's own ratio is only printed. A job that a restart, fault or reset
+    discards ends nowhere and is skipped.
+    """
+    failures = 0
+    taken = []
+    last_done = None
+    kill_next = False
+    run_clocks = 0
+    run_charge = 0.0
+    worst_run = (0.0, None)
+    worst_first = (0.0, None)
+    in_run = 0
+    firsts = 0
+    for line in lines:
+        fields = line.split()
+        if not fields:
+            continue
+        if fields[0] == "X":
+            taken.clear()
+            last_done = None
+        elif fields[0] in ("R", "F"):
+            taken = [entry[:5] + (True,) for entry in taken]
+            kill_next = True
+        elif fields[0] == "G":
+            cycle, inst, block, low, size = (int(value) for value in fields[1:6])
+            taken.append((cycle, inst, block, low, size, kill_next))
+            kill_next = False
+        elif fields[0] == "J":
+            cycle, inst, block, low, stale, starved, drain_wait = (int(value) for value in fields[1:8])
+            match = next((k for k, entry in enumerate(taken) if entry[1:4] == (inst, block, low)), None)
+            if match is None:
+                print(f"check: job end ({inst}, {block}, {low}) at cycle {cycle} with no such job taken")
+                failures += 1
+                continue
+            for entry in taken[:match]:
+                if not entry[5]:
+                    print(f"check: job ({entry[1]}, {entry[2]}, {entry[3]}) taken at cycle {entry[0]} "
+                          f"has not ended when a later job ends at cycle {cycle}")
+                    failures += 1
+            take, size, affected = taken[match][0], taken[match][4], taken[match][5]
+            del taken[:match + 1]
+            follows = last_done is not None and starved == 0 and not affected and not stale
+            start = last_done if last_done is not None and take <= last_done else take
+            last_done = cycle
+            if stale:
+                continue
+            grid = grids.get(inst, {}).get(block)
+            charge = charged_clocks(instances[inst], [size], grid)
+            what = (inst, block, low, size)
+            if follows:
+                run_clocks += cycle - start - drain_wait
+                run_charge += charge
+                in_run += 1
+                ratio = run_clocks / run_charge
+                if ratio > worst_run[0]:
+                    worst_run = (ratio, what + (run_clocks, run_charge))
+            else:
+                run_clocks = 0
+                run_charge = 0.0
+                firsts += 1
+                ratio = (cycle - start - drain_wait) / charge
+                if ratio > worst_first[0]:
+                    worst_first = (ratio, what + (cycle - start - drain_wait, charge))
+    for name, count, (ratio, what) in (("within a run", in_run, worst_run),
+                                        ("first of a run", firsts, worst_first)):
+        if count:
+            inst, block, low, size, clocks, charge = what
+            print(f"check: {count} jobs {name}, worst {ratio:.4f} of the charge (to instance {inst} "
+                  f"block {block} dm {low}, {size} trials: {clocks} clocks, {charge:.1f} charged)")
+    if not in_run and not firsts:
+        print("check: no job to compare with its charge")
+        failures += 1
+    if worst_run[0] > 1.0:
+        print("check: the engine takes longer than admission charges")
+        failures += int(enforce)
+    return failures
 
 
 def check_rate(outdir, instances):
@@ -144,10 +280,16 @@ def main():
         if line.startswith("Q "):
             inst = int(line.split()[1])
             queue_drops[inst] = queue_drops.get(inst, 0) + 1
-    grants = split_epochs((outdir / "grants.txt").read_text().splitlines(), "G", instances, {})
+    grant_lines = (outdir / "grants.txt").read_text().splitlines()
+    grants = split_epochs(grant_lines, "G", instances, {})
     failures = 0
     if scenario.get("rate_check"):
         failures += check_rate(outdir, instances)
+    switch = scenario.get("switch")
+    grids, grid_failures = block_grids(grant_lines, instances, switch)
+    failures += grid_failures
+    # The dedisp_charge test enforces the charges of every job
+    failures += check_job_charges(grant_lines, instances, grids, enforce=False)
 
     for index, inst in instances.items():
         ring = np.load(outdir / f"ring{index}.npy").astype(np.int64)
@@ -160,7 +302,10 @@ def main():
         jobs = expected_jobs(inst)
         flags = np.load(outdir / f"sk{index}.npy")
         nsk = 256 << inst["sk_code"]
-        sums = {block: dedispersed(ring, delay, block, flags, nsk) for block in range(inst["blocks"])}
+        sums = {}
+        for block in range(inst["blocks"]):
+            grid = grids.get(index, {}).get(block) if switch and switch["inst"] == index else None
+            sums[block] = dedispersed(ring, delays(inst, table, grid) if grid else delay, block, flags, nsk)
         unflagged = np.zeros_like(flags)
         zeroed = sum(int((sums[block] != dedispersed(ring, delay, block, unflagged, nsk)).sum())
                      for block in range(min(inst["blocks"], 2)))

@@ -44,10 +44,13 @@ SK_WORDS = MAX_CHANNELS // SK_WORD_CHANNELS
 SK_FLAG_SHARE = 0.15
 
 # Seeds whose engine clocks per block are checked against the admission charge
-RATE_SEEDS = (4, 13)
+RATE_SEEDS = (4, 13, 19)
 
 # Drain ready percentage of each seed, 70 unless listed
 DRAIN_PERCENT = {15: 15, 16: 8, 18: 8}
+
+# Grid changes: instance, block, clock offset from the block's first grant, new DM0 and step
+GRID_SWITCH = {20: (0, 1, 0, 3000, 256), 21: (0, 1, 1, 3000, 256)}
 
 
 def scenario(seed, rng):
@@ -129,6 +132,12 @@ def scenario(seed, rng):
         # Fetch-heavy with four channel blocks a job, whose rows are not contiguous,
         # and a random delay table so that every block spans the full delay
         return 2048, True, {2: inst(1, 1048320, 0, 16, 4)}
+    if seed in GRID_SWITCH:
+        # A new grid, with smaller delays, becomes active at a block's first grant
+        return 256, False, {
+            0: inst(130, 500, 512, 16, 3),
+            2: inst(65, 2500, 256, 16, 2),
+        }
     if seed == 10:
         # A long job lets a high-load instance bank credit while another waits
         return 256, False, {
@@ -254,12 +263,20 @@ def main():
               f"{int(flags.sum())} of {flags.size} window channels flagged")
 
     (outdir / "config.txt").write_text("\n".join(lines) + "\n")
+    switch = None
+    if seed in GRID_SWITCH:
+        index, block, offset, dm0, step = GRID_SWITCH[seed]
+        switch = {"inst": index, "block": block, "offset": offset, "dm0": dm0, "step": step}
+        (outdir / "switch.txt").write_text(f"{index} {block} {offset} {dm0} {step}\n")
+        print(f"gen: instance {index} changes to DM0 {dm0}, step {step} at clock {offset} "
+              f"from the first grant of block {block}")
     (outdir / "delay.hex").write_text("\n".join(f"{value:04x}" for value in table) + "\n")
     (outdir / "ring.hex").write_text("\n".join(hex_lines) + "\n")
     (outdir / "sk.hex").write_text("\n".join(sk_lines) + "\n")
     np.save(outdir / "delay.npy", table)
     (outdir / "scenario.json").write_text(json.dumps({"mode": mode, "instances": instances,
                                                       "reset_grant": reset_grant,
+                                                      "switch": switch,
                                                       "rate_check": seed in RATE_SEEDS}))
     print(f"gen: seed {seed}, M {mode}, {len(instances)} instances")
 

@@ -12,6 +12,9 @@ module tb_dedisp;
   logic rst_n;
 
   cor_inst_cfg_t inst_cfg[NUM_INST];
+  cor_inst_cfg_t cfg_set[NUM_INST];
+  cor_inst_cfg_t block_cfg[NUM_INST];
+  logic [NUM_INST-1:0] block_start;
   cor_inst_state_e inst_state[NUM_INST];
   logic [NUM_INST-1:0] inst_restart;
   logic [NUM_INST-1:0] queued_restart;
@@ -71,7 +74,9 @@ module tb_dedisp;
       .i_drain_ready(drain_ready),
       .o_drain(drain),
       .o_block_done(block_done),
-      .o_fetch_busy(fetch_busy)
+      .o_fetch_busy(fetch_busy),
+      .o_block_start(block_start),
+      .o_block_cfg(block_cfg)
   );
   always #1 clk = !clk;
 
@@ -104,6 +109,19 @@ module tb_dedisp;
   int queued_job[NUM_INST];
   int sk_code[NUM_INST];
   int sk_requests;
+  int switch_inst = -1;
+  int switch_block;
+  int switch_offset;
+  int switch_dm0;
+  int switch_step;
+  bit switch_now;
+  bit switched_r;
+  bit acc_idle;
+  bit engine_starved;
+  bit drain_wait;
+  bit drain_waited_r;
+  int starved_clocks;
+  int drain_wait_clocks;
   longint fault_at[NUM_INST];
   int faulted[NUM_INST];
   int busy_clocks[NUM_INST];
@@ -181,6 +199,16 @@ module tb_dedisp;
       if (fields != 14) $fatal(1, "bad config line for instance %0d", i);
     end
     $fclose(file);
+
+    // A DM-grid change of one instance at the first grant of one block
+    path = {outdir, "/switch.txt"};
+    file = $fopen(path, "r");
+    if (file != 0) begin
+      fields = $fscanf(file, "%d %d %d %d %d", switch_inst, switch_block, switch_offset, switch_dm0,
+                       switch_step);
+      if (fields != 5) $fatal(1, "bad grid switch line");
+      $fclose(file);
+    end
   endfunction
 
   initial begin
@@ -212,7 +240,7 @@ module tb_dedisp;
     delay_wr_data = '0;
     chan_active = '0;
     for (int i = 0; i < NUM_INST; i++) begin
-      inst_cfg[i]  = '0;
+      cfg_set[i]   = '0;
       inst_load[i] = '0;
     end
     #0;
@@ -236,14 +264,14 @@ module tb_dedisp;
     // Start the instances
     for (int i = 0; i < NUM_INST; i++) begin
       if (active[i] != 0) begin
-        inst_cfg[i].ndm <= NDM_W'(ndm[i]);
-        inst_cfg[i].dm0 <= DM0_W'(dm0[i]);
-        inst_cfg[i].dm_step <= DMSTEP_W'(dm_step[i]);
-        inst_cfg[i].nf <= NF_W'(nf[i]);
-        inst_cfg[i].nt <= NT_W'(1);
-        inst_cfg[i].sk_code <= 2'(sk_code[i]);
-        inst_cfg[i].window.base <= AXI_ADDR_W'(i) << INST_ADDR_SHIFT;
-        inst_cfg[i].window.size <= AXI_ADDR_W'(1) << INST_ADDR_SHIFT;
+        cfg_set[i].ndm <= NDM_W'(ndm[i]);
+        cfg_set[i].dm0 <= DM0_W'(dm0[i]);
+        cfg_set[i].dm_step <= DMSTEP_W'(dm_step[i]);
+        cfg_set[i].nf <= NF_W'(nf[i]);
+        cfg_set[i].nt <= NT_W'(1);
+        cfg_set[i].sk_code <= 2'(sk_code[i]);
+        cfg_set[i].window.base <= AXI_ADDR_W'(i) << INST_ADDR_SHIFT;
+        cfg_set[i].window.size <= AXI_ADDR_W'(1) << INST_ADDR_SHIFT;
         inst_load[i] <= LOAD_W'(load[i]);
       end
     end
@@ -263,6 +291,54 @@ module tb_dedisp;
       resets_seen = 1;
       @(posedge clk);
       start_at = cycle + 1;
+    end
+  end
+
+  // Change the grid of the chosen instance in the very clock of the first
+  // grant of the chosen block (offset 0), which only a combinational change
+  // can reach, or in the clock after it (offset 1)
+  always_comb begin
+    switch_now = switch_inst >= 0 && !switched_r && dut.u_sched.grant &&
+        int'(dut.u_sched.grant_inst) == switch_inst &&
+        dut.u_sched.job_index_r[dut.u_sched.grant_inst] == '0 &&
+        int'(dut.u_sched.next_block_r[dut.u_sched.grant_inst]) == switch_block;
+    for (int i = 0; i < NUM_INST; i++) begin
+      inst_cfg[i] = cfg_set[i];
+      if (i == switch_inst && (switched_r || (switch_now && switch_offset == 0))) begin
+        inst_cfg[i].dm0 = DM0_W'(switch_dm0);
+        inst_cfg[i].dm_step = DMSTEP_W'(switch_step);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      switched_r <= 1'b0;
+    end else if (switch_now) begin
+      $display("tb_dedisp: grid of instance %0d changes at cycle %0d, offset %0d from the first grant of block %0d",
+               switch_inst, cycle + switch_offset, switch_offset, switch_block);
+      switched_r <= 1'b1;
+    end
+  end
+
+  // Clocks in which the fetcher could take a job but no instance has a block
+  // ready, and clocks in which the accumulator waits for a bank that the
+  // drain holds
+  always_comb begin
+    acc_idle = dut.u_accum.state_r == 2'd0;
+    engine_starved = dut.u_fetch.o_job_ready && !dut.job_valid && dut.u_sched.ready_r == '0;
+    drain_wait = (acc_idle && dut.task_valid[dut.u_accum.cur_half_r] &&
+        !dut.u_accum.consumed_r[dut.u_accum.cur_half_r] && !dut.task_stale[dut.u_accum.cur_half_r] &&
+        dut.tasks[dut.u_accum.cur_half_r].first_of_job && !dut.u_accum.free_found) ||
+        (drain_waited_r && !dut.u_accum.issue);
+  end
+
+  // The clocks from the bank's release to the job's first row count as the wait
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      drain_waited_r <= 1'b0;
+    end else begin
+      drain_waited_r <= drain_wait;
     end
   end
 
@@ -461,6 +537,8 @@ module tb_dedisp;
   always @(posedge clk) begin
     if (!rst_n) begin
       first_grant <= -1;
+      starved_clocks <= 0;
+      drain_wait_clocks <= 0;
       grants_total <= 0;
       contended_grants <= 0;
       stale_beats <= 0;
@@ -491,6 +569,7 @@ module tb_dedisp;
         end
         if (fault_grant[i] != 0 && grant_count[i] > 0 && dut.kill[i] && fault_marked[i] == 0) begin
           $fdisplay(drain_file, "F %0d", i);
+          $fdisplay(grant_file, "F %0d", i);
           fault_marked[i] <= 1;
         end
       end
@@ -541,6 +620,22 @@ module tb_dedisp;
           reset_at <= cycle + 50;
         end
         if ($countones(dut.u_sched.candidate) > 1) contended_grants <= contended_grants + 1;
+      end
+      for (int i = 0; i < NUM_INST; i++) begin
+        if (block_start[i]) begin
+          $fdisplay(grant_file, "B %0d %0d %0d %0d %0d %0d", cycle, i, dut.job.block, block_cfg[i].ndm,
+                    block_cfg[i].dm0, block_cfg[i].dm_step);
+        end
+      end
+      if (dut.done_valid) begin
+        $fdisplay(grant_file, "J %0d %0d %0d %0d %0d %0d %0d", cycle, dut.done.job.inst,
+                  dut.done.job.block, dut.done.job.dm_lo, dut.done_stale,
+                  starved_clocks + int'(engine_starved), drain_wait_clocks + int'(drain_wait));
+        starved_clocks <= 0;
+        drain_wait_clocks <= 0;
+      end else begin
+        starved_clocks <= starved_clocks + int'(engine_starved);
+        drain_wait_clocks <= drain_wait_clocks + int'(drain_wait);
       end
       if (dut.u_fetch.job_take) begin
         int inst;
