@@ -16,12 +16,18 @@ module cor_detect_context
     input logic [EPOCH_W-1:0] i_epoch,
     input logic i_excise,
 
+    // Channelizer epoch, which moves on ahead of the frames in the FFT
+    input logic [EPOCH_W-1:0] i_chan_epoch,
+
     // Instance control, of the configuration only N_t and N_f are used here
     /* verilator lint_off UNUSEDSIGNAL */
     input cor_inst_cfg_t i_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input cor_inst_state_e i_state,
     input logic i_restart,
+
+    // Restart passed on once the old stream's last sample is out
+    output logic o_restart,
 
     output logic o_pow_valid,
     output cor_pow_beat_t o_pow,
@@ -56,6 +62,11 @@ module cor_detect_context
   logic armed_r;
   logic active_r;
   logic in_frame_r;
+  logic mode_end;
+  logic cut;
+  logic tail_busy;
+  logic restart_pending;
+  logic restart_wait_r;
   logic [FRAME_W-1:0] start_frame_r;
   logic [EPOCH_W-1:0] epoch_r;
   logic [NF_W-1:0] nf_r;
@@ -123,8 +134,11 @@ module cor_detect_context
   assign running = (i_state == INST_RUNNING);
   assign epoch_change = active_r && (i_epoch != epoch_r);
   assign start = i_valid && i_sof && running && !i_restart && (armed_r || epoch_change);
-  // A stream that ends at an epoch change still finishes the groups in flight
-  assign kill = !running || i_restart;
+  // A stream that ends at a mode change still finishes the groups in flight,
+  // while a stop, a fault or any other restart cuts them at once
+  assign mode_end = active_r && (i_chan_epoch != epoch_r);
+  assign cut = i_restart && !mode_end;
+  assign kill = !running || cut;
   assign take = i_valid && running && !i_restart &&
       (i_sof ? (start || active_r) : (active_r && in_frame_r));
 
@@ -134,18 +148,23 @@ module cor_detect_context
       active_r <= 1'b0;
       in_frame_r <= 1'b0;
     end else begin
+      // A held restart arms the new stream only once it is passed on, so the
+      // walk of the old stream's last sample never meets the new stream's
       if (!running) begin
         armed_r  <= 1'b0;
         active_r <= 1'b0;
-      end else if (i_restart) begin
+      end else if (o_restart) begin
         armed_r  <= 1'b1;
+        active_r <= 1'b0;
+      end else if (i_restart) begin
+        armed_r  <= 1'b0;
         active_r <= 1'b0;
       end else if (start) begin
         armed_r  <= 1'b0;
         active_r <= 1'b1;
       end
 
-      if (kill) begin
+      if (kill || i_restart) begin
         in_frame_r <= 1'b0;
       end else if (take) begin
         in_frame_r <= !i_eof;
@@ -173,6 +192,25 @@ module cor_detect_context
         nf_twice_r <= (POS_W + 1)'(i_cfg.nf) << 1;
         nf_thrice_r <= (POS_W + 1)'(i_cfg.nf) + ((POS_W + 1)'(i_cfg.nf) << 1);
       end
+    end
+  end
+
+  // Hold the restart of a mode change until the old stream's last whole
+  // sample has gone out, so that the units after the detector see the whole
+  // old stream. The restart reaches the detector just after the last old-mode
+  // frame, before the walk of that frame's sample ends. A sample is whole once
+  // its closing group is in flight, and the new stream closes none before its
+  // first frame has passed.
+  assign tail_busy = (part_valid_r && part_info_r.close) || (group_valid_r && group_info_r.close) ||
+      walk_active_r || walk_read_valid_r || pow_valid_r;
+  assign restart_pending = i_restart || restart_wait_r;
+  assign o_restart = restart_pending && (cut || !tail_busy) && running && rst_n;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      restart_wait_r <= 1'b0;
+    end else begin
+      restart_wait_r <= restart_pending && !cut && tail_busy && running;
     end
   end
 
@@ -452,6 +490,21 @@ module cor_detect_context
   // Output only from a running stream
   a_output_running :
   assert property (@(posedge clk) disable iff (!rst_n) pow_valid_r |-> $past(running));
+
+  // A held restart waits at most for one walk over every group and the
+  // pipeline ahead of it
+  int unsigned hold_clocks_r;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !restart_wait_r) begin
+      hold_clocks_r <= 0;
+    end else begin
+      hold_clocks_r <= hold_clocks_r + 1;
+    end
+  end
+
+  a_restart_hold_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_clocks_r <= ACC_DEPTH + 8);
 `endif
 
 endmodule

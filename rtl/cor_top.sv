@@ -164,6 +164,7 @@ module cor_top
   cor_inst_cfg_t inst_cfg[NUM_INST];
   cor_inst_state_e inst_state[NUM_INST];
   logic [NUM_INST-1:0] inst_restart;
+  logic [NUM_INST-1:0] search_restart;
   logic [NUM_INST-1:0] inst_fault;
   cor_fault_e inst_fault_cause[NUM_INST];
   logic [SEG_CNT_W-1:0] inst_pinned[NUM_INST];
@@ -184,6 +185,8 @@ module cor_top
   logic [SK_WORD_CHANNELS-1:0] sk_flags;
   logic [NUM_INST-1:0] block_done;
   logic [NUM_INST-1:0] block_start;
+  cor_inst_cfg_t block_cfg[NUM_INST];
+  cor_inst_cfg_t search_cfg[NUM_INST];
   logic drain_valid;
   logic drain_ready;
   cor_drain_beat_t drain;
@@ -534,6 +537,8 @@ module cor_top
       .i_inst_cfg    (inst_cfg),
       .i_inst_state  (inst_state),
       .i_inst_restart(inst_restart),
+      .o_inst_restart(search_restart),
+      .i_chan_epoch  (chan_epoch),
       .o_pow_valid   (pow_valid),
       .o_pow         (pow),
       .o_excise_event(excise_event),
@@ -551,7 +556,7 @@ module cor_top
         .i_pow          (pow[inst]),
         .i_cfg          (inst_cfg[inst]),
         .i_state        (inst_state[inst]),
-        .i_restart      (inst_restart[inst]),
+        .i_restart      (search_restart[inst]),
         .o_wr_req_valid (wr_req_valid[1+inst]),
         .i_wr_req_ready (wr_req_ready[1+inst]),
         .o_wr_req       (wr_req[1+inst]),
@@ -586,7 +591,7 @@ module cor_top
       .rst_n           (rst_n),
       .i_inst_cfg      (inst_cfg),
       .i_inst_state    (inst_state),
-      .i_inst_restart  (inst_restart),
+      .i_inst_restart  (search_restart),
       .i_inst_load     (inst_load),
       .i_chan_active   (chan_active),
       .i_delay_wr_valid(delay_wr_valid),
@@ -611,8 +616,28 @@ module cor_top
       .o_drain         (drain),
       .o_block_done    (block_done),
       .o_fetch_busy    (fetch_busy),
-      .o_block_start   (block_start)
+      .o_block_start   (block_start),
+      .o_block_cfg     (block_cfg)
   );
+
+  // Give the boxcar stage and the sifter the block settings that the engine
+  // started the block with, and the live memory window and decimation
+  always_comb begin
+    for (int inst = 0; inst < NUM_INST; inst++) begin
+      search_cfg[inst] = inst_cfg[inst];
+      search_cfg[inst].ndm = block_cfg[inst].ndm;
+      search_cfg[inst].dm0 = block_cfg[inst].dm0;
+      search_cfg[inst].dm_step = block_cfg[inst].dm_step;
+      search_cfg[inst].snr_thresh = block_cfg[inst].snr_thresh;
+      search_cfg[inst].box_shift = block_cfg[inst].box_shift;
+      search_cfg[inst].warmup = block_cfg[inst].warmup;
+      search_cfg[inst].dm_tol = block_cfg[inst].dm_tol;
+      search_cfg[inst].time_tol = block_cfg[inst].time_tol;
+      search_cfg[inst].width_tol = block_cfg[inst].width_tol;
+      search_cfg[inst].block_quota = block_cfg[inst].block_quota;
+      search_cfg[inst].dump_thresh = block_cfg[inst].dump_thresh;
+    end
+  end
 
   // Boxcar detection
   cor_boxcar u_boxcar (
@@ -621,8 +646,8 @@ module cor_top
       .i_drain_valid  (drain_valid),
       .o_drain_ready  (drain_ready),
       .i_drain        (drain),
-      .i_inst_cfg     (inst_cfg),
-      .i_inst_restart (inst_restart),
+      .i_inst_cfg     (search_cfg),
+      .i_inst_restart (search_restart),
       .i_block_start  (block_start),
       .i_chan_active  (chan_active),
       .o_rd_req_valid (rd_req_valid[RD_HIST]),
@@ -652,8 +677,8 @@ module cor_top
       .rst_n             (rst_n),
       .i_event_valid     (event_valid),
       .i_event           (peak_event),
-      .i_inst_cfg        (inst_cfg),
-      .i_inst_restart    (inst_restart),
+      .i_inst_cfg        (search_cfg),
+      .i_inst_restart    (search_restart),
       .i_block_start     (block_start),
       .o_cand_level      (cand_level),
       .o_cand_head       (cand_head),

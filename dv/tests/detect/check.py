@@ -17,6 +17,10 @@ RUNNING = 1
 # Clocks from the last beat of a sample's last frame to its last power beat,
 # beyond its group count, within which a stop or restart may cut it
 EMIT_MARGIN = 8
+# Clocks from the last beat of a sample's last frame to the restart held for
+# it, beyond its group count: 2 to the walk's start, 3 more to its last power
+# beat and 1 after that
+PASS_LATENCY = 5
 
 
 def truncated_square(magnitude):
@@ -56,6 +60,7 @@ def check_square_budget():
 class Context:
     def __init__(self):
         self.armed = False
+        self.armed_from = 0
         self.active = False
         self.taking = False
         self.epoch = None
@@ -79,7 +84,9 @@ def model(rows):
     frame_power = []
     frame_exact = []
     saturated = 0
-    ends = {"stop": [0, 0], "restart": [0, 0], "mode change": [0, 0], "part sample": [0, 0]}
+    ends = {"stop": [0, 0], "restart": [0, 0], "mode change": [0, 0], "mode restart": [0, 0],
+            "part sample": [0, 0]}
+    restarts = [[] for _ in range(NUM_INST)]
 
     def end(inst, kind):
         """Count a stream end by whether its last whole sample must be out in full."""
@@ -112,7 +119,8 @@ def model(rows):
     for clock, row in enumerate(rows):
         rst, valid, sof, eof, frame, epoch, flags = (int(v) for v in row[:7])
         values = signed18(row[7:23])
-        ctrl = row[23:].reshape(NUM_INST, 4)
+        ctrl = row[23:39].reshape(NUM_INST, 4)
+        chan_epoch = int(row[39])
 
         if rst == 0:
             for inst, ctx in enumerate(contexts):
@@ -129,8 +137,24 @@ def model(rows):
                     end(inst, "stop")
                 ctx.armed = ctx.active = False
             elif restart:
-                kill(inst, clock)
-                end(inst, "restart")
+                # A restart at a mode change lets the old stream's last whole
+                # sample out in full and is passed on after it, any other cuts
+                # The held restart is passed on in the clock after the last
+                # power beat, and the new stream starts at a later frame start
+                if ctx.active and chan_epoch != ctx.epoch:
+                    end(inst, "mode restart")
+                    ctx.taking = False
+                    restarts[inst].append(("mode", len(segments[inst])))
+                    passed = clock
+                    if segments[inst] and segments[inst][-1][3] == ctx.stream:
+                        last = segments[inst][-1]
+                        passed = max(clock, last[2] + len(last[1]) + PASS_LATENCY)
+                    ctx.armed_from = passed + 1
+                else:
+                    kill(inst, clock)
+                    end(inst, "restart")
+                    restarts[inst].append(("cut", len(segments[inst])))
+                    ctx.armed_from = clock + 1
                 ctx.armed = True
                 ctx.active = False
 
@@ -149,7 +173,7 @@ def model(rows):
                     end(inst, "mode change")
                     if ctx.index != 0:
                         ends["part sample"][0] += 1
-                if ctx.armed or (ctx.active and epoch != ctx.epoch):
+                if (ctx.armed and clock >= ctx.armed_from) or (ctx.active and epoch != ctx.epoch):
                     ctx.stream = (inst, clock)
                     ctx.armed = False
                     ctx.active = True
@@ -195,17 +219,23 @@ def model(rows):
                 ctx.index = 0
             else:
                 ctx.index += 1
-    return segments, starts, saturated, ends
+    return segments, starts, saturated, ends, restarts
 
 
 def read_output(path):
+    """Power beats of each instance, and the beat count before each restart passed on."""
     beats = [[] for _ in range(NUM_INST)]
+    markers = [[] for _ in range(NUM_INST)]
     for line in path.read_text().split("\n"):
         if not line.strip():
             continue
+        if line.startswith("R "):
+            inst = int(line.split()[1])
+            markers[inst].append(len(beats[inst]))
+            continue
         f = [int(v) for v in line.split()]
         beats[f[0]].append((f[1], f[2], f[3], f[4], f[5], tuple(f[6:10]), f[10]))
-    return beats
+    return beats, markers
 
 
 def compare(inst, segments, beats):
@@ -214,7 +244,9 @@ def compare(inst, segments, beats):
     position = 0
     bound_worst = 0.0
     required = 0
+    seg_ends = []
     for needed, expected, *_ in segments:
+        seg_ends.append(position)
         for index, want in enumerate(expected):
             got = beats[position] if position < len(beats) else None
             if got is not None and got[:6] == want[:6]:
@@ -231,6 +263,7 @@ def compare(inst, segments, beats):
                     if deviation > value_bound:
                         errors += 1
                         print(f"check: inst {inst} sample {want[0]} beyond the truncation bound")
+                seg_ends[-1] = position
                 continue
             if not needed:
                 break
@@ -238,11 +271,32 @@ def compare(inst, segments, beats):
             if errors < 6:
                 print(f"check: inst {inst} expected {want[:7]}")
                 print(f"check: inst {inst}      got {got}")
-            return errors, required, bound_worst
+            return errors, required, bound_worst, seg_ends
     if position != len(beats):
         errors += 1
         print(f"check: inst {inst} has {len(beats) - position} beats beyond the model")
-    return errors, required, bound_worst
+    return errors, required, bound_worst, seg_ends
+
+
+def check_restarts(inst, restarts, markers, seg_ends):
+    """One restart passed on per restart, a mode change's only after the old stream's last beat."""
+    errors = 0
+    if len(markers) != len(restarts):
+        print(f"check: inst {inst} {len(markers)} restarts passed on, {len(restarts)} given")
+        return 1
+    held = 0
+    for (kind, segment_count), position in zip(restarts, markers):
+        if kind != "mode":
+            continue
+        want = seg_ends[segment_count - 1] if segment_count else 0
+        if position != want:
+            print(f"check: inst {inst} mode-change restart passed on after beat {position}, the old "
+                  f"stream's last beat is {want}")
+            errors += 1
+        held += 1
+    print(f"check: inst {inst} {len(markers)} restarts passed on, {held} at a mode change after the "
+          f"old stream's last beat")
+    return errors
 
 
 def main():
@@ -252,13 +306,13 @@ def main():
         return 1
     rows = read_stimulus(outdir / "stim.txt")
     print(f"check: {len(rows)} stimulus clocks")
-    segments, starts, saturated, ends = model(rows)
+    segments, starts, saturated, ends, restarts = model(rows)
     logged = [[] for _ in range(NUM_INST)]
     for line in (outdir / "start.txt").read_text().split("\n"):
         if line.strip():
             inst, frame = (int(v) for v in line.split())
             logged[inst].append(frame)
-    beats = read_output(outdir / "pow.txt")
+    beats, markers = read_output(outdir / "pow.txt")
     summary = {}
     for line in (outdir / "summary.txt").read_text().split("\n"):
         if line.startswith("excise"):
@@ -266,7 +320,8 @@ def main():
             summary[int(inst)] = int(count)
     errors = 0
     for inst in range(NUM_INST):
-        inst_errors, required, worst = compare(inst, segments[inst], beats[inst])
+        inst_errors, required, worst, seg_ends = compare(inst, segments[inst], beats[inst])
+        inst_errors += check_restarts(inst, restarts[inst], markers[inst], seg_ends)
         expected_beats = sum(len(b) for needed, b, *_ in segments[inst] if needed)
         excised = sum(1 for b in beats[inst] if b[2] and b[4])
         print(f"check: inst {inst} {len(beats[inst])} beats, {required} of {expected_beats} "

@@ -21,6 +21,7 @@ class Stimulus:
         self.cfg = [(1, 1)] * NUM_INST
         self.frame = 100
         self.epoch = 1
+        self.chan_epoch = 1
         self.events = {}
 
     def line(self, rst=1, valid=0, sof=0, eof=0, flags=0, values=None, restart=None):
@@ -31,6 +32,7 @@ class Stimulus:
         for inst in range(NUM_INST):
             nf, nt = self.cfg[inst]
             fields += [self.state[inst], restart[inst], nf, nt]
+        fields.append(self.chan_epoch)
         self.lines.append(" ".join(f"{f:x}" for f in fields))
 
     def control(self, action):
@@ -125,11 +127,28 @@ def main():
     # Instance 0 (N_t = 1) ends its old stream with a whole sample, instance 1
     # (N_t = 2, started at frame 13) with half a sample, which is dropped.
     stim.epoch = 2
+    stim.chan_epoch = 2
     for index in range(26):
         actions = {10: [("start", 0, 1, 1)]}
         stim.frame_beats(768, actions.get(index, ()))
         stim.gap()
     print(f"gen: M = 768 done, {len(stim.lines)} clocks")
+
+    # Mode change as at the top level: the channelizer epoch moves on just
+    # after the last old-mode frame, and the restart of every running instance
+    # follows while that frame's samples are still being passed on. The frames
+    # of the new mode come after the FFT latency.
+    stim.idle(2)
+    stim.chan_epoch = 3
+    stim.idle(3)
+    running = [inst for inst in range(NUM_INST) if stim.state[inst] == RUNNING]
+    stim.line(restart=[int(inst in running) for inst in range(NUM_INST)])
+    stim.idle(40)
+    stim.epoch = 3
+    for index in range(6):
+        stim.frame_beats(768)
+        stim.gap()
+    print(f"gen: mode change with restarts of {running}, {len(stim.lines)} clocks")
 
     # Frames stop, then a stop and a restart after the last samples are out
     stim.idle(600, [("stop", 1), ("start", 0, 2, 3)])

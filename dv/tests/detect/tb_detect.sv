@@ -13,6 +13,8 @@ module tb_detect;
   cor_inst_cfg_t inst_cfg[NUM_INST];
   cor_inst_state_e inst_state[NUM_INST];
   logic [NUM_INST-1:0] inst_restart;
+  logic [NUM_INST-1:0] search_restart;
+  logic [EPOCH_W-1:0] chan_epoch;
   logic [NUM_INST-1:0] pow_valid;
   cor_pow_beat_t pow[NUM_INST];
   logic [NUM_INST-1:0] excise_event;
@@ -26,6 +28,8 @@ module tb_detect;
       .i_inst_cfg(inst_cfg),
       .i_inst_state(inst_state),
       .i_inst_restart(inst_restart),
+      .o_inst_restart(search_restart),
+      .i_chan_epoch(chan_epoch),
       .o_pow_valid(pow_valid),
       .o_pow(pow),
       .o_excise_event(excise_event),
@@ -49,7 +53,7 @@ module tb_detect;
   // Read one clock of stimulus, returns 0 at the end of the file
   function automatic bit read_line();
     int fields;
-    int unsigned rst_value, valid, sof, eof, frame, epoch, flags;
+    int unsigned rst_value, valid, sof, eof, frame, epoch, flags, chan_epoch_value;
     int unsigned value[NUM_VALUES];
     int unsigned ctrl[NUM_INST*CTRL_FIELDS];
     fields =
@@ -63,6 +67,9 @@ module tb_detect;
       fields = $fscanf(stim_file, "%h", ctrl[v]);
       if (fields != 1) return 0;
     end
+    fields = $fscanf(stim_file, "%h", chan_epoch_value);
+    if (fields != 1) return 0;
+    chan_epoch = EPOCH_W'(chan_epoch_value);
     rst_n = rst_value[0];
     in_valid = valid[0];
     in_beat = '0;
@@ -86,12 +93,15 @@ module tb_detect;
     return 1;
   endfunction
 
-  // Record power beats
+  // Record power beats, and the restarts passed on among them
   always @(posedge clk) begin
     cycle <= cycle + 1;
     in_reset_r <= !rst_n;
     if (rst_n) begin
       for (int inst = 0; inst < NUM_INST; inst++) begin
+        if (search_restart[inst]) begin
+          $fdisplay(pow_file, "R %0d %0d", inst, cycle);
+        end
         if (pow_valid[inst]) begin
           $fdisplay(pow_file, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", inst,
                     pow[inst].sample, pow[inst].chan, pow[inst].sos, pow[inst].eos,
@@ -144,6 +154,7 @@ module tb_detect;
     in_valid = 1'b0;
     in_beat = '0;
     inst_restart = '0;
+    chan_epoch = '0;
     repeat (4) @(posedge clk);
     $display("tb: playing stimulus");
     while (1) begin
