@@ -66,7 +66,9 @@ module cor_detect_context
   logic cut;
   logic tail_busy;
   logic restart_pending;
+  logic restart_pass;
   logic restart_wait_r;
+  logic restart_out_r;
   logic [FRAME_W-1:0] start_frame_r;
   logic [EPOCH_W-1:0] epoch_r;
   logic [NF_W-1:0] nf_r;
@@ -153,7 +155,7 @@ module cor_detect_context
       if (!running) begin
         armed_r  <= 1'b0;
         active_r <= 1'b0;
-      end else if (o_restart) begin
+      end else if (restart_pass) begin
         armed_r  <= 1'b1;
         active_r <= 1'b0;
       end else if (i_restart) begin
@@ -204,15 +206,21 @@ module cor_detect_context
   assign tail_busy = (part_valid_r && part_info_r.close) || (group_valid_r && group_info_r.close) ||
       walk_active_r || walk_read_valid_r || pow_valid_r;
   assign restart_pending = i_restart || restart_wait_r;
-  assign o_restart = restart_pending && (cut || !tail_busy) && running && rst_n;
+  assign restart_pass = restart_pending && (cut || !tail_busy) && running;
 
+  // A restart that cuts goes on in its own clock, as the configuration changes
+  // with it. A held one goes on in the clock after the last power beat.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       restart_wait_r <= 1'b0;
+      restart_out_r  <= 1'b0;
     end else begin
       restart_wait_r <= restart_pending && !cut && tail_busy && running;
+      restart_out_r  <= restart_pass && !cut;
     end
   end
+
+  assign o_restart = ((cut && running) || restart_out_r) && rst_n;
 
   // Position of this beat, a new stream starting from zero
   assign frame_index = start ? '0 : frame_index_r;
