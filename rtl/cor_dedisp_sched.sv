@@ -43,6 +43,7 @@ module cor_dedisp_sched
     PREP_SPAN,
     PREP_SIZE,
     PREP_DIVIDE,
+    PREP_WORK,
     PREP_COST
   } prep_e;
 
@@ -68,6 +69,8 @@ module cor_dedisp_sched
   logic [NDM_W-1:0] quot_acc_r[NUM_INST];
   logic [2:0] div_bit_r[NUM_INST];
   logic [J_W-1:0] big_jobs_r[NUM_INST];
+  logic [WORK_W-1:0] work_big_r[NUM_INST];
+  logic [WORK_W-1:0] work_small_r[NUM_INST];
   logic [COST_W-1:0] cost_big_r[NUM_INST];
   logic [COST_W-1:0] cost_small_r[NUM_INST];
   logic [BDM_W-1:0] step_big_r[NUM_INST];
@@ -79,6 +82,7 @@ module cor_dedisp_sched
   logic [DM_W-1:0] dm_next_r[NUM_INST];
   logic [BDM_W-1:0] bdm_next_r[NUM_INST];
   logic [NUM_INST-1:0] fault_hold_r;
+  cor_mode_e stream_mode_r[NUM_INST];
   logic [NUM_INST-1:0] ready_r;
   logic [NUM_INST-1:0] running;
   logic [NUM_INST-1:0] kill;
@@ -96,7 +100,9 @@ module cor_dedisp_sched
   logic [INST_W-1:0] rr_inst;
   logic best_found;
   logic [INST_W-1:0] best_inst;
-  logic signed [CREDIT_BITS-1:0] best_credit;
+  logic [NUM_INST-1:0][NUM_INST-1:0] credit_above;
+  logic [NUM_INST-1:0][NUM_INST-1:0] rr_before;
+  logic [NUM_INST-1:0] best_onehot;
   logic [INST_W-1:0] last_r;
   logic grant;
   logic [INST_W-1:0] grant_inst;
@@ -207,13 +213,18 @@ module cor_dedisp_sched
             dmax_r[i] <= ENGINE_DELAY_W'((32'(bmax_r[i]) + 255) >> DELAY_FRAC_BITS);
             tiles_r[i] <= TILES_W'(((32'(dmax_r[i]) + BLOCK_SAMPLES + TILE_SAMPLES - 1) >> 4) + 1);
             if (div_bit_r[i] == '0) begin
-              prep_r[i] <= PREP_COST;
+              prep_r[i] <= PREP_WORK;
             end
+          end
+          PREP_WORK: begin
+            work_big_r[i] <= work_big;
+            work_small_r[i] <= work_small;
+            prep_r[i] <= PREP_COST;
           end
           PREP_COST: begin
             big_jobs_r[i] <= J_W'(ndm_r[i] - quot_acc_r[i]);
-            cost_big_r[i] <= COST_W'(chans_r[i] >> 4) * COST_W'(work_big);
-            cost_small_r[i] <= COST_W'(chans_r[i] >> 4) * COST_W'(work_small);
+            cost_big_r[i] <= COST_W'(chans_r[i] >> 4) * COST_W'(work_big_r[i]);
+            cost_small_r[i] <= COST_W'(chans_r[i] >> 4) * COST_W'(work_small_r[i]);
             step_big_r[i] <= BDM_W'(quot_r[i] + 1'b1) * BDM_W'(step_r[i]);
             step_small_r[i] <= BDM_W'(quot_r[i]) * BDM_W'(step_r[i]);
             desc_valid_r[i] <= 1'b1;
@@ -235,12 +246,15 @@ module cor_dedisp_sched
     end
   end
 
-  // Block readiness and progress
+  // Block readiness and progress. A block of a stream whose channel mode has
+  // gone is never started, because the restart that ends the stream reaches
+  // the engine only after the detector has passed on the stream's last sample.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fault_hold_r <= '0;
       ready_r <= '0;
       for (int i = 0; i < NUM_INST; i++) begin
+        stream_mode_r[i] <= cor_mode_e'('0);
         next_block_r[i] <= '0;
         job_index_r[i] <= '0;
         dm_next_r[i] <= '0;
@@ -248,6 +262,7 @@ module cor_dedisp_sched
     end else begin
       for (int i = 0; i < NUM_INST; i++) begin
         ready_r[i] <= desc_valid_r[i] && !reload[i] && running[i] && !kill[i] && prep_r[i] == PREP_IDLE &&
+            (stream_mode_r[i] == i_mode) &&
             (i_ring_samples[i] > ({next_block_r[i], 8'hFF} + TIME_W'(dmax_r[i])));
         if (i_fault[i]) begin
           fault_hold_r[i] <= 1'b1;
@@ -264,6 +279,7 @@ module cor_dedisp_sched
           end
         end
         if (i_inst_restart[i]) begin
+          stream_mode_r[i] <= i_mode;
           fault_hold_r[i] <= 1'b0;
           ready_r[i] <= 1'b0;
           next_block_r[i] <= '0;
@@ -307,16 +323,34 @@ module cor_dedisp_sched
     end
   end
 
+  // Compare the credits pairwise in parallel for timing. The best candidate
+  // has more credit than every candidate before it in round-robin order and no
+  // less than every one after it, so a tie goes to the first in that order.
   always_comb begin
-    best_found  = 1'b0;
-    best_inst   = last_r;
-    best_credit = '0;
-    for (int k = 1; k <= NUM_INST; k++) begin
-      if (candidate[INST_W'(last_r+INST_W'(k))] &&
-          (!best_found || credit_r[INST_W'(last_r+INST_W'(k))] > best_credit)) begin
-        best_found  = 1'b1;
-        best_inst   = INST_W'(last_r + INST_W'(k));
-        best_credit = credit_r[INST_W'(last_r+INST_W'(k))];
+    for (int k = 0; k < NUM_INST; k++) begin
+      for (int j = 0; j < NUM_INST; j++) begin
+        credit_above[k][j] = credit_r[k] > credit_r[j];
+        rr_before[j][k] = INST_W'(INST_W'(j) - last_r - 1'b1) < INST_W'(INST_W'(k) - last_r - 1'b1);
+      end
+    end
+  end
+
+  always_comb begin
+    best_found = |candidate;
+    best_inst  = last_r;
+    for (int k = 0; k < NUM_INST; k++) begin
+      best_onehot[k] = candidate[k];
+      for (int j = 0; j < NUM_INST; j++) begin
+        if (j != k && candidate[j]) begin
+          if (rr_before[j][k] ? !credit_above[k][j] : credit_above[j][k]) begin
+            best_onehot[k] = 1'b0;
+          end
+        end
+      end
+    end
+    for (int k = 0; k < NUM_INST; k++) begin
+      if (best_onehot[k]) begin
+        best_inst = INST_W'(k);
       end
     end
   end
@@ -337,7 +371,26 @@ module cor_dedisp_sched
   assign grant = (rr_found || (best_found_r && candidate[best_inst_r])) && i_job_ready && !job_valid_r;
   assign grant_onehot = grant ? (NUM_INST'(1) << grant_inst) : '0;
 
-  // Earn load every clock and pay for each granted job
+  // Held credit of an instance, clamped to one largest job
+  function automatic logic signed [CREDIT_BITS-1:0] held_credit(
+      logic signed [CREDIT_BITS-1:0] credit, logic ready);
+    logic signed [CREDIT_BITS-1:0] held;
+    held = credit;
+    if (held > CREDIT_BITS'(CREDIT_LIMIT)) begin
+      held = CREDIT_BITS'(CREDIT_LIMIT);
+    end
+    if (held < -CREDIT_BITS'(CREDIT_LIMIT)) begin
+      held = -CREDIT_BITS'(CREDIT_LIMIT);
+    end
+    // An instance without a ready job banks no credit
+    if (!ready && held > 0) begin
+      held = '0;
+    end
+    return held;
+  endfunction
+
+  // Earn load every clock and pay for each granted job. Both outcomes are
+  // formed before the grant is known, which then only selects one, for timing.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int i = 0; i < NUM_INST; i++) begin
@@ -348,31 +401,24 @@ module cor_dedisp_sched
     end else begin
       for (int i = 0; i < NUM_INST; i++) begin
         logic [CREDIT_FRAC_W+1:0] gained;
-        logic signed [CREDIT_BITS-1:0] credit;
+        logic signed [CREDIT_BITS-1:0] earned;
+        logic signed [CREDIT_BITS-1:0] paid;
         gained = (CREDIT_FRAC_W + 2)'(frac_r[i]) + (CREDIT_FRAC_W + 2)'(i_inst_load[i]);
-        credit = credit_r[i] + CREDIT_BITS'(carry_r[i]);
-        if (grant_onehot[i]) begin
-          credit = credit - CREDIT_BITS'(next_cost_r[i]);
-        end
-        if (credit > CREDIT_BITS'(CREDIT_LIMIT)) begin
-          credit = CREDIT_BITS'(CREDIT_LIMIT);
-        end
-        if (credit < -CREDIT_BITS'(CREDIT_LIMIT)) begin
-          credit = -CREDIT_BITS'(CREDIT_LIMIT);
-        end
-        // An instance without a ready job banks no credit
-        if (!ready_r[i] && credit > 0) begin
-          credit = '0;
-        end
+        earned = credit_r[i] + CREDIT_BITS'(carry_r[i]);
+        paid   = earned - CREDIT_BITS'(next_cost_r[i]);
         // The carry into whole half clocks is registered for timing
         if (!running[i] || i_inst_restart[i]) begin
           credit_r[i] <= '0;
           frac_r[i]   <= '0;
           carry_r[i]  <= '0;
         end else begin
-          credit_r[i] <= credit;
-          frac_r[i]   <= gained[CREDIT_FRAC_W-1:0];
-          carry_r[i]  <= gained[CREDIT_FRAC_W+1:CREDIT_FRAC_W];
+          credit_r[i] <= grant_onehot[i] ? held_credit(
+              paid, ready_r[i]
+          ) : held_credit(
+              earned, ready_r[i]
+          );
+          frac_r[i] <= gained[CREDIT_FRAC_W-1:0];
+          carry_r[i] <= gained[CREDIT_FRAC_W+1:CREDIT_FRAC_W];
         end
         next_cost_r[i] <= (job_index_r[i] < big_jobs_r[i]) ? cost_big_r[i] : cost_small_r[i];
       end
@@ -485,6 +531,12 @@ module cor_dedisp_sched
     a_grant_ready :
     assert property (@(posedge clk) disable iff (!rst_n) grant_onehot[i] |-> ready_r[i]);
   end
+
+  // One fallback choice at most, and one whenever an instance is a candidate
+  a_best_single :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      best_onehot
+  ) && (best_found == (best_onehot != '0)));
 
   // One job offered at a time
   a_job_stable :
