@@ -151,6 +151,20 @@ filterbank ring holds 64 blocks, which gives every admitted instance enough
 slack to wait for the others' jobs. The sifter never stalls the engine,
 so an instance flooded with interference loses only its own candidates.
 
+The engine loads a block's descriptor, and a copy of the instance's whole
+configuration, from the active configuration before it grants the block's
+first job. It hands that copy to the boxcar stage and the sifter with the
+block start, so the engine, the boxcar stage and the sifter search each block
+with one DM grid and one set of thresholds. A commit that becomes active after
+the load and before the first grant loads the descriptor again.
+
+The fetcher loads one channel block of 32 channels into one half of the window
+buffer while the accumulator works from the other half, and the accumulator
+moves to the other half in the clock after a channel block's last row. The
+fetcher keeps up to 14 reads of 8 beats in flight, which covers the 100 clocks
+of memory latency with the 8 beats of each read and the request pipeline, so a
+fetch-bound job is limited by the data bus.
+
 Voltage ring and dumps
 ----------------------
 
@@ -203,7 +217,11 @@ Modes and restarts
 
 A channelizer mode change lands at a hop boundary from shadow registers. The
 frames that straddle it are marked invalid, 12 in all, and every running
-search instance restarts its stream. An instance's own configuration changes
+search instance restarts its stream. The restart reaches the detector just
+after the last old-mode frame, so the detector holds it until the old stream's
+last whole sample has gone out, passes it on to the normalizer, the engine, the
+boxcar stage and the sifter, and starts the new stream at the next frame.
+An instance's own configuration changes
 at its block boundaries without touching the other instances. At a restart
 the engine drops the instance's jobs that have not started to drain and marks
 the rows of a job already draining as stale, so the boxcar stage makes no peak

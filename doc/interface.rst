@@ -510,12 +510,18 @@ pin quota, token bucket, dump span              at once
 ==============================================  ================================
 
 Every job of one block uses one configuration. The engine starts a block when
-it grants the block's first job. The boxcar stage and the sifter take the DM
-grid, the thresholds, the boxcar shift, the warm-up count, the tolerances and
-the block quota in force in the clock after that grant, and search the whole
-block with them, however late its rows are drained. A block that the engine
-has started before the commit therefore finishes with the configuration it
-started with.
+it grants the block's first job, and it takes that configuration from the
+active configuration when it prepares the block, before the grant. A commit
+that becomes active after the block is prepared and before its first grant
+makes the engine prepare the block again with the new configuration, unless
+it becomes active in the clock of the grant itself, in which case the block
+keeps the configuration it was prepared with. The boxcar stage and the sifter
+take the DM grid, the thresholds, the boxcar shift, the warm-up count, the
+tolerances, the block quota and the dump threshold from the engine with the
+block start, so they search the whole block with exactly the configuration its
+jobs ran with, however late its rows are drained. A block that the engine has
+started before the commit therefore finishes with the configuration it started
+with.
 
 Restart
 ~~~~~~~
@@ -528,7 +534,8 @@ then the old stream keeps its N_t, N_f, N_sk code and window, while the other
 fields of the commit take effect as listed above. A stop, a fault or a mode
 change before that boundary ends the wait, and the new values apply at once.
 A mode change restarts the stream at the mode change, and the old stream ends
-with the last old-mode frame. A commit that changes no restart field leaves
+with the last old-mode frame. Its last whole sample leaves the detector in full
+before the restart reaches the normalizer and the units after it. A commit that changes no restart field leaves
 the stream running.
 
 1. Blocks of the old stream that the engine has not started are dropped, and
@@ -551,8 +558,11 @@ the stream running.
    tile is written to the ring belong to neither stream, so F0 lies a few
    frames past the old stream's block boundary. Instance samples are
    numbered t = 0, 1, 2 and so on from F0. At a mode change the detector
-   restarts the stream by itself at the first frame of the new epoch, which
-   is then F0.
+   passes the restart on only after the old stream's last whole sample has
+   left it, which takes C/4 clocks and 5 more after the last old-mode frame,
+   and F0 is the first frame start after that. This is the first frame of the
+   new mode unless the old stream's sample is still being passed on when that
+   frame arrives.
 4. The new stream writes its ring only after every read of the old stream's
    jobs has completed, which took at most about 110 clocks in the runs
    measured. Its normalizer starts again at t = 0 as described under
@@ -1210,7 +1220,9 @@ ID    Client                     Direction  Window  Bursts
 These rules hold at the port.
 
 * At most 16 reads and 8 writes are outstanding, and each client stays within
-  its own cap below.
+  its own cap below. While the window fetch holds its 14 reads, the record
+  prefetch and the dump reader share the other 2, taking turns as reads
+  complete.
 * No burst crosses a 4 KB boundary, and a request whose address is not
   beat-aligned is refused like a window violation.
 * Every burst lies wholly inside its owner's window, an instance window
@@ -1234,7 +1246,7 @@ ring writer                                    8 writes
 filterbank writer, each instance               4 writes
 boxcar record write-back                       2 writes
 all writers other than the ring writer         6 writes
-window fetch                                   12 reads
+window fetch                                   14 reads
 boxcar record prefetch                         2 reads
 dump reader                                    2 reads
 =============================================  ===============
