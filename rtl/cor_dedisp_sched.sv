@@ -155,10 +155,8 @@ module cor_dedisp_sched
     assign work_big = (WORK_W'(quot_r[i] + 1'b1) << 7) > work_fetch ?
         (WORK_W'(quot_r[i] + 1'b1) << 7) : work_fetch;
     assign work_small = (WORK_W'(quot_r[i]) << 7) > work_fetch ? (WORK_W'(quot_r[i]) << 7) : work_fetch;
-    assign config_moved = (ndm_r[i] != i_inst_cfg[i].ndm) || (dm0_r[i] != i_inst_cfg[i].dm0) ||
-        (step_r[i] != i_inst_cfg[i].dm_step) || (nf_r[i] != i_inst_cfg[i].nf) ||
-        (sk_code_r[i] != i_inst_cfg[i].sk_code) ||
-        (base_r[i] != i_inst_cfg[i].window.base) || (chans_r[i] != inst_chans(
+    // Any field counts, because the block start hands the whole copy on
+    assign config_moved = (cfg_r[i] != i_inst_cfg[i]) || (chans_r[i] != inst_chans(
         i_mode, i_inst_cfg[i].nf
     ));
 
