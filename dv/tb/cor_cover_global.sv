@@ -1,0 +1,60 @@
+// Global register cover points
+
+module cor_cover_global
+  import cor_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic i_chan_busy_refuse,
+    input logic i_chan_done,
+    input logic i_ring_done,
+    input logic i_admit_accept,
+    input cor_commit_e i_admit_result,
+    input logic i_write_held,
+    input logic i_coef_word,
+    input logic i_table_word,
+    input logic i_table_hold,
+    input logic i_active_wait,
+    input logic i_status_w1c,
+    input logic [7:0] i_w1c_mask,
+    input logic [7:0] i_irq_set
+);
+
+  logic chan_refused;
+  logic ring_refused;
+
+  assign chan_refused = i_chan_done && !i_admit_accept;
+  assign ring_refused = i_ring_done && !i_admit_accept;
+
+  // Mode commit refusal reasons
+  cover_mode_commit_busy : cover property (@(posedge clk) disable iff (!rst_n) i_chan_busy_refuse);
+  cover_mode_commit_nf :
+  cover property (@(posedge clk) disable iff (!rst_n) chan_refused && (i_admit_result == COMMIT_NF));
+  cover_mode_commit_window_size :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      chan_refused && (i_admit_result == COMMIT_WINDOW_SIZE));
+
+  // Ring enable refusal reasons
+  cover_ring_enable_range :
+  cover property (@(posedge clk) disable iff (!rst_n) ring_refused && (i_admit_result == COMMIT_RANGE));
+  cover_ring_enable_window_size :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ring_refused && (i_admit_result == COMMIT_WINDOW_SIZE));
+  cover_ring_enable_overlap :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      ring_refused && (i_admit_result == COMMIT_WINDOW_OVERLAP));
+  cover_ring_enable_quota :
+  cover property (@(posedge clk) disable iff (!rst_n) ring_refused && (i_admit_result == COMMIT_QUOTA));
+
+  // Held table writes
+  cover_table_write_held :
+  cover property (@(posedge clk) disable iff (!rst_n) i_write_held && i_coef_word && i_table_hold);
+  cover_gain_delay_write_held :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      i_write_held && i_table_word && i_active_wait && !i_table_hold);
+
+  // Status event meeting its W1C write
+  cover_global_event_w1c :
+  cover property (@(posedge clk) disable iff (!rst_n) i_status_w1c && ((i_w1c_mask & i_irq_set) != '0));
+
+endmodule
