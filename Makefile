@@ -74,9 +74,14 @@ synth: lists
 gen-check:
 	$(PYTHON) rtl/gen/cor_fft_gen.py --check
 
-# Run every test on both simulators
+# Run every test on both simulators, counting coverage in Verilator
 test:
-	$(PYTHON) dv/run.py -j $(JOBS) --build-dir $(BUILD)/tests
+	$(PYTHON) dv/run.py -j $(JOBS) --coverage --build-dir $(BUILD)/tests
+
+# Merge the coverage of the last make test and check it against its targets
+.PHONY: coverage
+coverage:
+	$(PYTHON) dv/coverage.py --build-dir $(BUILD)/tests --uncovered $(BUILD)/coverage/uncovered.txt
 
 # Apply each fault of the mutation table to a copy and run its test
 .PHONY: mutants

@@ -19,6 +19,7 @@ SIM_CONFIG = ROOT / "tools" / "sim.cfg"
 KNOWN_FAILURES = ROOT / "dv" / "known_failures.txt"
 CHECK_ONLY = "check"
 DEFAULT_TIMEOUT = 600
+COVERAGE_DATA = "coverage.dat"
 PASS_LINE = re.compile(r"^TEST PASSED\b", re.MULTILINE)
 FAIL_LINE = re.compile(r"TEST FAILED")
 
@@ -60,7 +61,7 @@ class Test:
             raise ValueError(f"{cfg_path}: no seeds")
 
 
-def load_simulators():
+def load_simulators(coverage=False):
     if not SIM_CONFIG.is_file():
         raise FileNotFoundError(f"simulator config {SIM_CONFIG.relative_to(ROOT)} is missing")
     parser = configparser.ConfigParser(interpolation=None)
@@ -68,9 +69,15 @@ def load_simulators():
     simulators = {}
     for name in parser.sections():
         section = parser[name]
+        build = section.get("build", "")
+        run = section["run"]
+        if coverage and build:
+            build += " " + section.get("coverage_build", "")
+        if coverage:
+            run += " " + section.get("coverage_run", "")
         simulators[name] = {
-            "build": " ".join(section.get("build", "").split()),
-            "run": " ".join(section["run"].split()),
+            "build": " ".join(build.split()),
+            "run": " ".join(run.split()),
             "random_state": " ".join(section.get("random_state", "").split()),
             "fail": [re.compile(p, re.MULTILINE) for p in section.get("fail", "").split("\n") if p.strip()],
         }
@@ -235,6 +242,7 @@ class Runner:
         build_dir = self.build_dir(test, sim) if config["build"] else self.build_root / test.name / sim
         outdir = self.build_root / test.name / sim / f"seed{seed}"
         outdir.mkdir(parents=True, exist_ok=True)
+        (outdir / COVERAGE_DATA).unlink(missing_ok=True)
         ok, detail = self.generate(test, seed, outdir, outdir)
         log_path = outdir / "sim.log"
         if ok:
@@ -272,12 +280,14 @@ def main():
     parser.add_argument("--build-dir", default="build/tests", help="output folder, relative to the repository root")
     parser.add_argument("--tests-dir", default="dv/tests", help="folder of test folders, relative to the repository root")
     parser.add_argument("--known-failures", default=str(KNOWN_FAILURES.relative_to(ROOT)), help="known failure list")
+    parser.add_argument("--coverage", action="store_true",
+                        help="add the coverage options of tools/sim.cfg to builds and runs")
     parser.add_argument("--list", action="store_true", help="list tests and simulators, run nothing")
     args = parser.parse_args()
 
     # Load tests and simulator commands
     try:
-        simulators = load_simulators()
+        simulators = load_simulators(args.coverage)
     except (OSError, ValueError, KeyError, configparser.Error) as error:
         print(f"error: {error}")
         print("0 passed, 1 failed")
@@ -326,7 +336,8 @@ def main():
     # Run every test on every simulator and seed, or on those its sims= key names
     runner = Runner(args, simulators, known)
     test_sims = {test.name: [sim for sim in sims if not test.sims or sim in test.sims] for test in tests}
-    print(f"running {len(tests)} tests on {', '.join(sims)} with {args.jobs} jobs", flush=True)
+    coverage = ", coverage on" if args.coverage else ""
+    print(f"running {len(tests)} tests on {', '.join(sims)} with {args.jobs} jobs{coverage}", flush=True)
     for test in tests:
         if test.top and test.sims and test_sims[test.name]:
             print(f"note  {test.name} runs on {', '.join(test_sims[test.name])} only (sims= in its test.cfg)",
