@@ -8,13 +8,10 @@ bind cor_regs_inst cor_cover_inst u_cover_inst (
     .i_fault_taken(fault_taken),
     .i_stop_taken(stop_taken),
     .i_clear_taken(clear_taken),
-    .i_fault_cause(i_fault_cause),
     .i_commit_done(i_commit_done),
     .i_commit_accept(i_commit_accept),
     .i_commit_result(i_commit_result),
     .i_busy_refuse(busy_refuse),
-    .i_trig_refused(i_trig_refused_event),
-    .i_trig_reason(i_trig_refuse_reason),
     .i_status_w1c(i_wr_valid && (i_wr_offset == cor_regs_pkg::INST_IRQ_STATUS)),
     .i_w1c_mask(i_wr_data[5:0]),
     .i_irq_set(irq_set),
@@ -124,4 +121,17 @@ bind cor_ring_dump cor_cover_dump u_cover_dump (
     .clk(clk),
     .rst_n(rst_n),
     .i_stall(o_dump_tvalid && !i_dump_tready)
+);
+
+bind cor_ring_trig cor_cover_trig u_cover_trig (
+    .clk(clk),
+    .rst_n(rst_n),
+    .i_refused_event(o_refused_event),
+    .i_refuse_reason(o_refuse_reason)
+);
+
+bind cor_normalize_ring cor_cover_overrun u_cover_overrun (
+    .clk(clk),
+    .rst_n(rst_n),
+    .i_overrun(overrun)
 );

@@ -10,13 +10,10 @@ module cor_cover_inst
     input logic i_fault_taken,
     input logic i_stop_taken,
     input logic i_clear_taken,
-    input cor_fault_e i_fault_cause,
     input logic i_commit_done,
     input logic i_commit_accept,
     input cor_commit_e i_commit_result,
     input logic i_busy_refuse,
-    input logic i_trig_refused,
-    input cor_trig_refuse_e i_trig_reason,
     input logic i_status_w1c,
     input logic [5:0] i_w1c_mask,
     input logic [5:0] i_irq_set,
@@ -40,14 +37,6 @@ module cor_cover_inst
   cover_inst_faulted_to_idle :
   cover property (@(posedge clk) disable iff (!rst_n) i_clear_taken);
 
-  // Fault causes
-  cover_fault_window :
-  cover property (@(posedge clk) disable iff (!rst_n) i_fault_taken && (i_fault_cause == FAULT_WINDOW));
-  cover_fault_axi_resp :
-  cover property (@(posedge clk) disable iff (!rst_n) i_fault_taken && (i_fault_cause == FAULT_AXI_RESP));
-  cover_fault_overrun :
-  cover property (@(posedge clk) disable iff (!rst_n) i_fault_taken && (i_fault_cause == FAULT_OVERRUN));
-
   // Commit refusal reasons
   cover_commit_busy : cover property (@(posedge clk) disable iff (!rst_n) i_busy_refuse);
   cover_commit_range :
@@ -69,22 +58,6 @@ module cor_cover_inst
   cover property (@(posedge clk) disable iff (!rst_n) refused && (i_commit_result == COMMIT_QUOTA));
   cover_commit_fetch :
   cover property (@(posedge clk) disable iff (!rst_n) refused && (i_commit_result == COMMIT_FETCH));
-
-  // Trigger refusal reasons
-  cover_trig_ring_off :
-  cover property (@(posedge clk) disable iff (!rst_n) i_trig_refused && (i_trig_reason == TRIG_RING_OFF));
-  cover_trig_inst_off :
-  cover property (@(posedge clk) disable iff (!rst_n) i_trig_refused && (i_trig_reason == TRIG_INST_OFF));
-  cover_trig_busy :
-  cover property (@(posedge clk) disable iff (!rst_n) i_trig_refused && (i_trig_reason == TRIG_BUSY));
-  cover_trig_quota :
-  cover property (@(posedge clk) disable iff (!rst_n) i_trig_refused && (i_trig_reason == TRIG_QUOTA));
-  cover_trig_tokens :
-  cover property (@(posedge clk) disable iff (!rst_n) i_trig_refused && (i_trig_reason == TRIG_TOKENS));
-  cover_trig_no_slot :
-  cover property (@(posedge clk) disable iff (!rst_n) i_trig_refused && (i_trig_reason == TRIG_NO_SLOT));
-  cover_trig_fifo_full :
-  cover property (@(posedge clk) disable iff (!rst_n) i_trig_refused && (i_trig_reason == TRIG_FIFO_FULL));
 
   // Status event meeting its W1C write
   cover_inst_event_w1c :

@@ -15,11 +15,19 @@ module cor_cover_mem
 );
 
   logic mixed_faults;
+  logic window_fault;
+  logic resp_fault;
   logic rst_n_r;
 
   // Find two owners faulting in one clock with different causes
   always_comb begin
     mixed_faults = 1'b0;
+    window_fault = 1'b0;
+    resp_fault = 1'b0;
+    for (int owner = 0; owner < NUM_OWNERS; owner++) begin
+      window_fault = window_fault || (i_owner_fault[owner] && (i_owner_fault_cause[owner] == FAULT_WINDOW));
+      resp_fault = resp_fault || (i_owner_fault[owner] && (i_owner_fault_cause[owner] == FAULT_AXI_RESP));
+    end
     for (int first = 0; first < NUM_OWNERS; first++) begin
       for (int second = first + 1; second < NUM_OWNERS; second++) begin
         if (i_owner_fault[first] && i_owner_fault[second] &&
@@ -65,6 +73,10 @@ module cor_cover_mem
       end
     end
   end
+
+  // Fault causes of the memory manager
+  cover_mem_fault_window : cover property (@(posedge clk) disable iff (!rst_n) window_fault);
+  cover_mem_fault_axi_resp : cover property (@(posedge clk) disable iff (!rst_n) resp_fault);
 
   // Faults of two owners in one clock
   cover_two_faults_mixed : cover property (@(posedge clk) disable iff (!rst_n) mixed_faults);
