@@ -66,6 +66,9 @@ module tb_normalize;
   int beat_file;
   int phase_file;
   int lookup_file;
+  int overrun_file;
+  bit overrun_ok;
+  int overruns = 0;
   int errors = 0;
   int phase = 0;
   int flag_events = 0;
@@ -205,7 +208,10 @@ module tb_normalize;
     wr_data_ready <= rst_n && (beats_left > 0) && rng.chance(80);
     wr_resp_valid <= rst_n && (resp_q.size() > 0) && (resp_q[0] <= cycle);
     if (rst_n && (resp_q.size() > 0) && (resp_q[0] <= cycle)) void'(resp_q.pop_front());
-    if (overrun) begin
+    if (overrun && overrun_ok) begin
+      $fdisplay(overrun_file, "%0d %0d", cycle, line_index);
+      overruns++;
+    end else if (overrun) begin
       errors++;
       $error("tb: unexpected overrun");
     end
@@ -221,6 +227,8 @@ module tb_normalize;
     rng = new(cor_tb_pkg::plusarg_seed(32'h4e4f524d));
     outdir = cor_tb_pkg::plusarg_outdir();
     void'($value$plusargs("max_cycles=%d", max_cycles));
+    overrun_ok = $test$plusargs("overrun_ok");
+    overrun_file = $fopen({outdir, "/overrun.txt"}, "w");
     stim_file = $fopen({outdir, "/stim.txt"}, "r");
     if (stim_file == 0) begin
       $error("tb: cannot open %s/stim.txt", outdir);
@@ -278,11 +286,13 @@ module tb_normalize;
     summary = $fopen({outdir, "/summary.txt"}, "w");
     $fdisplay(summary, "ring_samples %0d", ring_samples);
     $fdisplay(summary, "outstanding %0d %0d", burst_q.size() + (beats_left > 0), resp_q.size());
+    $fdisplay(summary, "overruns %0d", overruns);
     $fclose(summary);
     $fclose(req_file);
     $fclose(beat_file);
     $fclose(phase_file);
     $fclose(lookup_file);
+    $fclose(overrun_file);
     $display("tb: %0d cycles, %0d requests, %0d beats", cycle, requests, beats);
     if (errors == 0) begin
       $display("TEST PASSED");
