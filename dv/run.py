@@ -345,16 +345,26 @@ def main():
         elif test.top and test.sims:
             print(f"note  {test.name} skipped, its sims= names none of the selected simulators", flush=True)
     start = time.monotonic()
-    # Builds go first because they take longest, and each one releases its seeds
+    # Builds go first because they take longest, the one with most runs first, and
+    # each releases the seeds of every test that shares it. Tests that share a
+    # build wait for it without holding a worker.
+    groups = {}
+    for test in tests:
+        for sim in test_sims[test.name] if test.top else []:
+            if simulators[sim]["build"]:
+                groups.setdefault((runner.build_dir(test, sim), sim), []).append(test)
+    order = sorted(groups.items(), key=lambda item: -sum(len(test.seeds) for test in item[1]))
+
+    def build_group(members, sim):
+        return [test for test in members if runner.build(test, sim)]
+
     with ThreadPoolExecutor(max_workers=max(args.jobs, 1)) as pool:
         pending = set()
         builds = {}
-        for test in tests:
-            for sim in test_sims[test.name] if test.top else []:
-                if simulators[sim]["build"]:
-                    future = pool.submit(runner.build, test, sim)
-                    builds[future] = (test, sim)
-                    pending.add(future)
+        for (_, sim), members in order:
+            future = pool.submit(build_group, members, sim)
+            builds[future] = sim
+            pending.add(future)
         for test in tests:
             if not test.top:
                 pending.update(pool.submit(runner.run_check_seed, test, seed) for seed in test.seeds)
@@ -371,9 +381,10 @@ def main():
                     print(f"FAIL  runner error: {error!r}", flush=True)
                     errors += 1
                     continue
-                if future in builds and built:
-                    test, sim = builds[future]
-                    pending.update(pool.submit(runner.run_seed, test, sim, seed) for seed in test.seeds)
+                if future in builds:
+                    for test in built:
+                        pending.update(pool.submit(runner.run_seed, test, builds[future], seed)
+                                       for seed in test.seeds)
 
     # Summarize
     passed = sum(1 for result in runner.results if result[3])
