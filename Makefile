@@ -74,9 +74,11 @@ synth: lists
 gen-check:
 	$(PYTHON) rtl/gen/cor_fft_gen.py --check
 
-# Run every test on both simulators, counting coverage in Verilator
+# Run every test on both simulators, counting coverage in Verilator. The
+# coverage build of the top testbench took over 20 minutes on a loaded
+# machine, so builds get an hour.
 test:
-	$(PYTHON) dv/run.py -j $(JOBS) --coverage --build-dir $(BUILD)/tests
+	$(PYTHON) dv/run.py -j $(JOBS) --coverage --build-timeout 3600 --build-dir $(BUILD)/tests
 
 # Merge the coverage of the last make test and check it against its targets
 .PHONY: coverage
