@@ -19,6 +19,7 @@ BRANCH_ARMS = {"if", "elsif", "else", "case", "cond_then", "cond_else"}
 RTL_DIR = "rtl/"
 MODEL_DIR = "rtl/asap7/"
 TARGET = 90.0
+MODULE = re.compile(r"^\s*module\s+\w+", re.MULTILINE)
 
 
 class DataError(Exception):
@@ -247,6 +248,12 @@ def main():
     for position, count in sorted(branches.items()):
         if count == 0 and not excluded(exclusions, position[0], {position[1]}):
             uncovered.append(f"{position[0]}:{position[1]} branch {position[3]} (column {position[2]})")
+    # Name the module files without points, which hold only wiring or assertions or were not built
+    for path in sorted((ROOT / RTL_DIR).rglob("*.sv")):
+        name = str(path.relative_to(ROOT))
+        if name.startswith(MODEL_DIR) or name in per_file or not MODULE.search(path.read_text()):
+            continue
+        print(f"{name:<36} no line or branch point")
     if total_lines[0] == 0 or total_arms[0] == 0:
         failures.append("no RTL line or branch point in the data")
     line_total = 100.0 * total_lines[1] / max(total_lines[0], 1)
