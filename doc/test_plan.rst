@@ -86,6 +86,15 @@ Unit tests
        stream, and no frame may be dropped.
      - review finding 5, triggers, pins, tokens, dumps
      - 1, 2
+   * - ``ring_dump``
+     - The dump mover against a packet model: packets ending inside a beat
+       (tkeep and tlast), tid, random and long ``tready`` stalls, error
+       responses marked on their beats, refused reads, the window closing
+       and opening in mid-packet, a packet that ends while a read is still
+       unanswered, resets in mid-packet, a command in the first clock after
+       reset, and the throughput at 100 clocks of memory latency.
+     - dump mover
+     - 1 to 5
    * - ``mem_fault``
      - Fault cause per owner. A window refusal of one instance and an error
        response of another (on a read and on a write), and both for one
@@ -128,6 +137,13 @@ Unit tests
        test, and one window of C = 4,096 at one beat per clock.
      - normalizer
      - 1, 2
+   * - ``normalize_overrun``
+     - A stream of C = 16 that runs two tiles past the ring while its oldest
+       unread block stays 0. Exactly one overrun, raised once the tile of
+       sample 16,384 is complete, and every beat of the tiles before it
+       written once and against the model, with none after it.
+     - overrun fault
+     - 1
    * - ``dedisp``
      - Delays and dedispersed sums bit-exact from the ring contents, with
        samples of SK-flagged windows read as 0 from a flag source in the
@@ -394,22 +410,64 @@ simulators passed it when it was first run.
 Other checks
 ------------
 
-================  =============================================================  ==============
-Target            Check                                                          Status
-================  =============================================================  ==============
-``make lint``     Verilator and slang on every shipped file list, no warning     built
-                  without a written waiver
-``make elab``     synthesis reads the whole design and finds no unintended       built
-                  latch, loop, undriven or multiply driven net
-``make test``     every test above in both simulators                            built
-``make mutants``  one-line faults from ``dv/mutants/mutants.tsv``, each caught   built
-                  by its test or proved equivalent, at most two waived
-``make synth``    the whole design synthesized at full size and timed at the     built
-                  slow corner, outside CI
-coverage          90% of lines and branches, and every cover point below         not built yet
-``make pnr``      routed netlists with no DRC violation or negative slack at     not built yet
-                  both corners, equivalence to the RTL, gate-level smoke test
-================  =============================================================  ==============
+==================  =============================================================  ==============
+Target              Check                                                          Status
+==================  =============================================================  ==============
+``make lint``       Verilator and slang on every shipped file list, no warning     built
+                    without a written waiver
+``make elab``       synthesis reads the whole design and finds no unintended       built
+                    latch, loop, undriven or multiply driven net
+``make test``       every test above in both simulators, with coverage counted     built
+                    in Verilator
+``make coverage``   90% of lines and branches of the RTL, and every cover point    built
+                    below (see Coverage)
+``make mutants``    one-line faults from ``dv/mutants/mutants.tsv``, each caught   built
+                    by its test or proved equivalent, at most two waived
+``make synth``      the whole design synthesized at full size and timed at the     built
+                    slow corner, outside CI
+``make pnr``        routed netlists with no DRC violation or negative slack at     not built yet
+                    both corners, equivalence to the RTL, gate-level smoke test
+==================  =============================================================  ==============
+
+Coverage
+--------
+
+``make test`` builds every Verilator testbench with line coverage and with
+the checker modules of ``dv/tb/cor_cover_*.sv``, which the bind files
+``dv/tb/cor_cover_bind.sv`` and ``dv/tb/cor_cover_bind_search.sv`` place into
+the design (the options are ``coverage_build`` and ``coverage_run`` in
+``tools/sim.cfg``, added by the runner's ``--coverage``). The RTL files are not
+changed for it. Each run writes ``coverage.dat`` into its own folder beside
+``sim.log``, and the runner deletes an older one before the run starts.
+The other simulator counts no coverage, so its runs add nothing to it.
+
+``make coverage`` (``dv/coverage.py``) merges the data of the last ``make
+test`` and prints lines and branches per RTL file and in total, then the
+count of every cover point of the table below with the tests that reached it.
+It fails if lines or branches are below 90% in total, if a run folder has no
+data file or one it cannot parse, if an exclusion matches nothing, or if a
+cover point is missing or was never hit. It writes every line and branch that
+was not hit to ``build/coverage/uncovered.txt``. The coverage of a run that
+failed is still merged, and the script names such runs.
+
+The figures cover every file under ``rtl/`` except the macros' simulation
+models in ``rtl/asap7/``. Points are merged over instances, so a line of a
+module counts once however often the module is instantiated. Code that a
+generate condition leaves out of every build has no points and is not
+counted.
+
+* A line is a source line that Verilator attributes to a block of statements.
+  It counts as hit only when every block on it ran at least once.
+* A branch is one arm of a decision: the arm of each ``if`` and ``else if``,
+  the ``else`` arm whether it is written or not, each case item including
+  ``default``, and each side of a ``?:`` operator. Verilator reports the arms
+  of ``if`` chains and ``case`` items as line points with the arm's kind, and
+  an unwritten ``else`` and the sides of ``?:`` as branch points, and the
+  script counts both kinds as branches.
+
+Expression and toggle coverage are not measured. Exclusions are listed, each
+with its reason, in ``dv/coverage_exclusions.txt``, one file or line range
+per row.
 
 Run time
 --------
@@ -448,43 +506,50 @@ full input rate at admitted load, ring writes on, zero drops     ``top_search_ra
                                                                  ``top_search_rate_4096``
 ===============================================================  ======================
 
-Not built yet
--------------
+Planned tests built under other names
+-------------------------------------
 
-These tests and proofs are planned and have no folder yet.
+These tests were planned under other names and are built as the tests on the
+right. The table says where a planned check is not made.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 60 22
+   :widths: 18 30 52
 
-   * - Test
-     - Checks
-     - Covers
+   * - Planned
+     - Built as
+     - Difference
    * - ``ring_dump``
-     - Packet format, header fields, a segment closed early, tkeep, tid,
-       round-robin between instances, stalls on ``tready``.
-     - second-review case 5
+     - ``ring_dump`` (unit test of the dump mover)
+     - Header fields and the round robin between instances are checked at the
+       top level by ``top_dump_span``, whose segments include one closed
+       early.
    * - ``top_flood``
-     - One instance flooded at 100 times its candidate quota, the others'
-       candidate latency grows by at most one block and they lose nothing.
-     - isolation target
+     - ``top_iso_flood``
+     - None.
    * - ``top_trigger_wrap``
-     - A trigger span that wraps the ring end, dump packets and header fields
-       against the model.
-     - ring wrap corner case, second-review case 5
+     - ``top_dump_span``
+     - ``top_dump_span`` is a known failure (``dv/known_failures.txt``),
+       although its checks of the wrapped span pass.
    * - ``top_pins``
-     - Two instances pinning overlapping segments while a third is
-       reconfigured, and the quota-cut sequence of the first review.
-     - pin corner case, review finding 6
+     - ``top_dump_span``, ``top_search_pins``
+     - As above, the case of a shared segment held by the second instance
+       while the writer passes is shown by ``ring_trig`` only.
    * - ``top_restart``
-     - Commit restarts and a mode change with jobs in flight at the top
-       level, no results from the discarded job, no ring write before its
-       reads end.
-     - second-review case 6
+     - ``top_iso_mode``, ``top_iso_config``
+     - No top-level test checks that the ring is not written before the
+       discarded job's reads end.
    * - ``top_fault_window``
-     - A window violation and an overrun fault at the top level, and two
-       instances faulting in one clock with different causes.
-     - fault causes 1 and 3
+     - ``mem_fault`` (unit test of the memory manager)
+     - A window violation and two owners faulting in one clock with different
+       causes are reached at unit level only, because no accepted
+       configuration makes the design issue a burst outside its window. An
+       overrun fault is reached by ``normalize_overrun`` only, because at the
+       top level it needs the window reads of a block held off for about
+       16,384 instance samples, over a million clocks.
+
+Not built yet
+-------------
 
 Each property below is to be proved at small sizes with SymbiYosys and also
 written as a concurrent assertion that runs in simulation. A bounded proof
@@ -505,33 +570,104 @@ Proof              Property
 Cover points
 ------------
 
-The coverage run, once built, must hit each of these.
+Each cover point is counted by a cover property or a covergroup bin of the
+checker modules ``dv/tb/cor_cover_*.sv``, which the coverage build binds into
+the design. ``make coverage`` prints the count of each name below with the
+tests that reached it, and fails if any is 0. A point is counted where it
+happens in the design, so a unit test that drives the unit reaches it as well
+as a top-level test.
 
-* Every channel count, and mode changes in both directions between 768 and
-  4,096, and a full mode change before the first sample.
-* A gap mid-hop, a gap on a hop boundary, a one-polarization beat.
-* Saturation in the filter, in every FFT stage and in the requantizer.
-* A frame dropped whole at the output FIFO, and a frame that just fits.
-* A segment closed early, the ring wrapping, a frame dropped from the ring.
-* Every commit refusal reason of an instance and of a mode commit, and every
-  ring enable refusal.
-* Every state transition of an instance and every fault cause.
-* A table data write held by a pending commit, and a gain or delay write held
-  until the epoch change.
-* A status event and its W1C write in one clock.
-* A pop of an empty queue, a pop and a push in one clock, a full queue.
-* A block quota drop.
-* Every trigger refusal: ring stopped, span active, quota, tokens.
-* A pin walk meeting the writer's reservation, two instances on one segment, a
-  span clipped at its start, a span waiting for the writer, a span cut at its
-  quota.
-* A stall of the dump stream.
-* A scheduler fallback grant to the highest credit, and credits at both
-  bounds.
-* Unequal job sizes, and a fetch-bound job.
-* A delay of exactly 4,096 samples.
-* Accumulator stalls of odd and even length.
-* A stale drained row at a restart and at a fault.
-* A record split at 4 KB, and a record prefetch waiting for a write response.
-* An error response for every memory client.
-* A reset in mid-traffic and an access in the first clock after it.
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Cover point
+     - Counted by
+   * - Every channel count
+     - ``cg_mode.cp_mode.channels_256``, ``cg_mode.cp_mode.channels_512``,
+       ``cg_mode.cp_mode.channels_768``, ``cg_mode.cp_mode.channels_1024``,
+       ``cg_mode.cp_mode.channels_1536``, ``cg_mode.cp_mode.channels_2048``,
+       ``cg_mode.cp_mode.channels_3072``, ``cg_mode.cp_mode.channels_4096``
+   * - Mode changes in both directions between 768 and 4,096, and a full mode
+       change before the first sample
+     - ``cover_mode_4096_to_768``, ``cover_mode_768_to_4096``,
+       ``cover_mode_before_first_sample``
+   * - A gap mid-hop, a gap on a hop boundary, a one-polarization beat
+     - ``cover_gap_mid_hop``, ``cover_gap_hop_boundary``, ``cover_onepol``
+   * - Saturation in the filter, in every FFT stage and in the requantizer
+     - ``cover_pfb_sat``, ``cg_sat.cp_stage.stage[0]``,
+       ``cg_sat.cp_stage.stage[1]``, ``cg_sat.cp_stage.stage[2]``,
+       ``cg_sat.cp_stage.stage[3]``, ``cg_sat.cp_stage.stage[4]``,
+       ``cg_sat.cp_stage.stage[5]``, ``cg_sat.cp_stage.stage[6]``,
+       ``cg_sat.cp_stage.stage[7]``, ``cg_sat.cp_stage.stage[8]``,
+       ``cg_sat.cp_stage.stage[9]``, ``cg_sat.cp_stage.stage[10]``,
+       ``cg_sat.cp_stage.stage[11]``, ``cg_sat.cp_stage.stage[12]``
+       (``stage[0]`` is the radix-3 stage and its twiddles), ``cover_req_sat``
+   * - A frame dropped whole at the output FIFO, and a frame that just fits
+     - ``cover_frame_dropped``, ``cover_frame_just_fits``
+   * - A segment closed early, the ring wrapping, a frame dropped from the ring
+     - ``cover_ring_close_early`` (at a mode change), ``cover_ring_close_stop``
+       (at a ring stop), ``cover_ring_wrap``, ``cover_ring_drop``
+   * - Every commit refusal reason of an instance
+     - ``cover_commit_busy``, ``cover_commit_range``, ``cover_commit_load``,
+       ``cover_commit_delay``, ``cover_commit_step``, ``cover_commit_nf``,
+       ``cover_commit_window_size``, ``cover_commit_window_overlap``,
+       ``cover_commit_quota``, ``cover_commit_fetch``
+   * - Every refusal reason of a mode commit
+     - ``cover_mode_commit_busy``, ``cover_mode_commit_nf``,
+       ``cover_mode_commit_window_size``
+   * - Every ring enable refusal
+     - ``cover_ring_enable_range``, ``cover_ring_enable_window_size``,
+       ``cover_ring_enable_overlap``, ``cover_ring_enable_quota``
+   * - Every state transition of an instance
+     - ``cover_inst_idle_to_running``, ``cover_inst_running_commit``,
+       ``cover_inst_running_to_idle``, ``cover_inst_running_to_faulted``,
+       ``cover_inst_faulted_to_idle``
+   * - Every fault cause, and two owners faulting in one clock with different
+       causes
+     - ``cover_mem_fault_window``, ``cover_mem_fault_axi_resp``,
+       ``cover_normalize_overrun``, ``cover_two_faults_mixed``
+   * - A table data write held by a pending commit, and a gain or delay write
+       held until the epoch change
+     - ``cover_table_write_held``, ``cover_gain_delay_write_held``
+   * - A status event and its W1C write in one clock
+     - ``cover_inst_event_w1c``, ``cover_global_event_w1c``
+   * - A pop of an empty queue, a pop and a push in one clock, a full queue
+     - ``cover_pop_empty``, ``cover_queue_push_pop``, ``cover_queue_full``
+   * - A block quota drop, and a queue drop
+     - ``cover_quota_drop``, ``cover_queue_drop``
+   * - Every trigger refusal
+     - ``cg_trig.cp_reason.ring_off``, ``cg_trig.cp_reason.inst_off``,
+       ``cg_trig.cp_reason.busy``, ``cg_trig.cp_reason.quota``,
+       ``cg_trig.cp_reason.tokens``, ``cg_trig.cp_reason.no_slot``,
+       ``cg_trig.cp_reason.fifo_full``
+   * - A pin walk meeting the writer's reservation, two instances on one
+       segment, a span clipped at its start, a span waiting for the writer, a
+       span cut at its quota
+     - ``cover_pin_meets_reservation``, ``cover_pin_shared``,
+       ``cover_span_clipped``, ``cover_span_waits_writer``, ``cover_span_cut``
+   * - A stall of the dump stream
+     - ``cover_dump_stall``
+   * - A scheduler fallback grant to the highest credit, and credits at both
+       bounds
+     - ``cover_sched_fallback``, ``cover_credit_top``, ``cover_credit_bottom``
+   * - Unequal job sizes, and a fetch-bound job
+     - ``cover_job_unequal``, ``cover_job_fetch_bound``
+   * - A delay of exactly 4,096 samples
+     - ``cover_delay_4096``
+   * - Accumulator stalls of odd and even length
+     - ``cover_accum_stall_odd``, ``cover_accum_stall_even``
+   * - A stale drained row at a restart and at a fault
+     - ``cover_stale_row_restart``, ``cover_stale_row_fault``
+   * - A record split at 4 KB, and a record prefetch waiting for a write
+       response
+     - ``cover_record_read_split``, ``cover_record_write_split``,
+       ``cover_prefetch_wait``
+   * - An error response for every memory client
+     - ``cg_error.cp_client.ring``, ``cg_error.cp_client.filterbank_0``,
+       ``cg_error.cp_client.filterbank_1``, ``cg_error.cp_client.filterbank_2``,
+       ``cg_error.cp_client.filterbank_3``, ``cg_error.cp_client.record_write``,
+       ``cg_error.cp_client.window_fetch``, ``cg_error.cp_client.record_read``,
+       ``cg_error.cp_client.dump``
+   * - A reset in mid-traffic and an access in the first clock after it
+     - ``cover_reset_mid_traffic``, ``cover_access_after_reset``
