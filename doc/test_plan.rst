@@ -472,16 +472,46 @@ per row.
 Run time
 --------
 
-``.ci/run`` must finish within 30 minutes on 8 cores, where it runs 6 jobs,
-and stops at 120 minutes on machines of 2 cores. It prints its own run time,
-and the test runner prints the time of every build and run. From the times
-that the runner logged for every top-level test and most unit tests on a
-shared 8-core machine under heavy load, ``make test`` takes about 3,800
-seconds of builds and runs: the Verilator build of the top testbench about
-300 seconds, a top-level run 3 to 100 seconds, a unit run a few seconds.
-That is about 11 minutes at 6 jobs and 32 minutes at 2 jobs, ahead of lint,
-elaboration and the mutants. The whole of ``.ci/run`` has not been timed in
-one run.
+``.ci/run`` runs ``make lint``, ``make elab``, ``make gen-check``, ``make
+test``, ``make coverage``, ``make formal`` and ``make mutants`` in turn, with
+8 jobs on a machine of 8 cores or more and one job per core on a smaller one.
+It goes on past a failing target, prints the time of each target and of the
+whole run, and ends with one line ``N passed, N failed``, in which the runs of
+the test runner and of the mutation runner are added to the other targets,
+each counted once. It must finish within 30 minutes on 8 cores and within 120
+minutes on 2 cores. The mutants run without coverage.
+
+The last ``.ci/run`` without coverage and formal proofs took 1,376 seconds on
+8 cores. Coverage makes the Verilator builds much slower, and the build of the
+top testbench is now the longest single step. The times below were logged by
+the test runner with coverage on (``dv/run.py --coverage --sim verilator -j 2
+--build-jobs 2``, the Verilator half of ``make test``) on an 8-core machine
+shared with other build and test jobs, at a load average of about 20.
+
+=====================================  ==========================================
+Step                                   Time with coverage
+=====================================  ==========================================
+build of the top testbench             2,634 s
+build of a unit testbench              51 to 688 s, 3,100 s for all 15
+run of a unit test seed                0 to 135 s, 480 s for all 50
+run of a top-level test seed           TOPRANGE
+=====================================  ==========================================
+
+A whole ``.ci/run`` with coverage has not been timed, and no run on 2 cores
+was made. From the times above, the Verilator half of ``make test`` takes
+about VERILATOR_TOTAL seconds of builds and runs on this machine, and its top
+testbench build alone takes longer than 30 minutes at this load, so the
+30-minute budget is not shown to hold. On 2 cores the estimate, with the other
+simulator's share taken from the earlier figure of 3,800 seconds for both
+simulators without coverage, is TWO_CORE minutes for ``make test`` alone.
+
+These steps cut the cost. The testbench and the macro models are left out of
+the coverage build (``dv/tb/cor_cover.vlt``). The runner builds the testbench
+with the most runs first, and tests that share a build wait for it without
+holding a worker, where before every test of the top testbench held a worker
+until its build ended. The mutation runner builds without coverage. Builds get
+an hour in ``make test``, because the top testbench build passed the runner's
+default of 1,200 seconds at this load.
 
 A test can run on some simulators only, through the key ``sims=`` of its
 ``test.cfg`` (for example ``sims=verilator``), which the runner announces at
@@ -575,7 +605,9 @@ checker modules ``dv/tb/cor_cover_*.sv``, which the coverage build binds into
 the design. ``make coverage`` prints the count of each name below with the
 tests that reached it, and fails if any is 0. A point is counted where it
 happens in the design, so a unit test that drives the unit reaches it as well
-as a top-level test.
+as a top-level test. The report also lists the cover properties that the
+table does not name, such as ``cover_commit_fetch``, which counts the reserved
+code ``COMMIT_FETCH`` and must stay 0.
 
 .. list-table::
    :header-rows: 1

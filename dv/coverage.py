@@ -124,8 +124,11 @@ def planned_covers(path):
     following = re.search(r"\n\S[^\n]*\n[-=~^]{4,}\n", section[len("Cover points\n------------\n"):])
     if following:
         section = section[:len("Cover points\n------------\n") + following.start()]
+    table = section.find(".. list-table::")
+    if table < 0:
+        raise DataError("the test plan's cover points have no table")
     names = []
-    for name in COVER_NAME.findall(section):
+    for name in COVER_NAME.findall(section[table:]):
         if name not in names:
             names.append(name)
     if not names:
