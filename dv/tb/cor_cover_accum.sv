@@ -28,7 +28,8 @@ module cor_cover_accum (
   assign wait_end = waiting_r && !i_waiting;
 
   // Stalls of odd and even length
-  cover_accum_stall_odd : cover property (@(posedge clk) disable iff (!rst_n) wait_end && wait_count_r[0]);
+  cover_accum_stall_odd :
+  cover property (@(posedge clk) disable iff (!rst_n) wait_end && wait_count_r[0]);
   cover_accum_stall_even :
   cover property (@(posedge clk) disable iff (!rst_n) wait_end && !wait_count_r[0]);
 

@@ -13,6 +13,7 @@ module cor_cover_axil (
   end
 
   // Access in the first clock after reset
-  cover_access_after_reset : cover property (@(posedge clk) rst_n && !rst_n_r && i_access);
+  cover_access_after_reset :
+  cover property (@(posedge clk) rst_n && !rst_n_r && i_access);
 
 endmodule

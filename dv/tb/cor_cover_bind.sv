@@ -59,7 +59,7 @@ bind cor_ingest cor_cover_ingest u_cover_ingest (
 );
 
 bind cor_pfb cor_cover_pfb u_cover_pfb (
-    .clk(clk),
+    .clk  (clk),
     .rst_n(rst_n),
     .i_sat(o_pfb_sat_count != '0)
 );

@@ -1,7 +1,7 @@
 // Cover point binds of the engine, boxcar stage and pins
 
 bind cor_dedisp_sched cor_cover_sched #(
-    .CREDIT_W(CREDIT_BITS),
+    .CREDIT_W  (CREDIT_BITS),
     .CREDIT_MAX(CREDIT_LIMIT)
 ) u_cover_sched (
     .clk(clk),
@@ -51,7 +51,9 @@ bind cor_boxcar_writer cor_cover_writeback u_cover_writeback (
 bind cor_ring_walk cor_cover_walk u_cover_walk (
     .clk(clk),
     .rst_n(rst_n),
-    .i_clipped(w2_live && first_r[w2_op_r.inst] && frame_after(w2_info_r.head_frame, span_start_r[w2_op_r.inst])),
+    .i_clipped(w2_live && first_r[w2_op_r.inst] && frame_after(
+        w2_info_r.head_frame, span_start_r[w2_op_r.inst]
+    )),
     .i_cut(q2_live && i_pin_holdable && !pin_room),
     .i_walking(walking_r),
     .i_ending(ending_r),

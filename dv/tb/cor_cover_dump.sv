@@ -7,6 +7,7 @@ module cor_cover_dump (
 );
 
   // Stall of the dump stream
-  cover_dump_stall : cover property (@(posedge clk) disable iff (!rst_n) i_stall);
+  cover_dump_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) i_stall);
 
 endmodule

@@ -7,6 +7,7 @@ module cor_cover_fetch (
 );
 
   // Largest delay
-  cover_delay_4096 : cover property (@(posedge clk) disable iff (!rst_n) i_delay_max);
+  cover_delay_4096 :
+  cover property (@(posedge clk) disable iff (!rst_n) i_delay_max);
 
 endmodule

@@ -10,7 +10,7 @@ module cor_cover_fft
 
   // Saturation in each stage
   covergroup cg_sat with function sample (int stage);
-    cp_stage : coverpoint stage {bins stage[] = {[0 : NUM_SAT_STAGES - 1]};}
+    cp_stage: coverpoint stage {bins stage[] = {[0 : NUM_SAT_STAGES - 1]};}
   endgroup
 
   cg_sat sat_cg = new();

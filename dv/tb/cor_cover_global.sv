@@ -27,7 +27,8 @@ module cor_cover_global
   assign ring_refused = i_ring_done && !i_admit_accept;
 
   // Mode commit refusal reasons
-  cover_mode_commit_busy : cover property (@(posedge clk) disable iff (!rst_n) i_chan_busy_refuse);
+  cover_mode_commit_busy :
+  cover property (@(posedge clk) disable iff (!rst_n) i_chan_busy_refuse);
   cover_mode_commit_nf :
   cover property (@(posedge clk) disable iff (!rst_n) chan_refused && (i_admit_result == COMMIT_NF));
   cover_mode_commit_window_size :

@@ -18,7 +18,7 @@ module cor_cover_ingest
 
   // Channel counts
   covergroup cg_mode with function sample (cor_mode_e mode);
-    cp_mode : coverpoint mode {
+    cp_mode: coverpoint mode {
       bins channels_256 = {MODE_256};
       bins channels_512 = {MODE_512};
       bins channels_768 = {MODE_768};
@@ -49,8 +49,11 @@ module cor_cover_ingest
   cover property (@(posedge clk) disable iff (!rst_n) i_switch_now && !i_started);
 
   // Gaps and one-polarization beats
-  cover_gap_hop_boundary : cover property (@(posedge clk) disable iff (!rst_n) i_gap && i_row_start);
-  cover_gap_mid_hop : cover property (@(posedge clk) disable iff (!rst_n) i_gap && !i_row_start);
-  cover_onepol : cover property (@(posedge clk) disable iff (!rst_n) i_onepol_event);
+  cover_gap_hop_boundary :
+  cover property (@(posedge clk) disable iff (!rst_n) i_gap && i_row_start);
+  cover_gap_mid_hop :
+  cover property (@(posedge clk) disable iff (!rst_n) i_gap && !i_row_start);
+  cover_onepol :
+  cover property (@(posedge clk) disable iff (!rst_n) i_onepol_event);
 
 endmodule

@@ -38,7 +38,8 @@ module cor_cover_inst
   cover property (@(posedge clk) disable iff (!rst_n) i_clear_taken);
 
   // Commit refusal reasons
-  cover_commit_busy : cover property (@(posedge clk) disable iff (!rst_n) i_busy_refuse);
+  cover_commit_busy :
+  cover property (@(posedge clk) disable iff (!rst_n) i_busy_refuse);
   cover_commit_range :
   cover property (@(posedge clk) disable iff (!rst_n) refused && (i_commit_result == COMMIT_RANGE));
   cover_commit_load :
@@ -64,6 +65,7 @@ module cor_cover_inst
   cover property (@(posedge clk) disable iff (!rst_n) i_status_w1c && ((i_w1c_mask & i_irq_set) != '0));
 
   // Pop of an empty queue
-  cover_pop_empty : cover property (@(posedge clk) disable iff (!rst_n) i_pop_cmd && (i_cand_level == '0));
+  cover_pop_empty :
+  cover property (@(posedge clk) disable iff (!rst_n) i_pop_cmd && (i_cand_level == '0));
 
 endmodule

@@ -23,7 +23,7 @@ module cor_cover_mem
   always_comb begin
     mixed_faults = 1'b0;
     window_fault = 1'b0;
-    resp_fault = 1'b0;
+    resp_fault   = 1'b0;
     for (int owner = 0; owner < NUM_OWNERS; owner++) begin
       window_fault = window_fault || (i_owner_fault[owner] && (i_owner_fault_cause[owner] == FAULT_WINDOW));
       resp_fault = resp_fault || (i_owner_fault[owner] && (i_owner_fault_cause[owner] == FAULT_AXI_RESP));
@@ -44,7 +44,7 @@ module cor_cover_mem
 
   // Error responses per client
   covergroup cg_error with function sample (cor_client_e client);
-    cp_client : coverpoint client {
+    cp_client: coverpoint client {
       bins ring = {CLIENT_RING};
       bins filterbank_0 = {CLIENT_FB0};
       bins filterbank_1 = {CLIENT_FB1};
@@ -75,13 +75,17 @@ module cor_cover_mem
   end
 
   // Fault causes of the memory manager
-  cover_mem_fault_window : cover property (@(posedge clk) disable iff (!rst_n) window_fault);
-  cover_mem_fault_axi_resp : cover property (@(posedge clk) disable iff (!rst_n) resp_fault);
+  cover_mem_fault_window :
+  cover property (@(posedge clk) disable iff (!rst_n) window_fault);
+  cover_mem_fault_axi_resp :
+  cover property (@(posedge clk) disable iff (!rst_n) resp_fault);
 
   // Faults of two owners in one clock
-  cover_two_faults_mixed : cover property (@(posedge clk) disable iff (!rst_n) mixed_faults);
+  cover_two_faults_mixed :
+  cover property (@(posedge clk) disable iff (!rst_n) mixed_faults);
 
   // Reset in mid-traffic
-  cover_reset_mid_traffic : cover property (@(posedge clk) rst_n_r && !rst_n && i_traffic);
+  cover_reset_mid_traffic :
+  cover property (@(posedge clk) rst_n_r && !rst_n && i_traffic);
 
 endmodule

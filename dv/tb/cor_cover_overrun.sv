@@ -7,6 +7,7 @@ module cor_cover_overrun (
 );
 
   // Overrun fault
-  cover_normalize_overrun : cover property (@(posedge clk) disable iff (!rst_n) i_overrun);
+  cover_normalize_overrun :
+  cover property (@(posedge clk) disable iff (!rst_n) i_overrun);
 
 endmodule

@@ -9,6 +9,7 @@ module cor_cover_pfb
 );
 
   // Saturation in the filter
-  cover_pfb_sat : cover property (@(posedge clk) disable iff (!rst_n) i_sat);
+  cover_pfb_sat :
+  cover property (@(posedge clk) disable iff (!rst_n) i_sat);
 
 endmodule

@@ -10,7 +10,9 @@ module cor_cover_queue (
 );
 
   // Queue edges
-  cover_queue_push_pop : cover property (@(posedge clk) disable iff (!rst_n) i_push && i_pop && !i_empty);
-  cover_queue_full : cover property (@(posedge clk) disable iff (!rst_n) i_full && i_push);
+  cover_queue_push_pop :
+  cover property (@(posedge clk) disable iff (!rst_n) i_push && i_pop && !i_empty);
+  cover_queue_full :
+  cover property (@(posedge clk) disable iff (!rst_n) i_full && i_push);
 
 endmodule

@@ -13,8 +13,10 @@ module cor_cover_requant
 );
 
   // Saturation and output FIFO admission
-  cover_req_sat : cover property (@(posedge clk) disable iff (!rst_n) i_sat);
-  cover_frame_dropped : cover property (@(posedge clk) disable iff (!rst_n) i_drop_event);
+  cover_req_sat :
+  cover property (@(posedge clk) disable iff (!rst_n) i_sat);
+  cover_frame_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n) i_drop_event);
   cover_frame_just_fits :
   cover property (@(posedge clk) disable iff (!rst_n) i_frame_start && i_admit && i_fits_exactly);
 

@@ -10,9 +10,13 @@ module cor_cover_ring (
 );
 
   // Segments and frames
-  cover_ring_drop : cover property (@(posedge clk) disable iff (!rst_n) i_drop_event);
-  cover_ring_close_early : cover property (@(posedge clk) disable iff (!rst_n) i_epoch_close);
-  cover_ring_close_stop : cover property (@(posedge clk) disable iff (!rst_n) i_stop_close);
-  cover_ring_wrap : cover property (@(posedge clk) disable iff (!rst_n) i_wrap);
+  cover_ring_drop :
+  cover property (@(posedge clk) disable iff (!rst_n) i_drop_event);
+  cover_ring_close_early :
+  cover property (@(posedge clk) disable iff (!rst_n) i_epoch_close);
+  cover_ring_close_stop :
+  cover property (@(posedge clk) disable iff (!rst_n) i_stop_close);
+  cover_ring_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n) i_wrap);
 
 endmodule

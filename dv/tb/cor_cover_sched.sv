@@ -3,7 +3,7 @@
 module cor_cover_sched
   import cor_pkg::*;
 #(
-    parameter int CREDIT_W = 32,
+    parameter int CREDIT_W   = 32,
     parameter int CREDIT_MAX = 1
 ) (
     input logic clk,
@@ -29,12 +29,17 @@ module cor_cover_sched
   end
 
   // Grants and credits
-  cover_sched_fallback : cover property (@(posedge clk) disable iff (!rst_n) i_grant && i_fallback);
-  cover_credit_top : cover property (@(posedge clk) disable iff (!rst_n) credit_top);
-  cover_credit_bottom : cover property (@(posedge clk) disable iff (!rst_n) credit_bottom);
+  cover_sched_fallback :
+  cover property (@(posedge clk) disable iff (!rst_n) i_grant && i_fallback);
+  cover_credit_top :
+  cover property (@(posedge clk) disable iff (!rst_n) credit_top);
+  cover_credit_bottom :
+  cover property (@(posedge clk) disable iff (!rst_n) credit_bottom);
 
   // Job shapes
-  cover_job_unequal : cover property (@(posedge clk) disable iff (!rst_n) i_grant && i_unequal);
-  cover_job_fetch_bound : cover property (@(posedge clk) disable iff (!rst_n) i_grant && i_fetch_bound);
+  cover_job_unequal :
+  cover property (@(posedge clk) disable iff (!rst_n) i_grant && i_unequal);
+  cover_job_fetch_bound :
+  cover property (@(posedge clk) disable iff (!rst_n) i_grant && i_fetch_bound);
 
 endmodule

@@ -8,7 +8,9 @@ module cor_cover_seq (
 );
 
   // Pins against the writer and another instance
-  cover_pin_meets_reservation : cover property (@(posedge clk) disable iff (!rst_n) i_meets_reservation);
-  cover_pin_shared : cover property (@(posedge clk) disable iff (!rst_n) i_shared_pin);
+  cover_pin_meets_reservation :
+  cover property (@(posedge clk) disable iff (!rst_n) i_meets_reservation);
+  cover_pin_shared :
+  cover property (@(posedge clk) disable iff (!rst_n) i_shared_pin);
 
 endmodule

@@ -10,7 +10,9 @@ module cor_cover_sifter
 );
 
   // Candidate drops
-  cover_quota_drop : cover property (@(posedge clk) disable iff (!rst_n) i_quota_drop_event != '0);
-  cover_queue_drop : cover property (@(posedge clk) disable iff (!rst_n) i_queue_drop_event != '0);
+  cover_quota_drop :
+  cover property (@(posedge clk) disable iff (!rst_n) i_quota_drop_event != '0);
+  cover_queue_drop :
+  cover property (@(posedge clk) disable iff (!rst_n) i_queue_drop_event != '0);
 
 endmodule

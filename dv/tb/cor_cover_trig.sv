@@ -11,7 +11,7 @@ module cor_cover_trig
 
   // Refusal reasons of every instance
   covergroup cg_trig with function sample (cor_trig_refuse_e reason);
-    cp_reason : coverpoint reason {
+    cp_reason: coverpoint reason {
       bins ring_off = {TRIG_RING_OFF};
       bins inst_off = {TRIG_INST_OFF};
       bins busy = {TRIG_BUSY};

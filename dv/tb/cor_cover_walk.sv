@@ -26,8 +26,11 @@ module cor_cover_walk
   end
 
   // Spans clipped, waiting and cut
-  cover_span_clipped : cover property (@(posedge clk) disable iff (!rst_n) i_clipped);
-  cover_span_waits_writer : cover property (@(posedge clk) disable iff (!rst_n) waiting);
-  cover_span_cut : cover property (@(posedge clk) disable iff (!rst_n) i_cut);
+  cover_span_clipped :
+  cover property (@(posedge clk) disable iff (!rst_n) i_clipped);
+  cover_span_waits_writer :
+  cover property (@(posedge clk) disable iff (!rst_n) waiting);
+  cover_span_cut :
+  cover property (@(posedge clk) disable iff (!rst_n) i_cut);
 
 endmodule

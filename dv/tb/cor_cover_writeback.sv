@@ -7,6 +7,7 @@ module cor_cover_writeback (
 );
 
   // Record write split at 4 KB
-  cover_record_write_split : cover property (@(posedge clk) disable iff (!rst_n) i_write_split);
+  cover_record_write_split :
+  cover property (@(posedge clk) disable iff (!rst_n) i_write_split);
 
 endmodule
