@@ -644,7 +644,7 @@ code ``COMMIT_FETCH`` and must stay 0.
      - ``cover_commit_busy``, ``cover_commit_range``, ``cover_commit_load``,
        ``cover_commit_delay``, ``cover_commit_step``, ``cover_commit_nf``,
        ``cover_commit_window_size``, ``cover_commit_window_overlap``,
-       ``cover_commit_quota``, ``cover_commit_fetch``
+       ``cover_commit_quota``
    * - Every refusal reason of a mode commit
      - ``cover_mode_commit_busy``, ``cover_mode_commit_nf``,
        ``cover_mode_commit_window_size``
