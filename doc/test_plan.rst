@@ -467,7 +467,24 @@ counted.
 
 Expression and toggle coverage are not measured. Exclusions are listed, each
 with its reason, in ``dv/coverage_exclusions.txt``, one file or line range
-per row.
+per row. Module files without any point, which hold only wiring or
+assertions (``cor_top_checks.sv``, for example) or were not built, are named
+by the report.
+
+``make coverage`` has so far been run on part of the suite only: the
+Verilator runs of 12 unit tests and 13 top-level tests (86 seeds), because
+the coverage build of the top testbench took 44 minutes on a loaded machine.
+On those it measured 98.4% of lines (3,091 of 3,142) and 96.5% of branches
+(2,160 of 2,239), and 7 cover points were not reached:
+``cg_sat.cp_stage.stage[0]``, ``cover_gain_delay_write_held``,
+``cover_inst_event_w1c``, ``cover_credit_top``, ``cover_credit_bottom``,
+``cover_stale_row_fault`` and ``cg_error.cp_client.filterbank_2``, so the
+target fails. The unit tests ``fft``, ``pfb``, ``fifo`` and ``ram`` and the
+top-level tests ``top_dump_span``, ``top_dump_tokens``, ``top_iso_config``,
+``top_iso_flood``, ``top_iso_mode``, ``top_output_drops``,
+``top_reconstruct``, ``top_ring``, ``top_search_four``,
+``top_search_history``, ``top_search_pins``, ``top_search_pulse``,
+``top_search_rate`` and ``top_search_reset`` were not in that measurement.
 
 Run time
 --------
@@ -493,17 +510,21 @@ Step                                   Time with coverage
 =====================================  ==========================================
 build of the top testbench             2,634 s
 build of a unit testbench              51 to 688 s, 3,100 s for all 15
-run of a unit test seed                0 to 135 s, 480 s for all 50
-run of a top-level test seed           TOPRANGE
+run of a unit test seed                0 to 135 s, 467 s for 53 seeds of 12 tests
+run of a top-level test seed           7 to 218 s, 2,892 s for 32 seeds
 =====================================  ==========================================
 
 A whole ``.ci/run`` with coverage has not been timed, and no run on 2 cores
-was made. From the times above, the Verilator half of ``make test`` takes
-about VERILATOR_TOTAL seconds of builds and runs on this machine, and its top
-testbench build alone takes longer than 30 minutes at this load, so the
-30-minute budget is not shown to hold. On 2 cores the estimate, with the other
-simulator's share taken from the earlier figure of 3,800 seconds for both
-simulators without coverage, is TWO_CORE minutes for ``make test`` alone.
+was made. The figures are estimates from the times above. The Verilator half
+of ``make test`` takes about 14,900 seconds of builds and runs at this load:
+8,300 for the builds (the second top testbench, of ``top_search_history``,
+counted like the first) and 6,600 for the runs (the 32 top-level seeds not
+timed counted at 100 seconds each). The other simulator's share is at most
+the 3,800 seconds that both simulators took without coverage. That gives
+about 155 minutes for ``make test`` alone at 2 jobs, over the 120-minute
+limit, and the top testbench build alone takes longer than 30 minutes, so
+neither budget is shown to hold at this load. How much faster an idle
+machine builds has not been measured.
 
 These steps cut the cost. The testbench and the macro models are left out of
 the coverage build (``dv/tb/cor_cover.vlt``). The runner builds the testbench
@@ -515,10 +536,12 @@ default of 1,200 seconds at this load.
 
 A test can run on some simulators only, through the key ``sims=`` of its
 ``test.cfg`` (for example ``sims=verilator``), which the runner announces at
-the start of each run. No test needs it at the figures above, so every test
-runs on both simulators. The first candidates, should the budget tighten, are
-the tests with the longest runs in Verilator, ``top_search_reset``,
-``top_output_drops`` and ``top_search_pulse``.
+the start of each run. Only ``top_search_rate_4096`` uses it. With coverage,
+the longest Verilator runs measured so far are those of ``top_search_sk``
+(215 and 218 seconds a seed), ``top_iso_fault`` (137 to 212 seconds),
+``top_dump_faults`` and ``top_dump_edges`` (153 to 177 seconds), and these
+are the first candidates for shorter runs or
+for the other simulator alone, should the budget need it.
 
 Targets
 -------
