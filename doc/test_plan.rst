@@ -472,19 +472,21 @@ assertions (``cor_top_checks.sv``, for example) or were not built, are named
 by the report.
 
 ``make coverage`` has so far been run on part of the suite only: the
-Verilator runs of 12 unit tests and 13 top-level tests (86 seeds), because
+Verilator runs of 16 unit tests and 13 top-level tests (98 seeds), because
 the coverage build of the top testbench took 44 minutes on a loaded machine.
-On those it measured 98.4% of lines (3,091 of 3,142) and 96.5% of branches
-(2,160 of 2,239), and 7 cover points were not reached:
-``cg_sat.cp_stage.stage[0]``, ``cover_gain_delay_write_held``,
-``cover_inst_event_w1c``, ``cover_credit_top``, ``cover_credit_bottom``,
-``cover_stale_row_fault`` and ``cg_error.cp_client.filterbank_2``, so the
-target fails. The unit tests ``fft``, ``pfb``, ``fifo`` and ``ram`` and the
-top-level tests ``top_dump_span``, ``top_dump_tokens``, ``top_iso_config``,
-``top_iso_flood``, ``top_iso_mode``, ``top_output_drops``,
-``top_reconstruct``, ``top_ring``, ``top_search_four``,
-``top_search_history``, ``top_search_pins``, ``top_search_pulse``,
-``top_search_rate`` and ``top_search_reset`` were not in that measurement.
+On those it measured 98.4% of lines (3,092 of 3,143) and 96.6% of branches
+(2,166 of 2,243), and 6 cover points were not reached:
+``cover_gain_delay_write_held``, ``cover_inst_event_w1c``,
+``cover_credit_top``, ``cover_credit_bottom``, ``cover_stale_row_fault`` and
+``cg_error.cp_client.filterbank_2``, so the target fails. The top-level tests
+``top_dump_span``, ``top_dump_tokens``, ``top_iso_config``, ``top_iso_flood``,
+``top_iso_mode``, ``top_output_drops``, ``top_reconstruct``, ``top_ring``,
+``top_search_four``, ``top_search_history``, ``top_search_pins``,
+``top_search_pulse``, ``top_search_rate`` and ``top_search_reset`` were not
+in that measurement. Files whose branches stay below 90% on those runs are
+``cor_pfb_coef.sv`` (57.1%), ``cor_dedisp_sched.sv`` (86.2%, among them the
+credit clamps), ``cor_regs_admit.sv`` (86.4%, the channel counts of modes no
+commit used), ``cor_ring_sched.sv`` (89.6%) and ``cor_top.sv`` (1 of 2).
 
 Run time
 --------
