@@ -597,17 +597,18 @@ module cor_pfb
 
   // Tap k of branch group b reads word w of window row r with 3u r + w = 4u k + b
   for (genvar k = 0; k < NUM_TAPS; k++) begin : g_tap_row_check
-    logic [BANK_W:0] tap_row;
-    logic [HOP_WORD_W+BANK_W+2:0] tap_pos;
-    logic [HOP_WORD_W+BANK_W+2:0] branch_pos;
+    localparam int POS_W = 32;
+    logic [POS_W-1:0] tap_row;
+    logic [POS_W-1:0] tap_pos;
+    logic [POS_W-1:0] branch_pos;
 
-    assign tap_row = (tap_bank_r[k] >= base_r) ? (BANK_W + 1)'(tap_bank_r[k] - base_r)
-                                               : (BANK_W + 1)'(tap_bank_r[k] + NUM_HIST_BANKS - base_r);
-    assign tap_pos = 3 * unit_r * tap_row + tap_word_r[k];
-    assign branch_pos = 4 * k * unit_r + b_r;
+    assign tap_row = (tap_bank_r[k] >= base_r) ? POS_W'(tap_bank_r[k]) - POS_W'(base_r)
+                                               : POS_W'(tap_bank_r[k]) + NUM_HIST_BANKS - POS_W'(base_r);
+    assign tap_pos = 3 * POS_W'(unit_r) * tap_row + POS_W'(tap_word_r[k]);
+    assign branch_pos = 4 * k * POS_W'(unit_r) + POS_W'(b_r);
 
     assert property (@(posedge clk) disable iff (!rst_n)
-        sweep_active_r |-> (tap_row < WINDOW_HOPS) && (tap_word_r[k] < 3 * unit_r)
+        sweep_active_r |-> (tap_row < WINDOW_HOPS) && (POS_W'(tap_word_r[k]) < 3 * POS_W'(unit_r))
         && (tap_pos == branch_pos));
   end
 `endif
