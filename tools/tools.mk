@@ -2,3 +2,7 @@
 
 ELAB := bash tools/elab.sh
 SYNTH := bash tools/synth.sh
+UNIT_SYNTH := bash tools/unit_synth.sh
+PNR_EXE := $(shell command -v laypnr)
+EQUIV := bash tools/equiv.sh
+GATE_SIM := bash tools/gate_sim.sh
