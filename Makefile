@@ -11,7 +11,7 @@ LIST_DIR := $(BUILD)/lists
 
 include tools/tools.mk
 
-.PHONY: all lint elab synth test gen-check lists clean
+.PHONY: all lint elab synth pnr gate-lists gate-smoke gate-reset test gen-check lists clean
 
 all: lint elab test
 
@@ -69,6 +69,63 @@ elab: lists
 # Synthesize the whole design at full size and time it at the slow corner
 synth: lists
 	$(SYNTH) $(LIST_DIR)/cor_top.f syn/cor_top.sdc $(BUILD)/synth
+
+# Lay out one unit or the top (UNIT=cor_fft) with the flow in FLOW_HOME. SIZES
+# lists the build-size defines of a reduced build (COR_MAX_CHANNELS=256) and
+# SIZE_NAME names its folder. The unit is synthesized here, placed and routed
+# by the flow at both corners, and judged from the flow's reports.
+UNIT ?= cor_top
+SIZES ?=
+SIZE_NAME ?= full
+PNR_CORES ?= 3
+PNR_DIR = $(BUILD)/pnr/$(UNIT)_$(SIZE_NAME)
+PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+  WORK_HOME=$(CURDIR)/$(PNR_DIR) UNIT=$(UNIT) SIZE_NAME=$(SIZE_NAME) NUM_CORES=$(PNR_CORES) \
+  SYNTH_NETLIST_FILES=$(CURDIR)/$(PNR_DIR)/synth/$(UNIT).v OPENROAD_EXE=$(PNR_EXE)
+
+pnr: lists
+	rm -rf $(PNR_DIR)
+	mkdir -p $(PNR_DIR)
+	date +%s > $(PNR_DIR)/start_time
+	$(UNIT_SYNTH) $(UNIT) $(LIST_DIR)/cor_top.f syn/cor_top.sdc $(PNR_DIR)/synth "$(SIZES)"
+	@echo "pnr: placing and routing $(UNIT), log in $(PNR_DIR)/flow.log"
+	@$(PNR_FLOW) > $(PNR_DIR)/flow.log 2>&1 || { tail -20 $(PNR_DIR)/flow.log; \
+	  echo "pnr: FAILED, the flow stopped (see $(PNR_DIR)/flow.log)"; exit 1; }
+	@status=0; \
+	$(PYTHON) syn/pnr_report.py $(PNR_DIR) $(UNIT) $(SIZE_NAME) || status=1; \
+	$(EQUIV) $(UNIT) $(PNR_DIR)/synth $(PNR_DIR)/results/asap7/coriander/$(UNIT)_$(SIZE_NAME)/6_final.v \
+	  $(PNR_DIR)/equiv || status=1; \
+	if [ $$status -ne 0 ]; then echo "pnr: FAILED for $(UNIT)"; else echo "pnr: passed for $(UNIT)"; fi; \
+	exit $$status
+
+# Simulate the synthesized netlist of the top (from make synth, or GATE_NETLIST)
+# with the kit's cell models and the macro models, without timing. gate-smoke
+# runs top_smoke on it, and gate-reset checks from an unknown start that every
+# control output is known once reset ends.
+GATE_DIR := $(BUILD)/gate
+GATE_NETLIST ?= $(BUILD)/synth/cor_top.v
+CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+gate-lists: lists
+	@test -s $(GATE_NETLIST) || { echo "gate: FAILED, no netlist at $(GATE_NETLIST), run make synth"; exit 1; }
+	@test -n "$(filter %SEQ_RVT_TT_220101.v,$(CELL_MODELS))" || { echo "gate: FAILED, no cell models under FLOW_HOME"; exit 1; }
+	@mkdir -p $(GATE_DIR)
+	@{ echo "-nospecify"; grep -E '_pkg\.sv$$' $(LIST_DIR)/cor_top.f; \
+	  grep -E '^rtl/asap7/fake' $(LIST_DIR)/cor_top.f; echo $(GATE_NETLIST); \
+	  for model in $(CELL_MODELS); do echo $$model; done; } > $(GATE_DIR)/cor_gate.f
+	@{ cat $(GATE_DIR)/cor_gate.f; grep -v -e '^-f rtl/cor_top.f' -e 'tb_main.sv' dv/tb/cor_tb.f; } > $(GATE_DIR)/cor_tb_gate.f
+
+gate-smoke: gate-lists
+	@mkdir -p $(GATE_DIR)/tests/top_smoke
+	@sed -e 's/^top=.*/top=tb_top/' -e 's#^files=.*#files=$(GATE_DIR)/cor_tb_gate.f#' \
+	  dv/tests/top_smoke/test.cfg > $(GATE_DIR)/tests/top_smoke/test.cfg
+	$(PYTHON) dv/run.py -j 1 --build-jobs 2 --tests-dir $(GATE_DIR)/tests --test top_smoke --sim poppy \
+	  --build-dir $(GATE_DIR)/run --known-failures /dev/null
+
+gate-reset: gate-lists
+	@{ cat $(GATE_DIR)/cor_gate.f; echo dv/tb/tb_gate_reset.sv; } > $(GATE_DIR)/cor_reset_gate.f
+	$(GATE_SIM) $(GATE_DIR)/cor_reset_gate.f tb_gate_reset $(GATE_DIR)/reset
 
 # Check that the committed FFT constant package matches its generator
 gen-check:

@@ -5,8 +5,13 @@ PROJECT_DIR := $(abspath $(SYN_DIR)/..)
 MACRO_NAMES := fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_128x64 \
   fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
 
-export DESIGN_NAME = cor_top
+# The unit to lay out, cor_top or one of its units, and a name for its build
+# sizes, so that runs at other sizes keep their own folders
+UNIT ?= cor_top
+SIZE_NAME ?= full
+export DESIGN_NAME = $(UNIT)
 export DESIGN_NICKNAME = coriander
+export FLOW_VARIANT = $(UNIT)_$(SIZE_NAME)
 export PLATFORM = asap7
 
 # Sources from the flattened top list that "make lists" writes, without the
@@ -32,5 +37,17 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
-export CORE_UTILIZATION = 40
-export PLACE_DENSITY = 0.60
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.60
+
+# The netlist comes from the project's synthesis step. The reset port is timed
+# from the floorplan on (see cor_top.sdc).
+export COR_RESET_TIMED = 1
+
+# Timing repair margins and the hold repair of port paths after the clock tree
+export SETUP_SLACK_MARGIN ?= 10
+export HOLD_SLACK_MARGIN ?= 10
+export POST_CTS_TCL = $(SYN_DIR)/pnr_hold.tcl
+
+# Write the sign-off report of both corners after the final extraction
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)/pnr_signoff.tcl
