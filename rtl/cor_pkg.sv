@@ -3,15 +3,31 @@
 package cor_pkg;
 
   // Build sizes
-  localparam int MAX_CHANNELS = 4096;
+  //
+  // A reduced build for layout or proofs defines COR_MAX_CHANNELS,
+  // COR_MAX_SEGMENTS, COR_QUEUE_DEPTH or COR_MAX_CLUSTERS (powers of two),
+  // and the widths follow. The defaults are the full product.
+`ifndef COR_MAX_CHANNELS
+  `define COR_MAX_CHANNELS 4096
+`endif
+`ifndef COR_MAX_SEGMENTS
+  `define COR_MAX_SEGMENTS 1024
+`endif
+`ifndef COR_QUEUE_DEPTH
+  `define COR_QUEUE_DEPTH 256
+`endif
+`ifndef COR_MAX_CLUSTERS
+  `define COR_MAX_CLUSTERS 16
+`endif
+  localparam int MAX_CHANNELS = `COR_MAX_CHANNELS;
   localparam int MIN_CHANNELS = 256;
-  localparam int CHAN_W = 12;
+  localparam int CHAN_W = $clog2(MAX_CHANNELS);
   localparam int CHAN_CNT_W = CHAN_W + 1;
   localparam int NUM_INST = 4;
   localparam int INST_W = 2;
-  localparam int QUEUE_DEPTH = 256;
-  localparam int MAX_SEGMENTS = 1024;
-  localparam int SEG_W = 10;
+  localparam int QUEUE_DEPTH = `COR_QUEUE_DEPTH;
+  localparam int MAX_SEGMENTS = `COR_MAX_SEGMENTS;
+  localparam int SEG_W = $clog2(MAX_SEGMENTS);
   localparam int SEG_CNT_W = SEG_W + 1;
   localparam int NUM_LANES = 64;
   localparam int MAX_DM = 2048;
@@ -26,7 +42,7 @@ package cor_pkg;
   localparam int RING_TILES = RING_SAMPLES / TILE_SAMPLES;
   localparam int MAX_NT = 256;
   localparam int MAX_NF = 16;
-  localparam int MAX_CLUSTERS = 16;
+  localparam int MAX_CLUSTERS = `COR_MAX_CLUSTERS;
   localparam int MAX_BOXCAR_LOG2 = 7;
 
   // Channelizer
