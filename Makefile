@@ -11,7 +11,7 @@ LIST_DIR := $(BUILD)/lists
 
 include tools/tools.mk
 
-.PHONY: all lint elab synth pnr gate-lists gate-smoke gate-reset test gen-check lists clean
+.PHONY: all lint elab synth pnr pnr-unit gate-lists gate-smoke gate-reset test gen-check lists clean
 
 all: lint elab test
 
@@ -70,13 +70,18 @@ elab: lists
 synth: lists
 	$(SYNTH) $(LIST_DIR)/cor_top.f syn/cor_top.sdc $(BUILD)/synth
 
-# Lay out one unit or the top (UNIT=cor_fft) with the flow in FLOW_HOME. SIZES
-# lists the build-size defines of a reduced build (COR_MAX_CHANNELS=256) and
-# SIZE_NAME names its folder. The unit is synthesized here, placed and routed
-# by the flow at both corners, and judged from the flow's reports.
-UNIT ?= cor_top
-SIZES ?=
-SIZE_NAME ?= full
+# Lay out every unit of the top one by one with the flow in FLOW_HOME, or one
+# unit (UNIT=cor_fft). Each unit is synthesized here, placed and routed by the
+# flow at both corners, judged from the flow's reports, and its routed netlist
+# is checked against its RTL. SIZES lists the build-size defines of a reduced
+# build, and SIZE_NAME names its folder. A unit that passes 40,000 cells at
+# full size is laid out at the reduced sizes below where the package can
+# shrink it, and at full size where no build size reaches its logic.
+PNR_UNITS := $(ELAB_UNITS)
+PNR_SIZES_cor_ring := COR_MAX_SEGMENTS=64
+PNR_SIZES_cor_sifter := COR_MAX_CLUSTERS=4 COR_QUEUE_DEPTH=16
+SIZES ?= $(PNR_SIZES_$(UNIT))
+SIZE_NAME ?= $(if $(strip $(SIZES)),reduced,full)
 PNR_CORES ?= 3
 PNR_DIR = $(BUILD)/pnr/$(UNIT)_$(SIZE_NAME)
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
@@ -84,6 +89,14 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$
   SYNTH_NETLIST_FILES=$(CURDIR)/$(PNR_DIR)/synth/$(UNIT).v OPENROAD_EXE=$(PNR_EXE)
 
 pnr: lists
+	@status=0; \
+	for unit in $(or $(UNIT),$(PNR_UNITS)); do \
+	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || status=1; \
+	done; \
+	exit $$status
+
+pnr-unit:
+	@test -n "$(UNIT)" || { echo "pnr: FAILED, no UNIT given"; exit 1; }
 	rm -rf $(PNR_DIR)
 	mkdir -p $(PNR_DIR)
 	date +%s > $(PNR_DIR)/start_time

@@ -49,5 +49,10 @@ export SETUP_SLACK_MARGIN ?= 10
 export HOLD_SLACK_MARGIN ?= 10
 export POST_CTS_TCL = $(SYN_DIR)/pnr_hold.tcl
 
+# Stop the detailed router after a bounded number of passes, so that a layout
+# that does not converge still ends with its violation count, which fails the
+# report
+export DETAILED_ROUTE_END_ITERATION ?= 10
+
 # Write the sign-off report of both corners after the final extraction
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/pnr_signoff.tcl
