@@ -36,9 +36,11 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Floorplan
-export CORE_UTILIZATION ?= 40
+# Floorplan. Pins may take every track, and the memory manager, whose
+# two 512-bit buses give it about 5,800 pins, gets a die large enough for them.
+export CORE_UTILIZATION ?= $(if $(filter cor_mem,$(UNIT)),15,40)
 export PLACE_DENSITY ?= 0.60
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # The netlist comes from the project's synthesis step. The reset port is timed
 # from the floorplan on (see cor_top.sdc).
