@@ -113,10 +113,15 @@ pnr-unit:
 
 # Simulate the synthesized netlist of the top (from make synth, or GATE_NETLIST)
 # with the kit's cell models and the macro models, without timing. gate-smoke
-# runs top_smoke on it, and gate-reset checks from an unknown start that every
-# control output is known once reset ends.
+# runs top_smoke on it from the test's own random start (from an unknown start
+# with GATE_FROM_X=1), on seed 1 unless GATE_SEEDS is set and with a longer
+# time-out, because the netlist runs far slower than the RTL. gate-reset
+# checks from an unknown start that every control output is known once reset
+# ends.
 GATE_DIR := $(BUILD)/gate
 GATE_NETLIST ?= $(BUILD)/synth/cor_top.v
+GATE_SEEDS ?= 1
+GATE_TIMEOUT ?= 5400
 CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
@@ -131,8 +136,9 @@ gate-lists: lists
 
 gate-smoke: gate-lists
 	@mkdir -p $(GATE_DIR)/tests/top_smoke
-	@sed -e 's/^top=.*/top=tb_top/' -e 's#^files=.*#files=$(GATE_DIR)/cor_tb_gate.f#' \
-	  dv/tests/top_smoke/test.cfg > $(GATE_DIR)/tests/top_smoke/test.cfg
+	@sed -e 's/^top=.*/top=tb_top/' -e 's#^files=.*#files=$(GATE_DIR)/cor_tb_gate.f#' $(if $(GATE_FROM_X),-e '/^dut=/d') \
+	  -e 's/^seeds=.*/seeds=$(GATE_SEEDS)/' dv/tests/top_smoke/test.cfg > $(GATE_DIR)/tests/top_smoke/test.cfg
+	@echo "timeout=$(GATE_TIMEOUT)" >> $(GATE_DIR)/tests/top_smoke/test.cfg
 	$(PYTHON) dv/run.py -j 1 --build-jobs 2 --tests-dir $(GATE_DIR)/tests --test top_smoke --sim poppy \
 	  --build-dir $(GATE_DIR)/run --known-failures /dev/null
 
