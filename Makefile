@@ -139,7 +139,7 @@ gate-smoke: gate-lists
 	@sed -e 's/^top=.*/top=tb_top/' -e 's#^files=.*#files=$(GATE_DIR)/cor_tb_gate.f#' $(if $(GATE_FROM_X),-e '/^dut=/d') \
 	  -e 's/^seeds=.*/seeds=$(GATE_SEEDS)/' dv/tests/top_smoke/test.cfg > $(GATE_DIR)/tests/top_smoke/test.cfg
 	@echo "timeout=$(GATE_TIMEOUT)" >> $(GATE_DIR)/tests/top_smoke/test.cfg
-	$(PYTHON) dv/run.py -j 1 --build-jobs 2 --tests-dir $(GATE_DIR)/tests --test top_smoke --sim poppy \
+	$(PYTHON) dv/run.py -j 1 --build-jobs 2 --tests-dir $(GATE_DIR)/tests --test top_smoke --sim $(NETLIST_SIM) \
 	  --build-dir $(GATE_DIR)/run --known-failures /dev/null
 
 gate-reset: gate-lists
