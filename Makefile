@@ -11,7 +11,7 @@ LIST_DIR := $(BUILD)/lists
 
 include tools/tools.mk
 
-.PHONY: all lint elab synth test formal gen-check lists clean
+.PHONY: all lint elab synth pnr pnr-unit gate-lists gate-smoke gate-reset test formal gen-check lists clean
 
 all: lint elab test
 
@@ -69,6 +69,82 @@ elab: lists
 # Synthesize the whole design at full size and time it at the slow corner
 synth: lists
 	$(SYNTH) $(LIST_DIR)/cor_top.f syn/cor_top.sdc $(BUILD)/synth
+
+# Lay out every unit of the top one by one with the flow in FLOW_HOME, or one
+# unit (UNIT=cor_fft). Each unit is synthesized here, placed and routed by the
+# flow at both corners, judged from the flow's reports, and its routed netlist
+# is checked against its RTL. SIZES lists the build-size defines of a reduced
+# build, and SIZE_NAME names its folder. A unit that passes 40,000 cells at
+# full size is laid out at the reduced sizes below where the package can
+# shrink it, and at full size where no build size reaches its logic.
+PNR_UNITS := $(ELAB_UNITS)
+PNR_SIZES_cor_ring := COR_MAX_SEGMENTS=64
+PNR_SIZES_cor_sifter := COR_MAX_CLUSTERS=4 COR_QUEUE_DEPTH=16
+SIZES ?= $(PNR_SIZES_$(UNIT))
+SIZE_NAME ?= $(if $(strip $(SIZES)),reduced,full)
+PNR_CORES ?= 3
+PNR_DIR = $(BUILD)/pnr/$(UNIT)_$(SIZE_NAME)
+PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+  WORK_HOME=$(CURDIR)/$(PNR_DIR) UNIT=$(UNIT) SIZE_NAME=$(SIZE_NAME) NUM_CORES=$(PNR_CORES) \
+  SYNTH_NETLIST_FILES=$(CURDIR)/$(PNR_DIR)/synth/$(UNIT).v OPENROAD_EXE=$(PNR_EXE)
+
+pnr: lists
+	@status=0; \
+	for unit in $(or $(UNIT),$(PNR_UNITS)); do \
+	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || status=1; \
+	done; \
+	exit $$status
+
+pnr-unit:
+	@test -n "$(UNIT)" || { echo "pnr: FAILED, no UNIT given"; exit 1; }
+	rm -rf $(PNR_DIR)
+	mkdir -p $(PNR_DIR)
+	date +%s > $(PNR_DIR)/start_time
+	$(UNIT_SYNTH) $(UNIT) $(LIST_DIR)/cor_top.f syn/cor_top.sdc $(PNR_DIR)/synth "$(SIZES)"
+	@echo "pnr: placing and routing $(UNIT), log in $(PNR_DIR)/flow.log"
+	@$(PNR_FLOW) > $(PNR_DIR)/flow.log 2>&1 || { tail -20 $(PNR_DIR)/flow.log; \
+	  echo "pnr: FAILED, the flow stopped (see $(PNR_DIR)/flow.log)"; exit 1; }
+	@status=0; \
+	$(PYTHON) syn/pnr_report.py $(PNR_DIR) $(UNIT) $(SIZE_NAME) || status=1; \
+	$(EQUIV) $(UNIT) $(PNR_DIR)/synth $(PNR_DIR)/results/asap7/coriander/$(UNIT)_$(SIZE_NAME)/6_final.v \
+	  $(PNR_DIR)/equiv || status=1; \
+	if [ $$status -ne 0 ]; then echo "pnr: FAILED for $(UNIT)"; else echo "pnr: passed for $(UNIT)"; fi; \
+	exit $$status
+
+# Simulate the synthesized netlist of the top (from make synth, or GATE_NETLIST)
+# with the kit's cell models and the macro models, without timing. gate-smoke
+# runs top_smoke on it from the test's own random start (from an unknown start
+# with GATE_FROM_X=1), on seed 1 unless GATE_SEEDS is set and with a longer
+# time-out, because the netlist runs far slower than the RTL. gate-reset
+# checks from an unknown start that every control output is known once reset
+# ends.
+GATE_DIR := $(BUILD)/gate
+GATE_NETLIST ?= $(BUILD)/synth/cor_top.v
+GATE_SEEDS ?= 1
+GATE_TIMEOUT ?= 5400
+CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+gate-lists: lists
+	@test -s $(GATE_NETLIST) || { echo "gate: FAILED, no netlist at $(GATE_NETLIST), run make synth"; exit 1; }
+	@test -n "$(filter %SEQ_RVT_TT_220101.v,$(CELL_MODELS))" || { echo "gate: FAILED, no cell models under FLOW_HOME"; exit 1; }
+	@mkdir -p $(GATE_DIR)
+	@{ echo "-nospecify"; grep -E '_pkg\.sv$$' $(LIST_DIR)/cor_top.f; \
+	  grep -E '^rtl/asap7/fake' $(LIST_DIR)/cor_top.f; echo $(GATE_NETLIST); \
+	  for model in $(CELL_MODELS); do echo $$model; done; } > $(GATE_DIR)/cor_gate.f
+	@{ cat $(GATE_DIR)/cor_gate.f; grep -v -e '^-f rtl/cor_top.f' -e 'tb_main.sv' dv/tb/cor_tb.f; } > $(GATE_DIR)/cor_tb_gate.f
+
+gate-smoke: gate-lists
+	@mkdir -p $(GATE_DIR)/tests/top_smoke
+	@sed -e 's/^top=.*/top=tb_top/' -e 's#^files=.*#files=$(GATE_DIR)/cor_tb_gate.f#' $(if $(GATE_FROM_X),-e '/^dut=/d') \
+	  -e 's/^seeds=.*/seeds=$(GATE_SEEDS)/' dv/tests/top_smoke/test.cfg > $(GATE_DIR)/tests/top_smoke/test.cfg
+	@echo "timeout=$(GATE_TIMEOUT)" >> $(GATE_DIR)/tests/top_smoke/test.cfg
+	$(PYTHON) dv/run.py -j 1 --build-jobs 2 --tests-dir $(GATE_DIR)/tests --test top_smoke --sim $(NETLIST_SIM) \
+	  --build-dir $(GATE_DIR)/run --known-failures /dev/null
+
+gate-reset: gate-lists
+	@{ cat $(GATE_DIR)/cor_gate.f; echo dv/tb/tb_gate_reset.sv; } > $(GATE_DIR)/cor_reset_gate.f
+	$(GATE_SIM) $(GATE_DIR)/cor_reset_gate.f tb_gate_reset $(GATE_DIR)/reset
 
 # Check that the committed FFT constant package matches its generator
 gen-check:

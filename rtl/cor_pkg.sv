@@ -3,22 +3,28 @@
 package cor_pkg;
 
   // Build sizes
+  //
+  // A reduced build for layout or proofs defines COR_MAX_SEGMENTS,
+  // COR_QUEUE_DEPTH or COR_MAX_CLUSTERS (powers of two), and the widths
+  // follow. The channel count stays at 4,096, because every mode up to
+  // 4,096 channels is accepted by the registers and the units reset into it.
+`ifndef COR_MAX_SEGMENTS
+  `define COR_MAX_SEGMENTS 1024
+`endif
+`ifndef COR_QUEUE_DEPTH
+  `define COR_QUEUE_DEPTH 256
+`endif
+`ifndef COR_MAX_CLUSTERS
+  `define COR_MAX_CLUSTERS 16
+`endif
   localparam int MAX_CHANNELS = 4096;
   localparam int MIN_CHANNELS = 256;
-  localparam int CHAN_W = 12;
+  localparam int CHAN_W = $clog2(MAX_CHANNELS);
   localparam int CHAN_CNT_W = CHAN_W + 1;
   localparam int NUM_INST = 4;
   localparam int INST_W = 2;
-`ifdef COR_QUEUE_DEPTH
   localparam int QUEUE_DEPTH = `COR_QUEUE_DEPTH;
-`else
-  localparam int QUEUE_DEPTH = 256;
-`endif
-`ifdef COR_MAX_SEGMENTS
   localparam int MAX_SEGMENTS = `COR_MAX_SEGMENTS;
-`else
-  localparam int MAX_SEGMENTS = 1024;
-`endif
   localparam int SEG_W = $clog2(MAX_SEGMENTS);
   localparam int SEG_CNT_W = SEG_W + 1;
   localparam int NUM_LANES = 64;
@@ -34,7 +40,7 @@ package cor_pkg;
   localparam int RING_TILES = RING_SAMPLES / TILE_SAMPLES;
   localparam int MAX_NT = 256;
   localparam int MAX_NF = 16;
-  localparam int MAX_CLUSTERS = 16;
+  localparam int MAX_CLUSTERS = `COR_MAX_CLUSTERS;
   localparam int MAX_BOXCAR_LOG2 = 7;
 
   // Channelizer
