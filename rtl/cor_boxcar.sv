@@ -44,26 +44,25 @@ module cor_boxcar
     output cor_peak_t o_event
 );
 
-  logic rec_wanted;
   logic rec_valid;
   logic rec_ready;
   logic [AXI_DATA_W-1:0] rec_beat;
+  logic [INST_W-1:0] rec_inst;
+  logic [DM_W-1:0] rec_dm;
+  logic load_ready;
+  logic demand_valid;
+  logic held_valid;
+  logic [INST_W-1:0] held_inst;
+  logic [DM_W-1:0] held_dm;
   logic wb_valid;
   logic wb_ready;
   cor_box_wb_t wb;
   logic [WB_RECORDS_W-1:0] wb_records;
-  logic demand_valid;
   logic [TABLE_DEPTH-1:0] busy;
   logic [INST_W-1:0] busy_inst[TABLE_DEPTH];
   logic [DM_W-1:0] busy_dm[TABLE_DEPTH];
   logic table_full;
   logic take;
-  logic [INST_W-1:0] take_inst;
-  logic [DM_W-1:0] take_dm;
-
-  // The drain head asks for its record until the boxcar has read it, unless
-  // it turns stale first
-  assign demand_valid = i_drain_valid && rec_wanted && (i_drain.row == '0) && (i_drain.part == '0);
 
   cor_boxcar_core u_core (
       .clk(clk),
@@ -74,10 +73,18 @@ module cor_boxcar
       .i_inst_cfg(i_inst_cfg),
       .i_inst_restart(i_inst_restart),
       .i_block_start(i_block_start),
-      .o_rec_wanted(rec_wanted),
       .i_rec_valid(rec_valid),
       .o_rec_ready(rec_ready),
       .i_rec_beat(rec_beat),
+      .i_rec_inst(rec_inst),
+      .i_rec_dm(rec_dm),
+      .o_load_ready(load_ready),
+      .o_demand_valid(demand_valid),
+      .o_held_valid(held_valid),
+      .o_held_inst(held_inst),
+      .o_held_dm(held_dm),
+      .o_take(take),
+      .i_table_full(table_full),
       .o_wb_valid(wb_valid),
       .i_wb_ready(wb_ready),
       .o_wb(wb),
@@ -91,19 +98,24 @@ module cor_boxcar
       .rst_n(rst_n),
       .i_inst_cfg(i_inst_cfg),
       .i_mode(i_chan_active.mode),
+      .i_block_start(i_block_start),
+      .i_inst_restart(i_inst_restart),
       .i_demand_valid(demand_valid),
       .i_demand_inst(i_drain.inst),
       .i_demand_dm(i_drain.dm),
+      .i_demand_block(i_drain.block[ORDER_TAG_W-1:0]),
+      .i_load_ready(load_ready),
       .o_rec_valid(rec_valid),
       .i_rec_ready(rec_ready),
       .o_rec_beat(rec_beat),
+      .o_rec_inst(rec_inst),
+      .o_rec_dm(rec_dm),
+      .i_held_valid(held_valid),
+      .i_held_inst(held_inst),
+      .i_held_dm(held_dm),
       .i_busy(busy),
       .i_busy_inst(busy_inst),
       .i_busy_dm(busy_dm),
-      .i_table_full(table_full),
-      .o_take(take),
-      .o_take_inst(take_inst),
-      .o_take_dm(take_dm),
       .o_rd_req_valid(o_rd_req_valid),
       .i_rd_req_ready(i_rd_req_ready),
       .o_rd_req(o_rd_req),
@@ -126,8 +138,8 @@ module cor_boxcar
       .i_wb(wb),
       .i_wb_records(wb_records),
       .i_take(take),
-      .i_take_inst(take_inst),
-      .i_take_dm(take_dm),
+      .i_take_inst(held_inst),
+      .i_take_dm(held_dm),
       .i_inst_restart(i_inst_restart),
       .o_busy(busy),
       .o_busy_inst(busy_inst),

@@ -13,7 +13,7 @@ module cor_boxcar_core_stats
 
     // Last beat of a DM at the running prefix stage
     input logic i_last_valid,
-    // Only the instance, DM, drop, cut and fresh marks are read here
+    // Only the instance, DM, drop, cut and seed marks are read here
     /* verilator lint_off UNUSEDSIGNAL */
     input cor_box_tag_t i_tag,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -29,13 +29,14 @@ module cor_boxcar_core_stats
     input logic i_wb_ready,
     output cor_box_wb_t o_wb,
     output logic [WB_RECORDS_W-1:0] o_wb_records,
-    output logic [WB_LEVEL_W-1:0] o_wb_level
+    output logic [WB_LEVEL_W-1:0] o_wb_level,
+    output logic o_record_done
 );
 
   localparam int WB_BITS = $bits(cor_box_wb_t);
 
   logic u0_valid_r;
-  logic u0_fresh_r;
+  logic u0_seed_r;
   logic signed [SUM_W-1:0] u0_sum_r;
   logic [SQ_SUM_W-1:0] u0_sq_r;
   logic signed [MEAN_W-1:0] u0_mean_r;
@@ -68,11 +69,11 @@ module cor_boxcar_core_stats
   // Statistics update, started by the DM's last beat
   always_ff @(posedge clk) begin
     if (i_last_valid) begin
-      u0_fresh_r <= i_tag.fresh;
-      u0_sum_r <= i_sum;
-      u0_sq_r <= i_sq_sum;
+      u0_seed_r <= i_tag.seed;
+      u0_sum_r  <= i_sum;
+      u0_sq_r   <= i_sq_sum;
       u0_mean_r <= i_mean;
-      u0_var_r <= i_var;
+      u0_var_r  <= i_var;
     end
   end
 
@@ -85,13 +86,14 @@ module cor_boxcar_core_stats
     u1_block_var_r <= (VAR_W'(u0_sq_r) << 8) - (VAR_W'(square_high_r) << (SUM_W / 2)) - VAR_W'(square_low_r);
   end
 
-  // Exponential update with time constant 2^STAT_LOG2 blocks
+  // Exponential update with time constant 2^STAT_LOG2 blocks, after the
+  // warm-up blocks, each of which seeds the statistics again
   always_ff @(posedge clk) begin
     logic signed [MEAN_W:0] mean_step;
     logic signed [ VAR_W:0] var_step;
     mean_step = ((MEAN_W + 1)'(u0_sum_r) - (MEAN_W + 1)'(u0_mean_r)) >>> STAT_LOG2;
     var_step  = ($signed({1'b0, u1_block_var_r}) - $signed({1'b0, u0_var_r})) >>> STAT_LOG2;
-    if (u0_fresh_r) begin
+    if (u0_seed_r) begin
       u2_mean_r <= MEAN_W'(u0_sum_r);
       u2_var_r  <= u1_block_var_r;
     end else begin
@@ -224,6 +226,8 @@ module cor_boxcar_core_stats
 
   assign o_wb = cor_box_wb_t'(wb_fifo_data);
 
+  assign o_record_done = wb_push && wb_in.last;
+
   // Count whole records in the write-back buffer
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -235,7 +239,8 @@ module cor_boxcar_core_stats
   end
 
 `ifndef SYNTHESIS
-  // Write-back never overflows, because a DM starts only with room for two
+  // Write-back never overflows, because a DM starts only with room for every
+  // DM in flight
   a_wb_room :
   assert property (@(posedge clk) disable iff (!rst_n) wb_push |-> wb_ready);
 

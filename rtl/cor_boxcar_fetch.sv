@@ -13,23 +13,31 @@ module cor_boxcar_fetch
     /* verilator lint_on UNUSEDSIGNAL */
     input cor_mode_e i_mode,
 
+    // Blocks in the order the engine starts them
+    input logic [NUM_INST-1:0] i_block_start,
+    input logic [NUM_INST-1:0] i_inst_restart,
+
     // Record the drain head needs
     input logic i_demand_valid,
     input logic [INST_W-1:0] i_demand_inst,
     input logic [DM_W-1:0] i_demand_dm,
+    input logic [ORDER_TAG_W-1:0] i_demand_block,
 
+    // Head record to the loader, beats 0 to 4
+    input logic i_load_ready,
     output logic o_rec_valid,
     input logic i_rec_ready,
     output logic [AXI_DATA_W-1:0] o_rec_beat,
+    output logic [INST_W-1:0] o_rec_inst,
+    output logic [DM_W-1:0] o_rec_dm,
 
-    // Records checked out until their write-back completes
+    // Records loaded or checked out until their write-back completes
+    input logic i_held_valid,
+    input logic [INST_W-1:0] i_held_inst,
+    input logic [DM_W-1:0] i_held_dm,
     input logic [TABLE_DEPTH-1:0] i_busy,
     input logic [INST_W-1:0] i_busy_inst[TABLE_DEPTH],
     input logic [DM_W-1:0] i_busy_dm[TABLE_DEPTH],
-    input logic i_table_full,
-    output logic o_take,
-    output logic [INST_W-1:0] o_take_inst,
-    output logic [DM_W-1:0] o_take_dm,
 
     // Memory read client
     output logic o_rd_req_valid,
@@ -66,6 +74,24 @@ module cor_boxcar_fetch
     TAKE_USE,
     TAKE_DROP
   } cor_take_e;
+
+  // Blocks started and not yet reached by the predictor, oldest at the head
+  logic [INST_W-1:0] order_inst_r[ORDER_DEPTH];
+  logic [ORDER_TAG_W-1:0] order_tag_r[ORDER_DEPTH];
+  logic [ORDER_DEPTH-1:0] order_live_r;
+  logic [ORDER_W-1:0] order_head_r;
+  logic [ORDER_W-1:0] order_tail_r;
+  logic [ORDER_W:0] order_count_r;
+  logic [ORDER_TAG_W-1:0] started_r[NUM_INST];
+  logic order_push;
+  logic [INST_W-1:0] order_push_inst;
+  logic order_pop;
+  logic order_flush;
+  logic [ORDER_DEPTH-1:0] order_match;
+  logic [ORDER_W-1:0] order_match_index;
+  logic [ORDER_W-1:0] order_match_age;
+  logic [ORDER_DEPTH-1:0] order_in;
+  logic order_next;
 
   // Records requested, oldest at the head
   logic [INST_W-1:0] list_inst_r[LIST_DEPTH];
@@ -105,6 +131,8 @@ module cor_boxcar_fetch
   logic [DM_W-1:0] pred_dm_r;
   logic pred_listed;
   logic pred_busy;
+  logic pred_last;
+  logic pred_kill;
   logic demand_listed;
   logic reset_pred;
   cor_issue_e issue_r;
@@ -123,6 +151,7 @@ module cor_boxcar_fetch
   logic head_done;
   logic head_taint;
   logic head_match;
+  logic load_done;
   logic data_ready;
   logic data_valid;
   logic [AXI_DATA_W-1:0] data_head;
@@ -162,7 +191,7 @@ module cor_boxcar_fetch
         demand_listed = 1'b1;
       end
     end
-    pred_busy = 1'b0;
+    pred_busy = i_held_valid && i_held_inst == pred_inst_r && i_held_dm == pred_dm_r;
     for (int index = 0; index < TABLE_DEPTH; index++) begin
       if (i_busy[index] && i_busy_inst[index] == pred_inst_r && i_busy_dm[index] == pred_dm_r) begin
         pred_busy = 1'b1;
@@ -178,6 +207,13 @@ module cor_boxcar_fetch
       (list_count_r < (LIST_W + 1)'(LIST_DEPTH)) && (ledger_count_r <= (LEDGER_W + 1)'(LEDGER_DEPTH - 2));
   assign list_push = start_issue;
 
+  // Predict the DMs of a block in order, then the first DM of the next block
+  // the engine started
+  assign pred_last = (NDM_W'(pred_dm_r) + 1'b1) >= i_inst_cfg[pred_inst_r].ndm;
+  assign pred_kill = (i_stale_valid && i_stale_inst == pred_inst_r) || i_inst_restart[pred_inst_r];
+  assign order_next = !reset_pred && (order_count_r != '0) && !(pred_valid_r && pred_kill) &&
+      (!pred_valid_r || (start_issue && pred_last));
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pred_valid_r <= 1'b0;
@@ -185,11 +221,13 @@ module cor_boxcar_fetch
     end else begin
       if (reset_pred) begin
         pred_valid_r <= 1'b1;
-      end else if (i_stale_valid && i_stale_inst == pred_inst_r) begin
+      end else if (order_next) begin
+        pred_valid_r <= order_live_r[order_head_r] && !i_inst_restart[order_inst_r[order_head_r]];
+      end else if (pred_kill) begin
         // Fetch nothing more for a job the engine has given up
         pred_valid_r <= 1'b0;
       end else if (start_issue) begin
-        pred_valid_r <= (NDM_W'(pred_dm_r) + 1'b1) < i_inst_cfg[pred_inst_r].ndm;
+        pred_valid_r <= !pred_last;
       end
       unique case (issue_r)
         ISSUE_IDLE: if (start_issue) issue_r <= ISSUE_FIRST;
@@ -207,6 +245,9 @@ module cor_boxcar_fetch
     if (reset_pred) begin
       pred_inst_r <= i_demand_inst;
       pred_dm_r   <= i_demand_dm;
+    end else if (order_next) begin
+      pred_inst_r <= order_inst_r[order_head_r];
+      pred_dm_r   <= '0;
     end else if (start_issue) begin
       pred_dm_r <= pred_dm_r + 1'b1;
     end
@@ -223,6 +264,78 @@ module cor_boxcar_fetch
       o_rd_req.owner <= cor_owner_e'(pred_inst_r);
     end else if (req_taken) begin
       issue_addr_r <= issue_addr_r + AXI_ADDR_W'(first_beats_r) * AXI_ADDR_W'(BEAT_BYTES);
+    end
+  end
+
+  // Block order. A block is pushed when the engine starts it, and an entry of
+  // a restarted instance is kept but no longer predicted.
+  always_comb begin
+    order_push = 1'b0;
+    order_push_inst = '0;
+    for (int inst = NUM_INST - 1; inst >= 0; inst--) begin
+      if (i_block_start[inst] && !i_inst_restart[inst]) begin
+        order_push = 1'b1;
+        order_push_inst = INST_W'(inst);
+      end
+    end
+  end
+
+  // A demand nothing covers drops the blocks up to its own, which the drain
+  // has passed
+  always_comb begin
+    order_match_index = '0;
+    for (int index = 0; index < ORDER_DEPTH; index++) begin
+      logic [ORDER_W-1:0] offset;
+      logic [  ORDER_W:0] age;
+      offset = ORDER_W'(index) - order_head_r;
+      age = {1'b0, offset};
+      order_in[index] = age < order_count_r;
+      order_match[index] = order_in[index] && order_live_r[index] &&
+          (order_inst_r[index] == i_demand_inst) && (order_tag_r[index] == i_demand_block);
+      if (order_match[index]) order_match_index = ORDER_W'(index);
+    end
+    order_match_age = order_match_index - order_head_r;
+  end
+
+  assign order_flush = reset_pred && (order_match != '0);
+  assign order_pop   = order_next;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      order_head_r  <= '0;
+      order_tail_r  <= '0;
+      order_count_r <= '0;
+      order_live_r  <= '0;
+      for (int inst = 0; inst < NUM_INST; inst++) begin
+        started_r[inst] <= '0;
+      end
+    end else begin
+      for (int inst = 0; inst < NUM_INST; inst++) begin
+        if (i_inst_restart[inst]) begin
+          started_r[inst] <= '0;
+        end else if (i_block_start[inst]) begin
+          started_r[inst] <= started_r[inst] + 1'b1;
+        end
+      end
+      for (int index = 0; index < ORDER_DEPTH; index++) begin
+        if (i_inst_restart[order_inst_r[index]]) order_live_r[index] <= 1'b0;
+      end
+
+      // A full list loses the push, which costs only a prediction
+      if (order_push && (order_count_r != (ORDER_W + 1)'(ORDER_DEPTH))) begin
+        order_inst_r[order_tail_r] <= order_push_inst;
+        order_tag_r[order_tail_r] <= started_r[order_push_inst];
+        order_live_r[order_tail_r] <= 1'b1;
+        order_tail_r <= order_tail_r + 1'b1;
+      end
+      if (order_flush) begin
+        order_head_r <= order_match_index + 1'b1;
+      end else if (order_pop) begin
+        order_head_r <= order_head_r + 1'b1;
+      end
+      order_count_r <= order_count_r +
+          (ORDER_W + 1)'(order_push && (order_count_r != (ORDER_W + 1)'(ORDER_DEPTH))) -
+          (order_flush ? ((ORDER_W + 1)'(order_match_age) + 1'b1) : (ORDER_W + 1)'(order_pop));
     end
   end
 
@@ -330,10 +443,10 @@ module cor_boxcar_fetch
   assign head_taint = list_taint_r[list_head_r];
   assign head_done = head_live && !list_open[list_head_r] &&
       (head_taint || (list_recv_r[list_head_r] == REC_BEAT_W'(RECORD_BEATS)));
-  assign head_match = i_demand_valid && list_inst_r[list_head_r] == i_demand_inst &&
-      list_dm_r[list_head_r] == i_demand_dm;
+  assign head_match = list_inst_r[list_head_r] == i_demand_inst && list_dm_r[list_head_r] == i_demand_dm;
 
-  // Hand the head record to the boxcar or drop it
+  // Hand the head record to the loader, ahead of the drain head, or drop it
+  // when the drain head wants another record
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       take_r <= TAKE_IDLE;
@@ -342,21 +455,16 @@ module cor_boxcar_fetch
     end else begin
       unique case (take_r)
         TAKE_IDLE: begin
-          if (head_done && i_demand_valid) begin
-            beat_r <= '0;
-            drop_r <= '0;
-            if (!head_match || head_taint) begin
-              take_r <= TAKE_DROP;
-            end else if (!i_table_full) begin
-              take_r <= TAKE_USE;
-            end
+          beat_r <= '0;
+          drop_r <= '0;
+          if (head_done && (head_taint || (i_demand_valid && !head_match))) begin
+            take_r <= TAKE_DROP;
+          end else if (head_done && i_load_ready) begin
+            take_r <= TAKE_USE;
           end
         end
         TAKE_USE: begin
-          if (beat_r == '0 && !head_match) begin
-            // The head beat turned stale before the boxcar began the record
-            take_r <= TAKE_DROP;
-          end else if (o_rec_valid && i_rec_ready) begin
+          if (o_rec_valid && i_rec_ready) begin
             beat_r <= beat_r + 1'b1;
             if (beat_r == REC_BEAT_W'(RECORD_BEATS - 1)) take_r <= TAKE_IDLE;
           end
@@ -373,14 +481,15 @@ module cor_boxcar_fetch
     end
   end
 
-  assign o_rec_valid = (take_r == TAKE_USE) && data_valid && (beat_r != '0 || head_match);
+  assign o_rec_valid = (take_r == TAKE_USE) && data_valid;
   assign o_rec_beat = data_head;
+  assign o_rec_inst = list_inst_r[list_head_r];
+  assign o_rec_dm = list_dm_r[list_head_r];
   assign data_pop = ((take_r == TAKE_USE) && i_rec_ready && data_valid) ||
       ((take_r == TAKE_DROP) && (drop_r != list_recv_r[list_head_r]) && data_valid);
-  assign o_take = (take_r == TAKE_USE) && o_rec_valid && i_rec_ready && (beat_r == REC_BEAT_W'(RECORD_BEATS - 1));
-  assign o_take_inst = list_inst_r[list_head_r];
-  assign o_take_dm = list_dm_r[list_head_r];
-  assign list_pop = o_take || ((take_r == TAKE_DROP) && (drop_r == list_recv_r[list_head_r]));
+  assign load_done = (take_r == TAKE_USE) && o_rec_valid && i_rec_ready &&
+      (beat_r == REC_BEAT_W'(RECORD_BEATS - 1));
+  assign list_pop = load_done || ((take_r == TAKE_DROP) && (drop_r == list_recv_r[list_head_r]));
 
 `ifndef SYNTHESIS
   // Data never overflows its buffer, a read is requested only with room
@@ -405,9 +514,25 @@ module cor_boxcar_fetch
       o_rd_req
   ));
 
-  // No record is requested twice, or while its write-back is pending
+  // No record is requested twice, or while it is loaded or its write-back is
+  // pending
   a_no_duplicate :
   assert property (@(posedge clk) disable iff (!rst_n) start_issue |-> !pred_listed && !pred_busy);
+
+  // Record beats hold until the loader takes them
+  a_rec_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      o_rec_valid && !i_rec_ready |=> o_rec_valid && $stable(
+      {o_rec_beat, o_rec_inst, o_rec_dm}
+  ));
+
+  // Block starts come one at a time, and one demand matches one block
+  a_one_block_start :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(i_block_start));
+  a_one_order_match :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(order_match));
+  a_order_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) order_count_r <= (ORDER_W + 1)'(ORDER_DEPTH));
 
   // Lists stay within their depths
   a_list_bound :

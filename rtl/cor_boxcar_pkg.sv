@@ -25,7 +25,7 @@ package cor_boxcar_pkg;
   localparam int STAT_LOG2 = 3;
   localparam int WB_RECORDS_W = 3;
   localparam int ROW_IDX_W = 6;
-  localparam int EVENT_DEPTH = 16;
+  localparam int EVENT_DEPTH = 32;
   localparam int EVENT_LEVEL_W = $clog2(EVENT_DEPTH + 1);
 
   // Width scores, A_w x 2^19 / sqrt(w)
@@ -46,10 +46,11 @@ package cor_boxcar_pkg;
 
   // Context that travels with every beat of the pipeline
   typedef struct packed {
-    logic hist;
     logic drop;
     logic cut;
     logic fresh;
+    logic seed;
+    logic pair;
     logic first;
     logic last;
     logic [INST_W-1:0] inst;
@@ -137,15 +138,24 @@ package cor_boxcar_pkg;
 
   localparam cor_rsqrt_table_t RSQRT_TABLE = rsqrt_table();
 
-  // Record prefetch and write-back
-  localparam int LIST_DEPTH = 4;
+  // Record prefetch and write-back, deep enough for one record per 16 clocks
+  // at a memory latency of 100 clocks
+  localparam int LIST_DEPTH = 8;
   localparam int LIST_W = $clog2(LIST_DEPTH);
-  localparam int TABLE_DEPTH = 8;
+  localparam int TABLE_DEPTH = 16;
   localparam int TABLE_W = $clog2(TABLE_DEPTH);
   localparam int REC_BEAT_W = 3;
   localparam int RECORD_BYTES = RECORD_BEATS * BEAT_BYTES;
   localparam int PAGE_BEATS = PAGE_BYTES / BEAT_BYTES;
   localparam int RECORDS_OFFSET_LOG2 = 14;
+
+  // Blocks started by the engine and not yet reached by the prefetch
+  localparam int ORDER_DEPTH = 16;
+  localparam int ORDER_W = $clog2(ORDER_DEPTH);
+  localparam int ORDER_TAG_W = 4;
+
+  // Record history loader
+  localparam int LOAD_PASS_W = $clog2(HIST_PASSES);
 
   // Instance channels C = M / N_f, indexed by {size code, N_f}
   typedef logic [CHAN_CNT_W-1:0] cor_chan_table_t[8*(2**NF_W)];

@@ -11,17 +11,18 @@ module cor_boxcar_snr
 
     // Largest boxcar sum of every width over a row
     input logic i_valid,
-    // The history and position flags are not needed past the row maxima
+    // The position flags are not needed past the row maxima
     /* verilator lint_off UNUSEDSIGNAL */
     input cor_box_tag_t i_tag,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic signed [PREFIX_W-1:0] i_max[NUM_WIDTHS],
     input logic [ROW_IDX_W-1:0] i_idx[NUM_WIDTHS],
 
-    // Stream end of a restarted instance
+    // Stream end of a restarted instance, taken in a clock with no other event
     input logic i_end_valid,
     input logic [INST_W-1:0] i_end_inst,
-    output logic o_busy,
+    output logic o_end_taken,
+    output logic [NUM_INST-1:0] o_busy,
 
     output logic o_event_valid,
     output cor_peak_t o_event,
@@ -140,7 +141,7 @@ module cor_boxcar_snr
     end
   end
 
-  assign peak_push = s12_valid_r && !s12_tag_r.hist && (s12_tag_r.part == 2'd3) && s12_tag_r.peak_ok &&
+  assign peak_push = s12_valid_r && (s12_tag_r.part == 2'd3) && s12_tag_r.peak_ok &&
       !s12_tag_r.drop && s12_positive_r && (snr >= s12_tag_r.thresh) && (snr != '0);
 
   always_comb begin
@@ -185,10 +186,19 @@ module cor_boxcar_snr
     end_event.inst = i_end_inst;
   end
 
-  assign event_push = peak_push || dm_end_r || block_end_r || i_end_valid;
-  assign event_in = peak_push ? peak_event : i_end_valid ? end_event : marker_r;
-  assign o_busy = s9_valid_r || s10_valid_r || s11_valid_r || s12_valid_r || dm_end_r ||
-      block_marker_pending_r || block_end_r;
+  assign o_end_taken = i_end_valid && !s12_valid_r && !dm_end_r && !block_end_r;
+  assign event_push = peak_push || dm_end_r || block_end_r || o_end_taken;
+  assign event_in = peak_push ? peak_event : o_end_taken ? end_event : marker_r;
+
+  // Instances with a row or a marker still on its way to the buffer
+  always_comb begin
+    o_busy = '0;
+    if (s9_valid_r) o_busy[s9_tag_r.inst] = 1'b1;
+    if (s10_valid_r) o_busy[s10_tag_r.inst] = 1'b1;
+    if (s11_valid_r) o_busy[s11_tag_r.inst] = 1'b1;
+    if (s12_valid_r) o_busy[s12_tag_r.inst] = 1'b1;
+    if (dm_end_r || block_marker_pending_r || block_end_r) o_busy[marker_r.inst] = 1'b1;
+  end
 
   cor_fifo #(
       .WIDTH(EVENT_BITS),
@@ -242,14 +252,15 @@ module cor_boxcar_snr
   end
 
 `ifndef SYNTHESIS
-  // The event buffer never overflows, because a DM starts only with room for two
+  // The event buffer never overflows, because a DM starts only with room for
+  // every DM in flight
   a_event_room :
   assert property (@(posedge clk) disable iff (!rst_n) event_push |-> event_ready);
 
   // Peaks and markers never meet in one clock
   a_one_event :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {peak_push, dm_end_r, block_end_r, i_end_valid}
+      {peak_push, dm_end_r, block_end_r, o_end_taken}
   ));
 
   // Events leave at most one per four clocks

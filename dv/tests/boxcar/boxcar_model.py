@@ -55,8 +55,12 @@ class Record:
         self.fvar = 0.0
 
 
-def search_dm(record, x, block, dm, inst, cfg, peak_ok, fresh):
-    """Run one DM of one block, returning events and float S/N per peak."""
+def search_dm(record, x, block, dm, inst, cfg, peak_ok, fresh, seed):
+    """Run one DM of one block, returning events and float S/N per peak.
+
+    fresh marks block 0 after a restart or DM-grid change, whose history and
+    statistics start from zero. seed marks a block n < max(W, 1), whose
+    statistics are set from the block alone."""
     shift, thresh = cfg["shift"], cfg["thresh"]
     if fresh:
         record.__init__()
@@ -101,7 +105,7 @@ def search_dm(record, x, block, dm, inst, cfg, peak_ok, fresh):
     block_var = s2 * 256 - s1 * s1
     fmean = s1 / 256.0
     fvar = block_var / 65536.0
-    if fresh:
+    if seed:
         record.mean, record.var = s1, block_var
         record.fmean, record.fvar = fmean, fvar
     else:

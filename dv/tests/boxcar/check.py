@@ -98,20 +98,21 @@ def run_model(cfg, rows, actions):
         else:
             grid_change = False
         peak_ok = not grid_change and state.warm >= state.block_cfg["warmup"]
+        seed = state.fresh or state.warm < max(state.block_cfg["warmup"], 1)
         record = records.setdefault((inst, dm), model.Record())
 
         if any(stale):
             # Rows finished before the first stale beat make their peaks
             cut = stale.index(1)
             scratch = copy.deepcopy(record)
-            events, _ = model.search_dm(scratch, x, block, dm, inst, state.block_cfg, peak_ok, state.fresh)
+            events, _ = model.search_dm(scratch, x, block, dm, inst, state.block_cfg, peak_ok, state.fresh, seed)
             for event in events:
                 if event[0] == model.PEAK and (event[4] % 256) // 64 < cut // 4:
                     out.append((event, False))
             apply(first + 15)
             continue
 
-        events, snrs = model.search_dm(record, x, block, dm, inst, state.block_cfg, peak_ok, state.fresh)
+        events, snrs = model.search_dm(record, x, block, dm, inst, state.block_cfg, peak_ok, state.fresh, seed)
         floats.extend(snrs)
         if group[-1][6]:
             events.append((model.BLOCK_END, inst, block, dm, 0, 0, 0))
@@ -179,12 +180,20 @@ def main():
     changes = sum(1 for action in actions if action[1] == CONFIG)
     print(f"check: {changes} commits, {early} blocks searched with settings older than those in force at "
           "their first row")
-    if cfg["seed"] > 4 and early == 0:
+    if 5 <= cfg["seed"] <= 8 and early == 0:
         failures += 1
         print("check: FAIL no commit lands between a block's start and its first row")
     if not peaks:
         failures += 1
         print("check: FAIL no peaks, the test checks nothing")
+
+    # S/N in the first searched block, which the warm-up blocks scale
+    first = [event for event in peaks if event[2] == cfg["warmup"]]
+    for event in first[:4]:
+        design = [row[6] / 256 for row in got if row[:5] == event[:5]]
+        shown = f"{design[0]:.2f}" if design else "no peak"
+        print(f"check: first searched block {event[2]}, trial {event[3]}, sample {event[4]}: model S/N "
+              f"{event[6] / 256:.2f}, design {shown}")
 
     # S/N against floating point
     worst = 1.0

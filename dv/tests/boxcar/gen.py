@@ -65,6 +65,68 @@ def steady(rng, seed):
     return cfg, beats, pulses, actions
 
 
+def throughput(rng):
+    """Seed 9: two instances of 24 DMs each, one block of each in turn, every
+    beat offered in the clock after the last one. The engine starts blocks in
+    drain order, each one block ahead."""
+    ndm, blocks, insts = 24, 6, [0, 2]
+    cfg = {"shift": 2, "thresh": 7 * 256, "warmup": 1, "ndm": ndm, "blocks": blocks, "insts": insts,
+           "burst": 1}
+    sigma = 60.0 * 4
+    beats = []
+    actions = []
+    pulses = []
+    for block in range(blocks):
+        for inst in insts:
+            pulse = True if block >= cfg["warmup"] else None
+            data, found = block_series(rng, ndm, sigma, 0.0, pulse)
+            if found is not None:
+                dm0, start, width, snr = found
+                pulses.append((inst, 0, dm0, block * 256 + start, width, snr))
+            if block == 0 and inst == insts[0]:
+                actions.append([0, BLOCK_START, inst, 0, 0, 0, 0, 0])
+            following = (insts[1], block) if inst == insts[0] else (insts[0], block + 1)
+            if following[1] < blocks:
+                actions.append([len(beats), BLOCK_START, following[0], 0, 0, 0, 0, 0])
+            values = np.clip(np.round(data), -(1 << 19), (1 << 19) - 1).astype(int)
+            append_block(beats, inst, block, values)
+    return cfg, beats, pulses, actions
+
+
+def blank_start(rng):
+    """Seed 10: a blank first block, as the normalizer gives at a stream start,
+    then noise, with a pulse in every searched block."""
+    ndm, blocks, insts = 4, 6, [1]
+    cfg = {"shift": 1, "thresh": 6 * 256, "warmup": 2, "ndm": ndm, "blocks": blocks, "insts": insts}
+    sigma = 80.0 * 2
+    beats = []
+    actions = []
+    pulses = []
+    for block in range(blocks):
+        if block == 0:
+            data = np.zeros((ndm, 256))
+        else:
+            data, found = block_series(rng, ndm, sigma, 30.0, True if block >= cfg["warmup"] else None)
+            if found is not None:
+                dm0, start, width, snr = found
+                pulses.append((insts[0], 0, dm0, block * 256 + start, width, snr))
+        block_starts(actions, len(beats), insts[0], block, blocks)
+        append_block(beats, insts[0], block, np.round(data).astype(int))
+    return cfg, beats, pulses, actions
+
+
+def append_block(beats, inst, block, values):
+    """Drain beats of every DM of one block."""
+    ndm = values.shape[0]
+    for dm in range(ndm):
+        for row in range(4):
+            for part in range(4):
+                chunk = values[dm, 64 * row + 16 * part:64 * row + 16 * part + 16]
+                last_dm = int(row == 3 and part == 3)
+                last_block = int(last_dm and dm == ndm - 1)
+                beats.append([inst, block, dm, row, part, last_dm, last_block, 0] + list(chunk))
+
+
 def block_series(rng, ndm, sigma, offset, pulse, earliest=0):
     """Noise for every DM of one block, with an optional dispersed pulse."""
     data = rng.normal(offset, sigma, size=(ndm, 256))
@@ -186,6 +248,10 @@ def main():
     outdir.mkdir(parents=True, exist_ok=True)
     if seed <= 4:
         cfg, beats, pulses, actions = steady(np.random.default_rng(500 + seed), seed)
+    elif seed == 9:
+        cfg, beats, pulses, actions = throughput(np.random.default_rng(900))
+    elif seed == 10:
+        cfg, beats, pulses, actions = blank_start(np.random.default_rng(1000))
     else:
         cfg, beats, pulses, actions = scenario(np.random.default_rng(700 + seed), seed)
     cfg["seed"] = seed
@@ -198,7 +264,8 @@ def main():
         for action in actions:
             handle.write(" ".join(str(int(value)) for value in action) + "\n")
     with open(outdir / "boxcar_cfg.txt", "w") as handle:
-        handle.write(f"{cfg['shift']} {cfg['thresh']} {cfg['warmup']} {len(beats)} {cfg['ndm']} {len(actions)}\n")
+        handle.write(f"{cfg['shift']} {cfg['thresh']} {cfg['warmup']} {len(beats)} {cfg['ndm']} {len(actions)} "
+                     f"{cfg.get('burst', 0)}\n")
     (outdir / "boxcar_cfg.json").write_text(json.dumps(cfg))
     (outdir / "boxcar_actions.json").write_text(json.dumps(actions))
     (outdir / "boxcar_pulses.json").write_text(json.dumps(pulses))

@@ -88,6 +88,7 @@ module tb_boxcar;
   int num_beats;
   int ndm;
   int num_actions;
+  int burst;
   int actions[MAX_ACTIONS][ACTION_FIELDS];
   int next_action;
   int stale_count;
@@ -100,6 +101,10 @@ module tb_boxcar;
   int write_count;
   int read_count;
   int wait_count;
+  int read_latency;
+  int measured_beats;
+  longint unsigned measure_first;
+  longint unsigned measure_last;
   cor_tb_rng rng;
 
   // Memory model state
@@ -164,8 +169,16 @@ module tb_boxcar;
     handle = $fopen({outdir, "/boxcar_cfg.txt"}, "r");
     if (handle == 0) $fatal(1, "no boxcar_cfg.txt in %s", outdir);
     if ($fscanf(
-            handle, "%d %d %d %d %d %d", shift, thresh, warmup, num_beats, ndm, num_actions
-        ) != 6)
+            handle,
+            "%d %d %d %d %d %d %d",
+            shift,
+            thresh,
+            warmup,
+            num_beats,
+            ndm,
+            num_actions,
+            burst
+        ) != 7)
       $fatal(1, "bad boxcar_cfg.txt");
     $fclose(handle);
     if (num_beats > MAX_BEATS) $fatal(1, "too many beats");
@@ -211,7 +224,8 @@ module tb_boxcar;
   endtask
 
   // Apply the actions due before a beat. A restart or block start takes a
-  // clock of its own, with no beat offered.
+  // clock of its own, with no beat offered, except that in a burst a block
+  // start goes with the beat unless another block start is due first.
   task automatic apply_actions(int index);
     while (next_action < num_actions && actions[next_action][0] <= index) begin
       int inst;
@@ -225,10 +239,17 @@ module tb_boxcar;
           $display("tb_boxcar: restart of instance %0d before beat %0d", inst, index);
         end
         ACTION_BLOCK_START: begin
-          block_start = NUM_INST'(1) << inst;
-          @(posedge clk);
-          @(negedge clk);
-          block_start = '0;
+          if (burst != 0 && block_start != '0) begin
+            @(posedge clk);
+            @(negedge clk);
+            block_start = '0;
+          end
+          block_start = block_start | (NUM_INST'(1) << inst);
+          if (burst == 0) begin
+            @(posedge clk);
+            @(negedge clk);
+            block_start = '0;
+          end
         end
         ACTION_CONFIG: begin
           inst_cfg[inst].ndm = NDM_W'(actions[next_action][3]);
@@ -266,11 +287,17 @@ module tb_boxcar;
       drain = beats[index];
       drain_valid = 1'b1;
       @(posedge clk);
+      block_start <= '0;
       while (!drain_ready) begin
         @(negedge clk);
         @(posedge clk);
       end
       if (drain.stale) stale_count++;
+      if (burst != 0 && drain.block != '0) begin
+        if (measured_beats == 0) measure_first = cycle;
+        measure_last = cycle;
+        measured_beats++;
+      end
       @(negedge clk);
       drain_valid = 1'b0;
       if ((index + 1) % 256 == 0)
@@ -309,7 +336,8 @@ module tb_boxcar;
         end else begin
           rd_addr_q.push_back(longint'(rd_req.addr));
           rd_len_q.push_back(int'(rd_req.len) + 1);
-          rd_time_q.push_back(cycle + longint'(rng.range(20, 120)));
+          rd_time_q.push_back(cycle + ((burst != 0) ? longint'(read_latency) : longint'(rng.range(
+                              20, 120))));
           read_count++;
         end
       end
@@ -364,7 +392,7 @@ module tb_boxcar;
         if (wr_beat == wr_len_q[0] - 1) begin
           wr_beat <= 0;
           if (wr_ok_q[0]) begin
-            resp_at = cycle + longint'(rng.range(0, resp_delay));
+            resp_at = cycle + longint'((burst != 0) ? resp_delay : rng.range(0, resp_delay));
             last_resp_time = (resp_at > last_resp_time) ? resp_at : last_resp_time + 1;
             resp_time_q.push_back(last_resp_time);
             resp_first_q.push_back(wr_addr_q[0]);
@@ -416,12 +444,24 @@ module tb_boxcar;
     outdir = plusarg_outdir();
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     rng = new(plusarg_seed(32'hB0C));
+    load_inputs();
     valid_percent = (seed == 1) ? 100 : int'(rng.range(40, 100));
     ready_percent = (seed == 1) ? 100 : int'(rng.range(30, 100));
     resp_delay = (seed == 1) ? 10 : int'(rng.range(50, 300));
-    $display(
-        "tb_boxcar: seed %0d, drain valid %0d%%, memory ready %0d%%, write response delay up to %0d",
-        seed, valid_percent, ready_percent, resp_delay);
+    read_latency = 100;
+    if (burst != 0) begin
+      // Every beat offered at once, and the memory answers after exactly
+      // 100 clocks
+      valid_percent = 100;
+      ready_percent = 100;
+      resp_delay = read_latency;
+      $display("tb_boxcar: seed %0d, burst at the drain, memory latency %0d clocks", seed,
+               read_latency);
+    end else begin
+      $display(
+          "tb_boxcar: seed %0d, drain valid %0d%%, memory ready %0d%%, write response delay up to %0d",
+          seed, valid_percent, ready_percent, resp_delay);
+    end
     errors = 0;
     event_count = 0;
     write_count = 0;
@@ -444,7 +484,9 @@ module tb_boxcar;
     chan_active = '0;
     chan_active.mode = MODE_256;
     rd_data = '0;
-    load_inputs();
+    measured_beats = 0;
+    measure_first = 0;
+    measure_last = 0;
     for (int inst = 0; inst < NUM_INST; inst++) begin
       inst_cfg[inst].nf = NF_W'(1);
       inst_cfg[inst].ndm = NDM_W'(ndm);
@@ -471,6 +513,24 @@ module tb_boxcar;
         rd_fault_q.size() != 0 || wr_fault_q.size() != 0) begin
       $error("memory traffic still pending at the end");
       errors++;
+    end
+    if (burst != 0) begin
+      // Clocks per DM trial from the first beat after block 0 to the last
+      real per_trial;
+      int  trials;
+      trials = measured_beats / 16;
+      if (trials == 0) begin
+        $error("no trials measured");
+        errors++;
+      end else begin
+        per_trial = real'(measure_last - measure_first + 1) / real'(trials);
+        $display("tb_boxcar: %0d trials in %0d clocks, %.2f clocks per trial at the drain", trials,
+                 measure_last - measure_first + 1, per_trial);
+        if (measure_last - measure_first + 1 > longint'(16 * trials)) begin
+          $error("the drain takes more than 16 clocks per trial");
+          errors++;
+        end
+      end
     end
     if (rd_fault_armed || wr_fault_armed) begin
       $error("a refusal was set up but no matching burst came");
