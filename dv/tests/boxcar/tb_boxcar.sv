@@ -101,6 +101,8 @@ module tb_boxcar;
   int write_count;
   int read_count;
   int wait_count;
+  int cancel_count;
+  int flush_count;
   int read_latency;
   int measured_beats;
   longint unsigned measure_first;
@@ -421,9 +423,12 @@ module tb_boxcar;
         ready_percent);
   end
 
-  // Count clocks the drain head waits for its record
+  // Count clocks the drain head waits for its record, and records loaded for
+  // a DM that the drain did not reach next
   always @(posedge clk) begin
     if (rst_n && drain_valid && !drain_ready) wait_count++;
+    if (rst_n && dut.u_core.cancel_record) cancel_count++;
+    if (rst_n && dut.u_fetch.order_flush) flush_count++;
   end
 
   // Log restarts and events with their clock
@@ -467,6 +472,8 @@ module tb_boxcar;
     write_count = 0;
     read_count = 0;
     wait_count = 0;
+    cancel_count = 0;
+    flush_count = 0;
     stale_count = 0;
     next_action = 0;
     rd_fault_armed = 1'b0;
@@ -509,6 +516,8 @@ module tb_boxcar;
              event_count, read_count, write_count, wait_count);
     $display("tb_boxcar: %0d stale beats, %0d refused reads, %0d refused writes", stale_count,
              rd_fault_count, wr_fault_count);
+    $display("tb_boxcar: %0d loaded records dropped, %0d block orders resynchronized",
+             cancel_count, flush_count);
     if (rd_addr_q.size() != 0 || wr_addr_q.size() != 0 || resp_time_q.size() != 0 ||
         rd_fault_q.size() != 0 || wr_fault_q.size() != 0) begin
       $error("memory traffic still pending at the end");
