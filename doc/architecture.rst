@@ -51,6 +51,17 @@ clock. Boxcar filters of widths 1 to 128 find peaks, the sifter clusters them
 into candidates, and candidates above a dump threshold pin ring segments that
 the dump reader then sends out.
 
+The boxcar stage takes one drained beat of 16 samples per clock, so a trial's
+block of 256 samples passes in 16 clocks. Each trial has a record in memory
+with its last 128 samples and its running statistics. The record prefetch
+follows the order in which the engine starts blocks and keeps up to eight
+records in flight. While one trial drains, a loader turns the next trial's
+history into running sums, so the next trial's first beat is taken in the
+clock after the last beat of the current one. A record is checked out when
+its trial starts and stays checked out until its write-back is answered, and
+no read of it is issued meanwhile. A restart holds back only the trials of
+the restarted instance until its stream end has gone out.
+
 Each instance has its own normalizer, which takes up to 4 channels per clock
 and runs three pipelines side by side on the same beats. The statistics
 pipeline reads a channel group's mean and variance from a two-port RAM, forms
@@ -95,8 +106,8 @@ Normalizer                 ``cor_normalize``    running statistics, reciprocal s
                                                 corner turn, filterbank writes
 Dedispersion engine        ``cor_dedisp``       scheduler, delay table, window fetch,
                                                 64-lane accumulators
-Boxcar and threshold       ``cor_boxcar``       record prefetch and write-back, boxcar sums,
-                                                S/N, peaks
+Boxcar and threshold       ``cor_boxcar``       record prefetch, history loader and
+                                                write-back, boxcar sums, S/N, peaks
 Sifter                     ``cor_sifter``       clusters, block quota, candidate queues
 Voltage ring               ``cor_ring``         ring writer, segment table, pins, token
                                                 buckets, dump reader

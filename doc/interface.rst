@@ -925,6 +925,13 @@ are those in force when the engine started it (see Configuration changes). A
 block counts in ``BLOCK_COUNT`` when its last drained row is accepted by the
 boxcar stage.
 
+The boxcar stage reads each trial's record before the trial's first row is
+drained, in the order in which the engine started the blocks and in trial
+order within a block, up to eight records ahead. A record that was read for a
+trial the drain does not reach next is dropped and read again when its trial
+comes, so the same record can be read more than once per block. Every read of
+a record still waits for the write response of its previous write-back.
+
 Sifter
 ~~~~~~
 
