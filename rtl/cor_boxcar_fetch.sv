@@ -203,7 +203,9 @@ module cor_boxcar_fetch
   assign reset_pred = i_demand_valid && !demand_listed && (take_r == TAKE_IDLE) &&
       !(pred_valid_r && pred_inst_r == i_demand_inst && pred_dm_r == i_demand_dm);
 
-  assign start_issue = (issue_r == ISSUE_IDLE) && pred_valid_r && !reset_pred && !pred_listed && !pred_busy &&
+  // A demand that moves the prediction lets the current one issue in the same
+  // clock, which keeps the drain head off the address path
+  assign start_issue = (issue_r == ISSUE_IDLE) && pred_valid_r && !pred_listed && !pred_busy &&
       (list_count_r < (LIST_W + 1)'(LIST_DEPTH)) && (ledger_count_r <= (LEDGER_W + 1)'(LEDGER_DEPTH - 2));
   assign list_push = start_issue;
 

@@ -56,7 +56,9 @@ module cor_boxcar_seq
 );
 
   localparam int EVENTS_PER_DM = ROWS_PER_BLOCK + 2;
-  localparam int EVENTS_AFTER_ROWS = 6;
+  // Events of the one DM whose last row has left the row maxima and whose
+  // markers are not yet buffered
+  localparam int EVENTS_AFTER_ROWS = 3;
   localparam int FLIGHT_W = 3;
   localparam int ROOM_W = 8;
 
