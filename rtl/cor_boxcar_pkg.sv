@@ -25,7 +25,7 @@ package cor_boxcar_pkg;
   localparam int STAT_LOG2 = 3;
   localparam int WB_RECORDS_W = 3;
   localparam int ROW_IDX_W = 6;
-  localparam int EVENT_DEPTH = 24;
+  localparam int EVENT_DEPTH = 32;
   localparam int EVENT_LEVEL_W = $clog2(EVENT_DEPTH + 1);
 
   // Width scores, A_w x 2^19 / sqrt(w)
