@@ -213,8 +213,11 @@ module cor_boxcar_fetch
   // the engine started
   assign pred_last = (NDM_W'(pred_dm_r) + 1'b1) >= i_inst_cfg[pred_inst_r].ndm;
   assign pred_kill = (i_stale_valid && i_stale_inst == pred_inst_r) || i_inst_restart[pred_inst_r];
-  assign order_next = !reset_pred && (order_count_r != '0) && !(pred_valid_r && pred_kill) &&
-      (!pred_valid_r || (start_issue && pred_last));
+  // The prediction moves to the next started block only from the end of a
+  // block it predicted, so that it never wakes up on a block of an instance
+  // that has stopped since
+  assign order_next = !reset_pred && (order_count_r != '0) && !pred_kill && pred_valid_r &&
+      start_issue && pred_last;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -270,7 +273,8 @@ module cor_boxcar_fetch
   end
 
   // Block order. A block is pushed when the engine starts it, and an entry of
-  // a restarted instance is kept but no longer predicted.
+  // a restarted instance, or of one whose rows turn stale, is kept but no
+  // longer predicted.
   always_comb begin
     order_push = 1'b0;
     order_push_inst = '0;
@@ -320,7 +324,9 @@ module cor_boxcar_fetch
         end
       end
       for (int index = 0; index < ORDER_DEPTH; index++) begin
-        if (i_inst_restart[order_inst_r[index]]) order_live_r[index] <= 1'b0;
+        if (i_inst_restart[order_inst_r[index]] || (i_stale_valid && (order_inst_r[index] == i_stale_inst))) begin
+          order_live_r[index] <= 1'b0;
+        end
       end
 
       // A full list loses the push, which costs only a prediction
