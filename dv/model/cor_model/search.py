@@ -637,11 +637,13 @@ def boxcar_block(series, block, cfg, state, integer=True):
         the float value.
 
     A block is scaled with the statistics of the blocks before it. In the
-    integer pipeline the first block after a restart sets them to its own
-    (m = S1, V = 256 S2 - S1^2), and every later block moves them by
+    integer pipeline every block n < max(W, 1) after a restart or a DM-grid
+    change, W being the warm-up count, sets them to its own (m = S1,
+    V = 256 S2 - S1^2), and every later block moves them by
     m += (S1 - m) >> k and V += (256 S2 - S1^2 - V) >> k with floor
-    shifts and k = box_stat_log2. The S/N scaling is exact. The float
-    reference uses the same rule with exact arithmetic, so that both
+    shifts and k = box_stat_log2. The first searched block is therefore
+    scaled by the last warm-up block alone. The S/N scaling is exact. The
+    float reference uses the same rule with exact arithmetic, so that both
     pipelines measure a pulse against the same noise estimate.
     """
     series = np.asarray(series)
@@ -691,7 +693,7 @@ def boxcar_block(series, block, cfg, state, integer=True):
     else:
         block_mean = series.mean(axis=1).astype(np.float64)
         block_var = series.astype(np.float64).var(axis=1)
-    if state.blocks == 0:
+    if state.blocks < max(cfg.warmup, 1):
         state.mean = block_mean
         state.var = block_var
     elif integer:

@@ -106,7 +106,7 @@ def direct_boxcar(series, cfg, blocks):
             history = joined[-127:]
             s1 = sum(x)
             block_var = 256 * sum(v * v for v in x) - s1 * s1
-            if b == 0:
+            if b < max(cfg.warmup, 1):
                 mean, var = s1, block_var
             else:
                 mean += (s1 - mean) // 2 ** cfg.box_stat_log2
@@ -329,8 +329,15 @@ def test_boxcar(checks, rng):
     for b in range(blocks):
         events, _, _ = search.boxcar_block(series[:, 256 * b:256 * b + 256], b, cfg, state)
         late.extend((p.block, p.dm, p.sample, p.width_log2, p.snr) for p in events if p.kind == search.PEAK)
+        if b == cfg.warmup - 1:
+            # Check that the last warm-up block alone gives the statistics
+            last = series[:, 256 * b:256 * b + 256]
+            s1 = last.sum(axis=1)
+            seeded = np.array_equal(state.mean, s1) and np.array_equal(
+                state.var, 256 * (last * last).sum(axis=1) - s1 * s1)
+    checks.check("the last warm-up block seeds the statistics alone", seeded)
     expect = direct_boxcar(series, cfg, blocks)
-    checks.check("statistics move from the first block on through the warm-up",
+    checks.check("every warm-up block seeds the statistics again",
                  [item[:4] for item in sorted(late)] == [item[:4] for item in expect] and len(late) > 0
                  and all(abs(mine[4] - theirs[4]) <= 1 for mine, theirs in zip(sorted(late), expect)),
                  f"{len(late)} peaks, {len(expect)} direct")
