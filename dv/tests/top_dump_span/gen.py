@@ -17,7 +17,13 @@ SNR = 20.0
 
 # Quotas: A's is cut to 0 while it holds its span, B's raise is refused until both spans are gone
 QUOTA_A = 4
-QUOTA_C = 4
+QUOTA_C = 6
+
+# Frames before the candidate in each span. C's span starts three segments before A's, so
+# the round robin sends all of A's span while C still holds the shared segments, whichever
+# instance the reader serves first.
+PRE_A = 40
+PRE_C = 240
 
 # Sink stalls: held until both spans are pinned, then random with a long hold inside the dump
 READY_PERCENT = 60
@@ -41,12 +47,12 @@ def instances():
                   dm_tol=3, time_tol=8, width_tol=2, block_quota=16)
     a = ss.Instance(search.SearchConfig(ndm=8, dm0=0, dm_step=768, nt=1, nf=2, **common),
                     ss.window_of(0), pin_quota=QUOTA_A, token_rate=0xFFFF, token_depth=6,
-                    dump_pre=40, dump_post=0)
+                    dump_pre=PRE_A, dump_post=0)
     b = ss.Instance(search.SearchConfig(ndm=2, dm0=0, dm_step=256, nt=1, nf=4, **quiet),
                     ss.window_of(1), pin_quota=0)
     c = ss.Instance(search.SearchConfig(ndm=12, dm0=0, dm_step=512, nt=1, nf=2, **common),
                     ss.window_of(2), pin_quota=QUOTA_C, token_rate=0xFFFF, token_depth=6,
-                    dump_pre=100, dump_post=0)
+                    dump_pre=PRE_C, dump_post=0)
     return [a, b, c]
 
 
