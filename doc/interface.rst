@@ -925,6 +925,59 @@ are those in force when the engine started it (see Configuration changes). A
 block counts in ``BLOCK_COUNT`` when its last drained row is accepted by the
 boxcar stage.
 
+Pulse S/N and DM grid
+~~~~~~~~~~~~~~~~~~~~~
+
+The S/N of a dispersed pulse is stated in the channelized power, before any
+search. Let R_k(f) be the rise that the pulse alone gives to the mean of
+|X_k(f)|^2 + |Y_k(f)|^2 in channel k of frame f, and let f_k be the first
+frame of the pulse in channel k. A pulse of w frames has
+
+   S = (sum over k = 0..M - 1 and f = f_k..f_k + w - 1 of R_k(f)) / (sigma_I sqrt(w M)),
+
+where sigma_I is the standard deviation of one channel's Stokes I in noise
+alone, its mean divided by sqrt(2) for Gaussian noise. S is the S/N of a
+matched filter at the pulse's exact DM and width over independent cells, and
+a pulse injected at S/N 10 has S = 10. Power that the filter bank spreads
+outside the frames f_k to f_k + w - 1 does not count. A burst that lasts one
+hop leaves about 0.55 of a steady tone's power in its own frame, because the
+prototype's main lobe is longer than a hop, so it needs about a third more
+energy than a wide pulse for the same S. Everything after the channelizer is
+a search loss and is included in the S/N that a candidate reports: the DM
+grid, the rounding of Delta(d, c), the sums over N_f channels and N_t frames,
+the normalizer and the boxcar widths.
+
+A pulse is found best by the trial whose delays match its arrival in every
+channel. Choose the grid so that one trial moves the bottom of the band by
+about the pulse's width in instance samples. A neighbouring trial then loses a
+clear part of the S/N, while the nearest trial loses little. Pulses wider than
+the largest step of 8 samples are searched with a longer integration. An
+instance for pulses of w frames uses
+
+   N_t = max(1, w / 8),   DMSTEP = (w / N_t) x 2^8,
+
+and a survey that looks for several widths runs one instance for each.
+
+============  ====  ========  ==========================
+Width         N_t   DMSTEP    Step at the band bottom
+============  ====  ========  ==========================
+1 frame       1     256       1 sample
+2 frames      1     512       2 samples
+4 frames      1     1,024     4 samples
+8 frames      1     2,048     8 samples
+16 frames     2     2,048     8 samples of 2 frames
+32 frames     4     2,048     8 samples of 4 frames
+64 frames     8     2,048     8 samples of 8 frames
+128 frames    16    2,048     8 samples of 16 frames
+============  ====  ========  ==========================
+
+The normalizer's time constant 2^k_n should be several times the pulse's
+width in instance samples, because a pulse raises the running mean while it
+lasts. A pulse whose delay at the bottom of the band (u = 1) is B_p instance
+samples x 2^8 lies at trial position (B_p - DM0) / DMSTEP. It is recovered
+within one DM trial when the best peak of its candidate has a trial d within
+1 of that position.
+
 Sifter
 ~~~~~~
 

@@ -321,40 +321,111 @@ def frames_for_samples(samples, m=M):
     return STARTUP_INVALID + (samples - channelizer.TAPS * m) // channelizer.hop(m) + 1
 
 
-def adc_stream(seed, config, table, pulses, frames, sigma=NOISE_RMS):
+def stream_draws(seed, m, count, pulses, sigma):
+    """Noise and tone phases of both polarizations, in the order the stream draws them."""
+    rng = np.random.default_rng(SEED_BASE + seed)
+    draws = []
+    for _ in range(2):
+        noise = rng.normal(0.0, sigma, count) + 1j * rng.normal(0.0, sigma, count)
+        phases = [rng.uniform(0.0, 2.0 * np.pi, m) for _ in pulses]
+        draws.append((noise, phases))
+    return draws
+
+
+def stream_length(frames, m=M):
+    count = samples_for_frames(frames, m)
+    return count + (-count) % channelizer.BEAT_SAMPLES
+
+
+def tone_span(pulse, onset, m=M):
+    """Samples [first, last) in which a pulse's tone is on in a channel whose pulse starts at frame onset."""
+    hop = channelizer.hop(m)
+    centre = channelizer.TAPS * m // 2 - hop // 2
+    first = (int(onset) - STARTUP_INVALID) * hop + centre
+    return first, first + pulse.width * hop
+
+
+def add_tones(value, config, table, pulse, phases, amplitude, offset=0):
+    """Add a pulse's tones to samples offset, offset + 1, ... of a stream."""
+    m = config.M
+    onsets = pulse_onsets(pulse, table)
+    for k in range(m):
+        first, last = tone_span(pulse, onsets[k], m)
+        first = max(first - offset, 0)
+        last = min(last - offset, value.shape[0])
+        if first >= last:
+            continue
+        span = np.arange(first + offset, last + offset)
+        value[first:last] += amplitude * np.exp(1j * (2.0 * np.pi * k * span / m + phases[k]))
+
+
+def adc_stream(seed, config, table, pulses, frames, sigma=NOISE_RMS, gains=None):
     """Noise with dispersed pulses for ``frames`` frames of both polarizations.
 
     Channel k of a pulse is a tone at the channel centre, switched on for
     the samples that frame k's filter window centres on, so the channel
-    power of frames onset to onset + width - 1 rises by rho. Frames are
+    power of frames onset to onset + width - 1 rises by rho for a steady
+    tone. gains scales each pulse's amplitude (1 when None). Frames are
     numbered as the design numbers them, from the first invalid frame.
     """
-    rng = np.random.default_rng(SEED_BASE + seed)
     m = config.M
-    count = samples_for_frames(frames, m)
-    count += (-count) % channelizer.BEAT_SAMPLES
-    hop = channelizer.hop(m)
-    centre = channelizer.TAPS * m // 2 - hop // 2
-    n = np.arange(count)
+    count = stream_length(frames, m)
+    gains = [1.0] * len(pulses) if gains is None else gains
     streams = []
-    for _ in range(2):
-        value = rng.normal(0.0, sigma, count) + 1j * rng.normal(0.0, sigma, count)
-        for pulse in pulses:
-            amplitude = tone_amplitude(config, pulse_rise(pulse, m), sigma)
-            onsets = pulse_onsets(pulse, table) - STARTUP_INVALID
-            phases = rng.uniform(0.0, 2.0 * np.pi, m)
-            for k in range(m):
-                first = max(int(onsets[k]) * hop + centre, 0)
-                last = min((int(onsets[k]) + pulse.width) * hop + centre, count)
-                if first >= last:
-                    continue
-                span = n[first:last]
-                turns = 2.0 * np.pi * k * span / m + phases[k]
-                value[first:last] += amplitude * np.exp(1j * turns)
+    for noise, phases in stream_draws(seed, m, count, pulses, sigma):
+        value = noise
+        for pulse, phase, gain in zip(pulses, phases, gains):
+            amplitude = gain * tone_amplitude(config, pulse_rise(pulse, m), sigma)
+            add_tones(value, config, table, pulse, phase, amplitude)
         real = np.clip(np.rint(value.real), -128, 127)
         imag = np.clip(np.rint(value.imag), -128, 127)
         streams.append(real + 1j * imag)
     return streams[0], streams[1]
+
+
+def matched_snr(config, table, pulse, phases, amplitude, sigma=NOISE_RMS):
+    """S/N that a matched filter at the pulse's exact DM and width sees in the channel power.
+
+    The pulse alone is filtered in double precision and transformed with
+    numpy.fft, its Stokes I rise is summed over the frames onset to
+    onset + width - 1 of every channel, and the sum is divided by the
+    deviation of one channel's Stokes I in noise, sqrt(2) P, times
+    sqrt(width M), with P = 2 sigma^2 sum(h^2) for complex noise of sigma
+    per part after rounding.
+    """
+    m = config.M
+    hop = channelizer.hop(m)
+    taps = config.taps.astype(np.float64)
+    onsets = np.asarray(pulse_onsets(pulse, table), dtype=np.int64)
+    first_frame = int(onsets.min())
+    last_frame = int(onsets.max()) + pulse.width
+    offset = (first_frame - STARTUP_INVALID) * hop
+    length = (last_frame - first_frame) * hop + channelizer.TAPS * m
+    rise = np.zeros((last_frame - first_frame, m))
+    for phase in phases:
+        value = np.zeros(length, dtype=np.complex128)
+        add_tones(value, config, table, pulse, phase, amplitude, offset)
+        for index in range(last_frame - first_frame):
+            window = value[index * hop:index * hop + channelizer.TAPS * m].reshape(channelizer.TAPS, m)
+            rise[index] += np.abs(np.fft.fft((taps * window).sum(axis=0))) ** 2
+    frame = np.arange(last_frame - first_frame)[:, None] + first_frame
+    inside = (frame >= onsets[None, :]) & (frame < onsets[None, :] + pulse.width)
+    variance = sigma * sigma + 1.0 / 12.0
+    power = 2.0 * variance * np.sum(taps * taps)
+    return rise[inside].sum() / (np.sqrt(2.0) * power * np.sqrt(pulse.width * m))
+
+
+def matched_gains(seed, config, table, pulses, frames, sigma=NOISE_RMS):
+    """Amplitude gains that inject every pulse at its S/N as a matched filter sees it."""
+    m = config.M
+    draws = stream_draws(seed, m, stream_length(frames, m), pulses, sigma)
+    gains = []
+    for number, pulse in enumerate(pulses):
+        amplitude = tone_amplitude(config, pulse_rise(pulse, m), sigma)
+        snr = matched_snr(config, table, pulse, [draws[pol][1][number] for pol in range(2)], amplitude,
+                          sigma)
+        gains.append(float(np.sqrt(pulse.snr / snr)))
+    return gains
 
 
 def stream_frames(blocks, nt, start_frame=0):
@@ -388,9 +459,9 @@ def pulse_sample(pulse, cfg, start_frame):
 
 # Model runs
 
-def model_frames(seed, config, table, pulses, frames):
+def model_frames(seed, config, table, pulses, frames, gains=None):
     """Channelizer frames of the stimulus, and its beats."""
-    x, y = adc_stream(seed, config, table, pulses, frames)
+    x, y = adc_stream(seed, config, table, pulses, frames, gains=gains)
     beats = channelizer.make_beats(x, y)
     change = channelizer.ModeChange(0, config, FIRST_HOP)
     result = channelizer.run_stream(beats, config, [change])
@@ -452,6 +523,31 @@ def model_search(frames, start_frame, cfg, table, integer, blocks=None):
     sifter = search.Sifter(cfg, integer=integer)
     result = sifter.run(events)
     return events, rows, result, count
+
+
+def pulse_rows(pulse, cfg, start):
+    """Rows of 64 samples whose boxcar outputs can hold the pulse's peak.
+
+    The rows span half the pulse width either side of the pulse's last
+    sample, so that the design and the model are measured over the same
+    rows and the rows of two pulses never meet.
+    """
+    end = pulse_sample(pulse, cfg, start)
+    half = max(1, pulse.width // cfg.nt // 2)
+    return range((end - half) // search.ROW, (end + half) // search.ROW + 1)
+
+
+def float_best(rows, chosen):
+    """Largest float S/N over every trial and width of the chosen rows, as (snr, dm, sample, width_log2)."""
+    best = None
+    for row in chosen:
+        snr, place = rows[row // search.ROWS]
+        part = snr[:, row % search.ROWS, :]
+        index = np.unravel_index(int(np.argmax(part)), part.shape)
+        value = float(part[index])
+        if best is None or value > best[0]:
+            best = (value, int(index[0]), int(place[index[0], row % search.ROWS, index[1]]), int(index[1]))
+    return best
 
 
 def candidate_snr(candidate, integer):
