@@ -940,12 +940,12 @@ alone, its mean divided by sqrt(2) for Gaussian noise. S is the S/N of a
 matched filter at the pulse's exact DM and width over independent cells, and
 a pulse injected at S/N 10 has S = 10. Power that the filter bank spreads
 outside the frames f_k to f_k + w - 1 does not count. A burst that lasts one
-hop leaves about 0.55 of a steady tone's power in its own frame, because the
-prototype's main lobe is longer than a hop, so it needs about a third more
-energy than a wide pulse for the same S. Everything after the channelizer is
-a search loss and is included in the S/N that a candidate reports: the DM
-grid, the rounding of Delta(d, c), the sums over N_f channels and N_t frames,
-the normalizer and the boxcar widths.
+hop keeps only about 0.55 of a steady tone's power in its own frame, because
+the prototype's main lobe is longer than a hop, so its S is well below what
+its energy suggests. Everything after the channelizer is a search loss and is
+included in the S/N that a candidate reports: the DM grid, the rounding of
+Delta(d, c), the sums over N_f channels and N_t frames, the normalizer and the
+boxcar widths.
 
 A pulse is found best by the trial whose delays match its arrival in every
 channel. Choose the grid so that one trial moves the bottom of the band by
