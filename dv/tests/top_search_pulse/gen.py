@@ -89,10 +89,10 @@ def pulse_at(cfg, end, width, trial):
 def place_pulses(seed, insts, widths):
     """Pulses and the instance that judges each.
 
-    A pulse of one instance seeds ends near the middle of its block, and its
-    last frame falls at a phase within the instance sample that moves with
-    the seed and the pulse. The pulses of the wide seeds end one row of the
-    widest instance apart.
+    A pulse of a seed with one instance ends near the middle of its block,
+    and its last frame falls at a phase within the instance sample that
+    moves with the seed and the pulse. The pulses of the wide seeds end one
+    row of the widest instance apart.
     """
     chosen = []
     owners = []
