@@ -217,6 +217,14 @@ instance ID and full byte enables.
        frames exact, exactly 12 invalid frames, first new hop at 3 or later.
      - mode change corner case, review finding 1
      - 1
+   * - ``top_mode_search``
+     - A mode change from 1,024 to 256 channels with an instance running
+       (N_f = 4). The commit's hop row is chosen so that the old stream ends
+       on a whole row tile. Both streams' filterbank rings against the
+       integer model within one code, the last old-mode sample included,
+       ``START_FRAME`` of both streams and ``EXCISED_COUNT``.
+     - last old-mode sample at a mode change
+     - 1, 2
    * - ``top_output_drops``
      - M = 4,096 with ``tready`` high and with single-clock stalls and no drop,
        long stalls with whole-frame drops counted.
@@ -238,13 +246,23 @@ instance ID and full byte enables.
      - reset rules
      - 1, 2
    * - ``top_search_pulse``
-     - 26 dispersed pulses at S/N 10 of widths 1 to 128 frames over the DM
-       range, one per block after a warm-up of eight blocks. Each recovered DM
-       within one trial of the pulse's trial position, and its S/N within 5%
-       of the floating-point model either way, printing the worst of both.
-       Every candidate matches the integer model.
+     - 26 dispersed pulses of widths 1 to 128 frames over the DM range,
+       injected at a matched-filter S/N of 10 (see Pulse S/N and DM grid in
+       the interface). Each width is searched by an instance whose step
+       moves the bottom of the band by the pulse's width, with N_t from 2 to
+       16 for widths of 16 frames and more. Each recovered DM within one trial
+       of the pulse's trial position, and its S/N within 5% of the
+       floating-point model either way, printing the count within one trial
+       and the worst of both. Every candidate matches the integer model.
      - search target
-     - 1 to 4, 11, 12
+     - 1 to 5, 11, 12
+   * - ``top_search_warmup``
+     - Two pulses at S/N 10 in the first block searched after the shortest
+       warm-up that covers the normalizer's blank samples (k_n = 8, two
+       blocks). The S/N within 5% of the floating-point model, which seeds
+       the trial statistics at every warm-up block, and between 4 and 13.
+     - statistics seeding
+     - 1, 2, 3
    * - ``top_search_sk``
      - SK and zero-DM on at M = 768 (C = 384), a broadband burst that flags
        every channel of one SK window high and two steady tones that flag

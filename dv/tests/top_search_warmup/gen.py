@@ -74,7 +74,8 @@ def main():
     script.poll(ss.inst_reg(INDEX, ss.BLOCK_COUNT), count, 0xFFFFFFFF, 200000)
     script.add("wait_clocks", 2000)
     ss.read_counters(script, INDEX)
-    ss.read_candidates(script, INDEX, min(len(result.queued) + 8, search.QUEUE_DEPTH))
+    # Read the whole block quota of the searched block and more, so that extra candidates show
+    ss.read_candidates(script, INDEX, inst.cfg.block_quota + 8)
     script.add("stats")
     script.save(outdir)
 
