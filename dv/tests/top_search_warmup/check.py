@@ -54,10 +54,11 @@ def main():
         verdict.check(LOW_SNR <= snr_float <= HIGH_SNR,
                       f"pulse {number}: trial {trial:.2f}, float model DM {dm_float} t {t_float} "
                       f"w {1 << w_float} S/N {snr_float:.2f}, within {LOW_SNR:.0f} to {HIGH_SNR:.0f}")
-        inside = [item for item in found if item.sample // search.ROW in chosen]
+        inside = [item for item in found if item.sample // search.ROW in chosen
+                  and abs(item.dm - trial) <= cfg.dm_tol]
         if not inside:
             verdict.check(False, f"pulse {number}: no design candidate in rows {chosen.start} to "
-                          f"{chosen.stop - 1}")
+                          f"{chosen.stop - 1} within {cfg.dm_tol} trials of {trial:.2f}")
             continue
         best = max(inside, key=lambda item: item.snr)
         difference = best.snr / snr_float - 1.0
