@@ -27,7 +27,7 @@ bind cor_regs cor_cover_global u_cover_global (
     .i_ring_done(u_global.i_ring_done),
     .i_admit_accept(u_global.i_admit_accept),
     .i_admit_result(u_global.i_admit_result),
-    .i_write_held(u_axil.aw_full_r && u_axil.w_full_r && u_axil.i_wr_hold),
+    .i_write_held((u_axil.aw_count_r != '0) && (u_axil.w_count_r != '0) && u_axil.i_wr_hold),
     .i_coef_word(u_global.i_wr_word == cor_regs_pkg::REG_COEF_DATA),
     .i_table_word((u_global.i_wr_word == cor_regs_pkg::REG_GAIN_DATA) ||
                   (u_global.i_wr_word == cor_regs_pkg::REG_DELAY_DATA)),

@@ -20,10 +20,10 @@ bind cor_dedisp_accum cor_cover_accum u_cover_accum (
                !(i_task_valid[cur_half_r] && !consumed_r[cur_half_r]))
 );
 
-bind cor_dedisp_fetch cor_cover_fetch u_cover_fetch (
+bind cor_dedisp_delay cor_cover_fetch u_cover_fetch (
     .clk(clk),
     .rst_n(rst_n),
-    .i_delay_max(prep_valid_r[PREP_STAGES-1] && (prep_delay_hi_r == ENGINE_DELAY_W'(MAX_DELAY)))
+    .i_delay_max(prep_valid_r[PREP_STAGES-1] && (delay_hi_r == ENGINE_DELAY_W'(MAX_DELAY)))
 );
 
 bind cor_dedisp cor_cover_dedisp u_cover_dedisp (
