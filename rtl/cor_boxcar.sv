@@ -13,6 +13,7 @@ module cor_boxcar
 
     input cor_inst_cfg_t i_inst_cfg[NUM_INST],
     input logic [NUM_INST-1:0] i_inst_restart,
+    input cor_inst_state_e i_inst_state[NUM_INST],
     input logic [NUM_INST-1:0] i_block_start,
     // The channel count sets where the records of each instance start
     /* verilator lint_off UNUSEDSIGNAL */
@@ -44,6 +45,7 @@ module cor_boxcar
     output cor_peak_t o_event
 );
 
+  logic [NUM_INST-1:0] inst_stopped;
   logic rec_valid;
   logic rec_ready;
   logic [AXI_DATA_W-1:0] rec_beat;
@@ -93,6 +95,11 @@ module cor_boxcar
       .o_event(o_event)
   );
 
+  // Instances that are idle or faulted
+  for (genvar inst = 0; inst < NUM_INST; inst++) begin : g_stopped
+    assign inst_stopped[inst] = (i_inst_state[inst] != INST_RUNNING);
+  end
+
   cor_boxcar_fetch u_fetch (
       .clk(clk),
       .rst_n(rst_n),
@@ -100,6 +107,7 @@ module cor_boxcar
       .i_mode(i_chan_active.mode),
       .i_block_start(i_block_start),
       .i_inst_restart(i_inst_restart),
+      .i_inst_stopped(inst_stopped),
       .i_demand_valid(demand_valid),
       .i_demand_inst(i_drain.inst),
       .i_demand_dm(i_drain.dm),

@@ -16,6 +16,7 @@ module cor_boxcar_fetch
     // Blocks in the order the engine starts them
     input logic [NUM_INST-1:0] i_block_start,
     input logic [NUM_INST-1:0] i_inst_restart,
+    input logic [NUM_INST-1:0] i_inst_stopped,
 
     // Record the drain head needs
     input logic i_demand_valid,
@@ -141,6 +142,7 @@ module cor_boxcar_fetch
   logic [REC_BEAT_W-1:0] first_beats_r;
   logic [REC_BEAT_W-1:0] issue_beats;
   logic start_issue;
+  logic pred_demanded;
   logic req_taken;
 
   // Consumption
@@ -205,14 +207,18 @@ module cor_boxcar_fetch
 
   // A demand that moves the prediction lets the current one issue in the same
   // clock, which keeps the drain head off the address path
+  // A stopped instance issues no burst but the record a drained row demands
+  assign pred_demanded = i_demand_valid && (pred_inst_r == i_demand_inst) && (pred_dm_r == i_demand_dm);
   assign start_issue = (issue_r == ISSUE_IDLE) && pred_valid_r && !pred_listed && !pred_busy &&
+      (!i_inst_stopped[pred_inst_r] || pred_demanded) &&
       (list_count_r < (LIST_W + 1)'(LIST_DEPTH)) && (ledger_count_r <= (LEDGER_W + 1)'(LEDGER_DEPTH - 2));
   assign list_push = start_issue;
 
   // Predict the DMs of a block in order, then the first DM of the next block
   // the engine started
   assign pred_last = (NDM_W'(pred_dm_r) + 1'b1) >= i_inst_cfg[pred_inst_r].ndm;
-  assign pred_kill = (i_stale_valid && i_stale_inst == pred_inst_r) || i_inst_restart[pred_inst_r];
+  assign pred_kill = (i_stale_valid && i_stale_inst == pred_inst_r) || i_inst_restart[pred_inst_r] ||
+      (i_inst_stopped[pred_inst_r] && !pred_demanded);
   // The prediction moves to the next started block only from the end of a
   // block it predicted, so that it never wakes up on a block of an instance
   // that has stopped since
@@ -227,7 +233,8 @@ module cor_boxcar_fetch
       if (reset_pred) begin
         pred_valid_r <= 1'b1;
       end else if (order_next) begin
-        pred_valid_r <= order_live_r[order_head_r] && !i_inst_restart[order_inst_r[order_head_r]];
+        pred_valid_r <= order_live_r[order_head_r] && !i_inst_restart[order_inst_r[order_head_r]] &&
+            !i_inst_stopped[order_inst_r[order_head_r]];
       end else if (pred_kill) begin
         // Fetch nothing more for a job the engine has given up
         pred_valid_r <= 1'b0;
@@ -324,7 +331,8 @@ module cor_boxcar_fetch
         end
       end
       for (int index = 0; index < ORDER_DEPTH; index++) begin
-        if (i_inst_restart[order_inst_r[index]] || (i_stale_valid && (order_inst_r[index] == i_stale_inst))) begin
+        if (i_inst_restart[order_inst_r[index]] || i_inst_stopped[order_inst_r[index]] ||
+            (i_stale_valid && (order_inst_r[index] == i_stale_inst))) begin
           order_live_r[index] <= 1'b0;
         end
       end

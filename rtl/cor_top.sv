@@ -648,6 +648,7 @@ module cor_top
       .i_drain        (drain),
       .i_inst_cfg     (search_cfg),
       .i_inst_restart (search_restart),
+      .i_inst_state   (inst_state),
       .i_block_start  (block_start),
       .i_chan_active  (chan_active),
       .o_rd_req_valid (rd_req_valid[RD_HIST]),

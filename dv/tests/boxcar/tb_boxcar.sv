@@ -24,6 +24,7 @@ module tb_boxcar;
   cor_drain_beat_t drain;
   cor_inst_cfg_t inst_cfg[NUM_INST];
   logic [NUM_INST-1:0] inst_restart;
+  cor_inst_state_e inst_state[NUM_INST];
   logic [NUM_INST-1:0] block_start;
   cor_chan_active_t chan_active;
   logic rd_req_valid;
@@ -44,6 +45,13 @@ module tb_boxcar;
   logic event_valid;
   cor_peak_t event_beat;
 
+  // Every instance runs
+  always_comb begin
+    for (int inst = 0; inst < NUM_INST; inst++) begin
+      inst_state[inst] = INST_RUNNING;
+    end
+  end
+
   cor_boxcar dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -52,6 +60,7 @@ module tb_boxcar;
       .i_drain(drain),
       .i_inst_cfg(inst_cfg),
       .i_inst_restart(inst_restart),
+      .i_inst_state(inst_state),
       .i_block_start(block_start),
       .i_chan_active(chan_active),
       .o_rd_req_valid(rd_req_valid),
