@@ -193,9 +193,13 @@ module tb_mem_fault;
   int client_faults;
   int client_passes;
   int client_errors;
+  logic [NUM_WR_CLIENTS-1:0] write_error_clients;
+  logic [AXI_ID_W-1:0] last_awid;
 
   always @(posedge clk) begin
     if (rst_n) begin
+      if (awvalid) last_awid <= awid;
+      write_error_clients |= wr_resp_err & wr_resp_valid;
       for (int o = 0; o < NUM_OWNERS; o++) begin
         if (owner_fault[o]) begin
           pulses[o]++;
@@ -310,6 +314,44 @@ module tb_mem_fault;
              int'(kind), offset, causes[0], causes[1], met ? ", in one clock" : "");
   endtask
 
+  // One write of a filterbank writer answered with SLVERR, which faults only
+  // its own instance with the error response cause
+  task automatic filterbank_error(input int inst);
+    string what;
+    $sformat(what, "filterbank %0d write error", inst);
+    for (int o = 0; o < NUM_OWNERS; o++) begin
+      pulses[o] = 0;
+      causes[o].delete();
+    end
+    client_faults = 0;
+    client_errors = 0;
+    write_error_clients = '0;
+    release_at = cycle;
+    write_request(1 + inst, (AXI_ADDR_W'(inst + 1) << WINDOW_SHIFT) + 'h40, cor_owner_e'(inst));
+    repeat (TRIAL_CLOCKS) @(posedge clk);
+
+    // Check the burst ID, the client that saw the error and the owner faults
+    if (last_awid != AXI_ID_W'(1 + inst)) begin
+      $error("%s: write issued with ID %0d, expected %0d", what, last_awid, 1 + inst);
+      errors++;
+    end
+    if (client_faults != 0 || client_errors != 1 ||
+        write_error_clients != NUM_WR_CLIENTS'(1) << (1 + inst)) begin
+      $error("%s: %0d refusals, %0d error responses on clients %b", what, client_faults,
+             client_errors, write_error_clients);
+      errors++;
+    end
+    for (int o = 0; o < NUM_OWNERS; o++) begin
+      if (o == inst) begin
+        expect_only(o, FAULT_AXI_RESP, what);
+      end else if (pulses[o] != 0) begin
+        $error("%s: owner %0d faulted without a cause of its own", what, o);
+        errors++;
+      end
+    end
+    $display("tb_mem_fault: %s: owner %0d causes %p", what, inst, causes[inst]);
+  endtask
+
   initial begin
     int met_count[3];
     bit met;
@@ -350,6 +392,11 @@ module tb_mem_fault;
     end
     $display("tb_mem_fault: faults met in one clock in %0d, %0d and %0d trials", met_count[0],
              met_count[1], met_count[2]);
+
+    // Answer one write of each filterbank writer with an error
+    for (int inst = 0; inst < NUM_INST; inst++) begin
+      filterbank_error(inst);
+    end
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
