@@ -7,9 +7,10 @@ Writes OUTDIR/commands.txt, one command per line as four hex fields:
   P addr expect mask   poll until the masked value matches
   S id value -         drive a testbench input (1 fault, 2 pinned, 3 mode-change delay, 4 ring running,
                        5 start frame, 6 epoch step, 7 trigger refusal, 8 span held, 9 token level,
-                       10 dump done)
+                       10 dump done, 11 ring samples, 12 clocks from mode change done to epoch change)
   X id index expect    compare a port of the unit
   H addr data -        write that must be held until the mode change takes effect
+  G addr data -        gain or delay write that must be held from the mode change done until the epoch changes
   E cycles - -         random events, then counters, logs and sticky flags checked by the testbench
   F cycles - -         random search events, then instance counters and interrupt bits checked
   Q inst hi lo         queue a candidate (record bits 127:64 and 63:0) and pulse its event
@@ -541,6 +542,24 @@ def build(rng):
     s.read(IRQ_STATUS, 1 << 5, 0xFF)
     s.emit("S", 3, 20)
     s.chan_commit(0, OK)
+    s.write(IRQ_STATUS, 0xFF)
+    s.read(IRQ_STATUS, 0, 0xFF)
+
+    s.marker("gain and delay data writes held from the mode change done until the epoch changes")
+    s.emit("S", 12, 500)
+    for addr_reg, data_reg, addr_obs, data_obs in [
+        (GAIN_ADDR, GAIN_DATA, OBS_GAIN_ADDR, OBS_GAIN_DATA),
+        (DELAY_ADDR, DELAY_DATA, OBS_DELAY_ADDR, OBS_DELAY_DATA),
+    ]:
+        start = rng.randrange(256)
+        value = rng.getrandbits(16)
+        s.chan_commit(0, OK)
+        s.write(addr_reg, start)
+        s.emit("G", data_reg, value)
+        s.observe(addr_obs, 0, start)
+        s.observe(data_obs, 0, value)
+        s.read(addr_reg, start + 1)
+    s.emit("S", 12, 0)
     s.write(IRQ_STATUS, 0xFF)
     s.read(IRQ_STATUS, 0, 0xFF)
 

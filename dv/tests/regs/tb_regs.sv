@@ -263,11 +263,27 @@ module tb_regs;
   end
 
   // Mode change stand-in: pending one clock after the commit, done after a set delay
-  int   mode_delay = 20;
-  int   mode_count = 0;
-  int   done_count = 0;
-  int   commit_count = 0;
+  int mode_delay = 20;
+  int mode_count = 0;
+  int done_count = 0;
+  int commit_count = 0;
   logic mode_busy = 1'b0;
+
+  // The epoch and the active configuration follow the done after a set lag
+  int epoch_lag = 0;
+  int lag_count = 0;
+  logic epoch_wait = 1'b0;
+  cor_chan_active_t active_next = '0;
+
+  function automatic cor_chan_active_t switched(input cor_chan_active_t active,
+                                                input cor_chan_cfg_t shadow);
+    switched = active;
+    switched.mode = shadow.mode;
+    switched.fft_scale = shadow.fft_scale;
+    switched.coef_bank = active.coef_bank ^ shadow.swap_coef;
+    switched.gain_bank = active.gain_bank ^ shadow.swap_gain;
+    switched.delay_bank = active.delay_bank ^ shadow.swap_delay;
+  endfunction
   logic mode_busy_d = 1'b0;
   logic epoch_bump = 1'b0;
 
@@ -280,10 +296,20 @@ module tb_regs;
       commit_count <= 0;
       chan_active <= '0;
       epoch <= '0;
+      epoch_wait <= 1'b0;
     end else begin
       chan_commit_done <= 1'b0;
       mode_busy_d <= mode_busy;
       if (epoch_bump) epoch <= epoch + 1'b1;
+      if (epoch_wait) begin
+        if (lag_count <= 1) begin
+          epoch_wait <= 1'b0;
+          epoch <= epoch + 1'b1;
+          chan_active <= active_next;
+        end else begin
+          lag_count <= lag_count - 1;
+        end
+      end
       if (chan_commit) begin
         if (mode_busy) fail("mode commit while the previous one is pending");
         mode_busy <= 1'b1;
@@ -296,12 +322,14 @@ module tb_regs;
           chan_commit_done <= 1'b1;
           mode_busy <= 1'b0;
           done_count <= done_count + 1;
-          epoch <= epoch + 1'b1;
-          chan_active.mode <= chan_shadow.mode;
-          chan_active.fft_scale <= chan_shadow.fft_scale;
-          chan_active.coef_bank <= chan_active.coef_bank ^ chan_shadow.swap_coef;
-          chan_active.gain_bank <= chan_active.gain_bank ^ chan_shadow.swap_gain;
-          chan_active.delay_bank <= chan_active.delay_bank ^ chan_shadow.swap_delay;
+          if (epoch_lag == 0) begin
+            epoch <= epoch + 1'b1;
+            chan_active <= switched(chan_active, chan_shadow);
+          end else begin
+            epoch_wait  <= 1'b1;
+            lag_count   <= epoch_lag;
+            active_next <= switched(chan_active, chan_shadow);
+          end
         end else begin
           mode_count <= mode_count - 1;
         end
@@ -751,6 +779,101 @@ module tb_regs;
     bready = 1'b0;
     repeat (2) @(posedge clk);
     if (coef_count != coef_start + 1) fail("held write not stored once");
+  endtask
+
+  // Gain or delay data write between the mode change done and the epoch change
+  task automatic epoch_held_write(input logic [AXIL_ADDR_W-1:0] addr,
+                                  input logic [AXIL_DATA_W-1:0] data);
+    logic [EPOCH_W-1:0] epoch_start = epoch;
+    int table_start = gain_count + delay_count;
+    int waited = 0;
+    bit aw_fire;
+    bit w_fire;
+    if (!epoch_wait) fail("epoch-held write issued outside the wait for the epoch");
+    @(negedge clk);
+    awvalid = 1'b1;
+    wvalid  = 1'b1;
+    awaddr  = addr;
+    wdata   = data;
+    bready  = 1'b1;
+    #1;
+    aw_fire = awready;
+    w_fire  = wready;
+    @(posedge clk);
+    @(negedge clk);
+    awvalid = 1'b0;
+    wvalid  = 1'b0;
+    if (!(aw_fire && w_fire)) fail("epoch-held write not taken into the slave");
+
+    // Wait for the response, which must not come before the epoch moves
+    while (!bvalid) begin
+      if (gain_count + delay_count != table_start) fail("epoch-held write stored early");
+      @(posedge clk);
+      @(negedge clk);
+      if (++waited > TIMEOUT) begin
+        fail("epoch-held write never answered");
+        break;
+      end
+    end
+    if (epoch == epoch_start) fail("epoch-held write answered before the epoch changed");
+    $display("epoch-held write answered after %0d clocks", waited);
+    @(posedge clk);
+    @(negedge clk);
+    bready = 1'b0;
+    repeat (2) @(posedge clk);
+    if (gain_count + delay_count != table_start + 1) fail("epoch-held write not stored once");
+  endtask
+
+  // Candidate event pulsed in the clock in which an IRQ_STATUS clear is
+  // applied, or in the clock before it as a control
+  task automatic inst_event_clear(input int inst, input bit same_clock);
+    logic [AXIL_ADDR_W-1:0] addr;
+    logic [AXIL_DATA_W-1:0] value;
+    logic [AXIL_DATA_W-1:0] expect_value;
+    logic [AXIL_DATA_W-1:0] others;
+    addr = INST_BASE + INST_STRIDE * AXIL_ADDR_W'(inst) + AXIL_ADDR_W'(INST_IRQ_STATUS);
+    axi_write(addr, 32'h1 << IRQ_CAND);
+    axi_read(addr, others);
+    others &= 32'h3F & ~(32'h1 << IRQ_CAND);
+
+    // Present address and data together, so the write is applied one clock after its handshake
+    @(negedge clk);
+    awvalid = 1'b1;
+    wvalid = 1'b1;
+    awaddr = addr;
+    wdata = 32'h1 << IRQ_CAND;
+    bready = 1'b1;
+    cand_event[inst] = !same_clock;
+    #1;
+    if (!(awready && wready)) fail("status clear not taken at once");
+    @(posedge clk);
+    @(negedge clk);
+    awvalid = 1'b0;
+    wvalid = 1'b0;
+    cand_event[inst] = same_clock;
+    #1;
+    if (bvalid) fail("status clear answered before it was applied");
+    @(posedge clk);
+    @(negedge clk);
+    cand_event[inst] = 1'b0;
+    #1;
+    if (!bvalid) fail("status clear not applied in the clock after its handshake");
+    @(posedge clk);
+    @(negedge clk);
+    bready = 1'b0;
+
+    // Check that only the event in the clock of the clear survives
+    expect_value = others | (same_clock ? (32'h1 << IRQ_CAND) : 32'h0);
+    axi_read(addr, value);
+    if ((value & 32'h3F) != expect_value) begin
+      fail($sformatf(
+           "instance %0d IRQ_STATUS %02h after an event %0s its clear, expected %02h",
+           inst,
+           value,
+           same_clock ? "in the clock of" : "one clock before",
+           expect_value
+           ));
+    end
   endtask
 
   // Random events against reference sums
@@ -1208,6 +1331,13 @@ module tb_regs;
       axi_write(group + AXIL_ADDR_W'(INST_IRQ_STATUS),
                 (32'h1 << IRQ_CAND) | (32'h1 << IRQ_QUEUE_DROP) | (32'h1 << IRQ_DUMP_DONE));
     end
+
+    // Meet a clear with an event in its clock, and one clock before it
+    for (int k = 0; k < NUM_INST; k++) begin
+      inst_event_clear(k, 1'b1);
+      inst_event_clear(k, 1'b0);
+    end
+    $display("instance event and status clear in one clock checked");
   endtask
 
   // Run the command script
@@ -1347,6 +1477,7 @@ module tb_regs;
             8: span_busy[b[1:0]] = b[4];
             9: token_level[b[1:0]] = b[8+:SEG_CNT_W];
             11: ring_samples[b[1:0]] = b[63:32];
+            12: epoch_lag = int'(b);
             10: begin
               dump_done_event[b[1:0]] = 1'b1;
               @(negedge clk);
@@ -1371,6 +1502,7 @@ module tb_regs;
           end
         end
         "H": held_write(a[AXIL_ADDR_W-1:0], b[AXIL_DATA_W-1:0]);
+        "G": epoch_held_write(a[AXIL_ADDR_W-1:0], b[AXIL_DATA_W-1:0]);
         "Q": push_candidate(int'(a), cor_cand_t'({b, c}));
         "U": pop_then_read(int'(a), b[AXIL_DATA_W-1:0], c[AXIL_DATA_W-1:0]);
         "V": pop_burst(int'(a), int'(b));
