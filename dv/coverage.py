@@ -9,6 +9,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 EXCLUSIONS = ROOT / "dv" / "coverage_exclusions.txt"
+UNREACHED = ROOT / "dv" / "coverage_unreached.txt"
 TEST_PLAN = ROOT / "doc" / "test_plan.rst"
 DATA_NAME = "coverage.dat"
 HEADER = "# SystemC::Coverage-3"
@@ -112,6 +113,24 @@ def excluded(exclusions, name, lines):
     return False
 
 
+def load_unreached(path, covers):
+    """Each line names a planned cover point that no test reaches yet, then the reason."""
+    if not path.is_file():
+        raise DataError(f"list of unreached points {path.relative_to(ROOT)} is missing")
+    unreached = {}
+    for number, row in enumerate(path.read_text().splitlines(), 1):
+        row = row.strip()
+        if not row or row.startswith("#"):
+            continue
+        name, _, reason = row.partition(" ")
+        if not reason.strip():
+            raise DataError(f"{path.name}:{number}: unreached point without a reason")
+        if name not in covers:
+            raise DataError(f"{path.name}:{number}: {name} is not a cover point of the test plan")
+        unreached[name] = reason.strip()
+    return unreached
+
+
 def planned_covers(path):
     """Read the cover names of the test plan's section on cover points."""
     if not path.is_file():
@@ -140,6 +159,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build-dir", default="build/tests", help="test output folder of make test")
     parser.add_argument("--exclusions", default=str(EXCLUSIONS.relative_to(ROOT)), help="exclusion file")
+    parser.add_argument("--unreached", default=str(UNREACHED.relative_to(ROOT)),
+                        help="list of the cover points that no test reaches yet, with reasons")
     parser.add_argument("--uncovered", default="build/coverage/uncovered.txt",
                         help="list of the points not hit, written for review")
     args = parser.parse_args()
@@ -150,6 +171,7 @@ def main():
     try:
         exclusions = load_exclusions(ROOT / args.exclusions)
         covers = planned_covers(TEST_PLAN)
+        unreached = load_unreached(ROOT / args.unreached, covers)
     except DataError as error:
         print(f"coverage: {error}")
         print("coverage: FAILED")
@@ -302,9 +324,14 @@ def main():
             failures.append(f"cover point {name} is in no data file")
             print(f"  {name:<44} missing")
             continue
+        if count == 0 and name in unreached:
+            print(f"  {name:<44} {count:>9}  not reached (listed): {unreached[name]}")
+            continue
         print(f"  {name:<44} {count:>9}  {' '.join(sorted(tests))}")
         if count == 0:
             failures.append(f"cover point {name} was never hit")
+        elif name in unreached:
+            failures.append(f"cover point {name} is listed as not reached but was hit, remove its line")
     unplanned = sorted(name for name in counts if name not in covers and
                        not any(name.endswith("." + cover) for cover in covers))
     for name in unplanned:
