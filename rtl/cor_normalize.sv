@@ -54,6 +54,7 @@ module cor_normalize
   logic [4:0] clean_time_r;
   logic [STATS_ADDR_W-1:0] clean_group_r;
   logic clean_eos_r;
+  logic [STATS_STAGES:0] ring_restart_r;
   logic stream_start;
   logic sk_enable_r;
   logic [SK_CODE_W-1:0] sk_code_r;
@@ -185,6 +186,16 @@ module cor_normalize
     clean_eos_r <= stats_eos;
   end
 
+  // Delay the ring's restart by the sample path, so that the samples of the
+  // old stream still in the statistics pipeline reach the corner turn first
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ring_restart_r <= '0;
+    end else begin
+      ring_restart_r <= {ring_restart_r[STATS_STAGES-1:0], i_restart};
+    end
+  end
+
   // Corner turn and ring writes
   cor_normalize_ring #(
       .INST(INST)
@@ -198,7 +209,7 @@ module cor_normalize
       .i_eos(clean_eos_r),
       .i_zero_dm(zero_dm_r),
       .i_running(running),
-      .i_restart(i_restart),
+      .i_restart(ring_restart_r[STATS_STAGES]),
       .i_base(i_cfg.window.base),
       .i_oldest_sample(i_oldest_sample),
       .i_fetch_busy(i_fetch_busy),

@@ -4,6 +4,7 @@ package cor_normalize_pkg;
   import cor_pkg::*;
 
   // Running statistics of one channel
+  localparam int STATS_STAGES = 9;
   localparam int MEAN_FRAC = 8;
   localparam int MEAN_W = POW_W + MEAN_FRAC;
   localparam int VAR_W = 2 * POW_W;

@@ -166,10 +166,14 @@ module cor_normalize_ring
       if (i_valid && i_eos) begin
         groups_r <= GROUP_CNT_W'(i_group) + GROUP_CNT_W'(1);
       end
+      // A restart drops a tile whose mean lands in the clock it resolves,
+      // because the restarted stream refills that half from its first sample
       for (int half = 0; half < 2; half++) begin
-        if (done_delay_r[MEAN_DELAY-1] && (done_half_r[MEAN_DELAY-1] == half[0])) begin
+        if (resolve) begin
+          ready_r[half] <= 1'b0;
+        end else if (done_delay_r[MEAN_DELAY-1] && (done_half_r[MEAN_DELAY-1] == half[0])) begin
           ready_r[half] <= 1'b1;
-        end else if ((tile_end && (tile_r[0] == half[0])) || resolve) begin
+        end else if (tile_end && (tile_r[0] == half[0])) begin
           ready_r[half] <= 1'b0;
         end
       end

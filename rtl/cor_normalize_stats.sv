@@ -25,7 +25,7 @@ module cor_normalize_stats
     output logic [FFT_LANES-1:0][POW_W-1:0] o_mean
 );
 
-  localparam int STAGES = 9;
+  localparam int STAGES = STATS_STAGES;
   localparam int HALF_W = POW_W / 2;
   localparam int PROD_W = POW_W + RSQRT_W;
   localparam int SHIFT_W = 6;
