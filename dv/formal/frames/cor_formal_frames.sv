@@ -54,13 +54,15 @@ module cor_formal_frames
   );
 
   // Start in reset
-  logic started_r = 1'b0;
-  logic live_r = 1'b0;
+  logic started_r;
+  logic live_r;
 
-  always_ff @(posedge clk) begin
-    started_r <= 1'b1;
-    live_r <= rst_n;
-  end
+  cor_formal_start u_start (
+      .clk(clk),
+      .rst_n(rst_n),
+      .o_started(started_r),
+      .o_live(live_r)
+  );
 
   // The filter holds a switch request and its mode until the ack, and may
   // drop it in the clock after
@@ -75,9 +77,6 @@ module cor_formal_frames
   end
 
   always_comb begin
-    if (!started_r) begin
-      assume (!rst_n);
-    end
     if (started_r && rst_n && req_r && !switch_ack && !ack_r) begin
       assume (i_switch_req && i_switch_mode == req_mode_r);
     end

@@ -68,11 +68,14 @@ module cor_formal_hist
   );
 
   // Start in reset
-  logic started_r = 1'b0;
+  logic started_r;
 
-  always_ff @(posedge clk) begin
-    started_r <= 1'b1;
-  end
+  cor_formal_start u_start (
+      .clk(clk),
+      .rst_n(rst_n),
+      .o_started(started_r),
+      .o_live()
+  );
 
   // Units of M/16 of a mode
   function automatic logic [UNIT_W-1:0] mode_unit(cor_mode_e mode);
@@ -116,9 +119,6 @@ module cor_formal_hist
   end
 
   always_comb begin
-    if (!started_r) begin
-      assume (!rst_n);
-    end
     if (rst_n && i_switch_ack) begin
       assume (switch_req);
       assume (row_end_in || !word_in_mode_r);

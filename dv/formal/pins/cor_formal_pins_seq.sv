@@ -65,21 +65,20 @@ module cor_formal_pins_seq
   logic [SEG_W-1:0] res_seg_r;
 
   // Start in reset
-  logic started_r = 1'b0;
-  logic live_r = 1'b0;
+  logic started_r;
+  logic live_r;
 
-  always_ff @(posedge clk) begin
-    started_r <= 1'b1;
-    live_r <= rst_n;
-  end
+  cor_formal_start u_start (
+      .clk(clk),
+      .rst_n(rst_n),
+      .o_started(started_r),
+      .o_live(live_r)
+  );
 
   // The writer clears the table only while it has no operation and holds one
   // reservation at a time, and the walk sets a pin only on a holdable slot
   // that the sequencer has just read
   always_comb begin
-    if (!started_r) begin
-      assume (!rst_n);
-    end
     if (rst_n) begin
       if (i_clear) begin
         assume (!i_wr_valid && !clearing);

@@ -61,13 +61,15 @@ module cor_formal_pins_walk
   );
 
   // Start in reset
-  logic started_r = 1'b0;
-  logic live_r = 1'b0;
+  logic started_r;
+  logic live_r;
 
-  always_ff @(posedge clk) begin
-    started_r <= 1'b1;
-    live_r <= rst_n;
-  end
+  cor_formal_start u_start (
+      .clk(clk),
+      .rst_n(rst_n),
+      .o_started(started_r),
+      .o_live(live_r)
+  );
 
   // The trigger unit accepts a span only for an instance that holds none, and
   // the dump scheduler ends a span only after its walk is done
@@ -76,9 +78,6 @@ module cor_formal_pins_walk
   logic [SEG_CNT_W-1:0] pins_r[NUM_INST];
 
   always_comb begin
-    if (!started_r) begin
-      assume (!rst_n);
-    end
     if (started_r && rst_n && i_accept_valid) begin
       assume (!holding_r[i_accept.inst]);
     end

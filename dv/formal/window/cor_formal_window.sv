@@ -90,19 +90,15 @@ module cor_formal_window
   );
 
   // Start in reset
-  logic started_r = 1'b0;
-  logic live_r = 1'b0;
+  logic started_r;
+  logic live_r;
 
-  always_ff @(posedge clk) begin
-    started_r <= 1'b1;
-    live_r <= rst_n;
-  end
-
-  always_comb begin
-    if (!started_r) begin
-      assume (!rst_n);
-    end
-  end
+  cor_formal_start u_start (
+      .clk(clk),
+      .rst_n(rst_n),
+      .o_started(started_r),
+      .o_live(live_r)
+  );
 
   // Hold the windows still, since a window changes only with a restart of
   // its owner

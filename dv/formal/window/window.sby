@@ -13,10 +13,11 @@ cover_mode: depth 8
 smtbmc bitwuzla
 
 [script]
-write_side: read_slang -D FORMAL rtl/cor_pkg.sv rtl/cor_mem_port.sv cor_formal_window.sv --top cor_formal_window -G WRITE_SIDE=1
-read_side: read_slang -D FORMAL rtl/cor_pkg.sv rtl/cor_mem_port.sv cor_formal_window.sv --top cor_formal_window -G WRITE_SIDE=0
+write_side: read_slang -D FORMAL rtl/cor_pkg.sv rtl/cor_mem_port.sv common/cor_formal_start.sv cor_formal_window.sv --top cor_formal_window -G WRITE_SIDE=1
+read_side: read_slang -D FORMAL rtl/cor_pkg.sv rtl/cor_mem_port.sv common/cor_formal_start.sv cor_formal_window.sv --top cor_formal_window -G WRITE_SIDE=0
 prep -top cor_formal_window
 
 [files]
 rtl ../../../rtl
+common ../common
 cor_formal_window.sv
