@@ -46,10 +46,17 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 # from the floorplan on (see cor_top.sdc).
 export COR_RESET_TIMED = 1
 
+# The input delays count from the clock tree of the unit (see cor_top.sdc)
+export COR_LAUNCH_FROM_TREE = 1
+
 # Timing repair margins and the hold repair of port paths after the clock tree
 export SETUP_SLACK_MARGIN ?= 10
 export HOLD_SLACK_MARGIN ?= 10
 export POST_CTS_TCL = $(SYN_DIR)/pnr_hold.tcl
+
+# Block M4 over the register file macros outside their pin column (see the
+# script)
+export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/pnr_macro_blockage.tcl
 
 # Stop the detailed router after a bounded number of passes, so that a layout
 # that does not converge still ends with its violation count, which fails the

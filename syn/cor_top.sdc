@@ -11,9 +11,24 @@ create_clock -name clk -period $clock_period [get_ports clk]
 set_clock_uncertainty 40 [get_clocks clk]
 
 # Data ports and reset
+#
+# In layout the input delays count from the clock arrival at one register of
+# the unit (the first clock pin by name) rather than from the ideal edge. The
+# registers that launch these inputs in the neighbouring unit sit at the end
+# of a clock tree like this one, so counted from the ideal edge every input
+# bit would get hold buffers for an insertion delay that its launching
+# register also has. Synthesis times an ideal clock, where the two are equal.
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk]]
-set_input_delay -max $input_delay_max -clock clk $data_inputs
-set_input_delay -min $input_delay_min -clock clk $data_inputs
+set input_reference {}
+if {[info exists ::env(COR_LAUNCH_FROM_TREE)]} {
+  set clock_sinks {}
+  foreach sink [all_registers -edge_triggered -clock_pins] {
+    lappend clock_sinks [get_full_name $sink]
+  }
+  set input_reference [list -reference_pin [get_pins [lindex [lsort $clock_sinks] 0]]]
+}
+set_input_delay -max $input_delay_max -clock clk {*}$input_reference $data_inputs
+set_input_delay -min $input_delay_min -clock clk {*}$input_reference $data_inputs
 set_output_delay -max $output_delay_max -clock clk [all_outputs]
 set_output_delay -min $output_delay_min -clock clk [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
