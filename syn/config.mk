@@ -54,9 +54,11 @@ export SETUP_SLACK_MARGIN ?= 10
 export HOLD_SLACK_MARGIN ?= 10
 export POST_CTS_TCL = $(SYN_DIR)/pnr_hold.tcl
 
-# Block M4 over the register file macros outside their pin column (see the
-# script)
-export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/pnr_macro_blockage.tcl
+# Keep the vias onto M4 pins inside the pins. The register file macros have
+# their M4 power rails one spacing from the pin column, so a via whose M4
+# enclosure reaches past the pin breaks the spacing to the rail.
+export VIA_IN_PIN_MIN_LAYER = M4
+export VIA_IN_PIN_MAX_LAYER = M4
 
 # Stop the detailed router after a bounded number of passes, so that a layout
 # that does not converge still ends with its violation count, which fails the
