@@ -27,7 +27,10 @@ export SDC_FILE = $(SYN_DIR)/cor_top.sdc
 # Macros
 export ADDITIONAL_LEFS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
-export MACRO_PLACE_HALO = 2 2
+# Units with 1R1W register file macros get a wider halo, so that wires can
+# reach the dense M4 pin column of those macros on M4 from outside the macro
+REGFILE_UNITS := cor_detect cor_requant cor_fft cor_normalize cor_ring cor_sifter cor_boxcar
+export MACRO_PLACE_HALO = $(if $(filter $(UNIT),$(REGFILE_UNITS)),5 5,2 2)
 export GDS_ALLOW_EMPTY = fake.*
 
 # Corners
