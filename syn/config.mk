@@ -27,10 +27,7 @@ export SDC_FILE = $(SYN_DIR)/cor_top.sdc
 # Macros
 export ADDITIONAL_LEFS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
-# Units with 1R1W register file macros get a wider halo, so that wires can
-# reach the dense M4 pin column of those macros on M4 from outside the macro
-REGFILE_UNITS := cor_detect cor_requant cor_fft cor_normalize cor_ring cor_sifter cor_boxcar
-export MACRO_PLACE_HALO = $(if $(filter $(UNIT),$(REGFILE_UNITS)),5 5,2 2)
+export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
 # Corners
@@ -56,12 +53,6 @@ export COR_LAUNCH_FROM_TREE = 1
 export SETUP_SLACK_MARGIN ?= 10
 export HOLD_SLACK_MARGIN ?= 10
 export POST_CTS_TCL = $(SYN_DIR)/pnr_hold.tcl
-
-# Keep the vias onto M4 pins inside the pins. The register file macros have
-# their M4 power rails one spacing from the pin column, so a via whose M4
-# enclosure reaches past the pin breaks the spacing to the rail.
-export VIA_IN_PIN_MIN_LAYER = M4
-export VIA_IN_PIN_MAX_LAYER = M4
 
 # Stop the detailed router after a bounded number of passes, so that a layout
 # that does not converge still ends with its violation count, which fails the
