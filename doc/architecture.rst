@@ -60,7 +60,17 @@ history into running sums, so the next trial's first beat is taken in the
 clock after the last beat of the current one. A record is checked out when
 its trial starts and stays checked out until its write-back is answered, and
 no read of it is issued meanwhile. A restart holds back only the trials of
-the restarted instance until its stream end has gone out.
+the restarted instance until its stream end has gone out. The prefetch
+issues no read for an instance that is idle or faulted, except the record
+that a row already in the drain asks for.
+
+The sifter takes a peak in three clocks. The first applies the block's
+tolerances to the peak's DM and sample range. The second compares the peak
+with all 16 clusters of its instance at once and finds the weakest cluster
+by comparing every pair of best S/N values. The third picks the first
+matching slot, else the first free slot, else the weakest, and writes only
+that slot. Each cluster is a register of its own with its own load enable, so
+no memory is inferred.
 
 Each instance has its own normalizer, which takes up to 4 channels per clock
 and runs three pipelines side by side on the same beats. The statistics
@@ -184,7 +194,12 @@ and reserves its next segment one slot ahead, taking the next unpinned one
 from a two-level priority encoder (``cor_ring_pick``) over the pinned bitmap.
 A slot is finished once its close has reached the segment table and every
 burst admitted before the close has been answered by memory, so a dump never
-reads a segment ahead of its ring writes.
+reads a segment ahead of its ring writes. The reservation (``cor_ring_reserve``)
+and the count of finished slots (``cor_ring_landing``) are modules of their own
+inside the writer. The writer forms the next burst address and the next
+segment's address from registers beside the move decision, and the
+reservation adds the ring base and the segment offset in two halves over two
+clocks.
 
 The segment table sequencer (``cor_ring_seq``) is the single port of the
 1,024-entry table. It takes one operation per clock. Reservations and closes
@@ -210,7 +225,8 @@ order in a list memory, builds the header of the next packet from the
 segment's entry and hands the command to the dump mover.
 
 The dump mover (``cor_ring_dump``) sends one packet for each command of the
-ring control, which chooses the segment and builds the header. It reads the
+ring control, which chooses the segment and builds the header. Its four-beat
+output queue and the stream port are in ``cor_ring_dump_out``. It reads the
 segment in bursts of up to 64 beats that end at 4 KB boundaries, keeps at most
 two reads outstanding, and issues a read only when its 128-beat buffer has room
 for the whole burst. It takes the next command while the current packet

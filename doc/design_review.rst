@@ -5,8 +5,8 @@ The plan was reviewed twice by reviewers who had no part in it and who worked
 concrete cases through it. Every fault they could show is listed below with
 its fix and the test that covers it. The first seven rows come from the first
 review and the last six from the second, so row 7 + n is case n of the second
-review. Rows whose unit is not built yet name the test in the test plan, and a
-fix that the design meets only in part is listed in the known issues.
+review. A fix that the design meets only in part is listed in the known
+issues.
 
 .. list-table::
    :header-rows: 1
@@ -49,9 +49,9 @@ fix that the design meets only in part is listed in the known issues.
        plus and minus the largest job, and the fallback grant goes to the ready
        instance with the highest credit.
      - ``top_search_rate``, the model's scheduler simulation
-       (``dv/model/tests/test_search_sched.py``) and ``dedisp`` (bounded-wait
-       and credit assertions on instance mixes). ``formal_wait`` is not built
-       yet.
+       (``dv/model/tests/test_search_sched.py``), ``dedisp`` (bounded-wait
+       and credit assertions on instance mixes) and ``formal_wait``, an
+       unbounded proof of the bounded wait on the scheduler.
    * - 4
      - Window fetch outran the read bandwidth for small or coarse DM grids. 14
        trials reaching a 4,095-sample delay needed 1.2 beats per clock, and a
@@ -62,12 +62,14 @@ fix that the design meets only in part is listed in the known issues.
        of nearly equal size, channel blocks are 32 channels fetched in 8-beat
        bursts, and the next job is chosen one channel block early so that its
        first window loads during the current job.
-     - Fixed for C of 16 and 32. ``top_search_rate`` runs the review's
-       N_DM = 14 case at 97% load and N_DM = 1 at C = 16, and ``dedisp``
-       seeds 4 and 13 check the fetch-heavy case (N_DM = 1, a delay of
-       4,095, C = 16) at 1,063 and 1,028 engine clocks per block against
-       1,228 charged by admission. ``dedisp`` seed 19 shows a fetch-bound
-       job of 128 channels 0.6% over its charge (known issue).
+     - Fixed. The fetcher keeps 14 reads in flight. ``top_search_rate`` runs
+       the review's N_DM = 14 case at 97% load and N_DM = 1 at C = 16, and
+       ``dedisp`` seeds 4 and 13 check the fetch-heavy case (N_DM = 1, a
+       delay of 4,095, C = 16) within the 1,229 engine clocks per block
+       charged by admission. ``dedisp`` seed 19 takes 8,605 engine clocks
+       for a fetch-bound block of 128 channels against 9,828 charged.
+       ``dedisp_charge`` checks every job run against its charge and finds
+       one run of seed 14 at 1.114 (known issue).
    * - 5
      - The pin walk read segment P's sequence number, the writer chose P as its
        next segment in the following clock from a bitmap where P was still
@@ -84,7 +86,9 @@ fix that the design meets only in part is listed in the known issues.
        no pinned segment is written. At the top level ``top_dump_edges``
        reaches the writer's next segment at three segment phases and checks
        the first pinned slot against the writer's position and every dumped
-       byte. ``formal_pins`` is not built yet.
+       byte. ``formal_pins`` proves on the sequencer that the writer's current
+       and reserved segments are never pinned, and ``ring_mem`` stops the
+       ring at each clock around a segment move.
    * - 6
      - With 16 segments and quotas 7, 0 and 7, instance C pinned 7, then C's
        quota was cut to 0 and B's raised to 7, both accepted. A pinned 7 and B
@@ -119,8 +123,8 @@ fix that the design meets only in part is listed in the known issues.
      - Fixed in the engine's scheduler. ``dedisp`` checks the bounded-wait
        assertion (seed 10). The random admitted-mix test ``sched_mix`` runs
        4,000 admitted mixes in the scheduler model and finds the longest wait
-       at 18.5 block periods against at least 43 of ring slack. ``formal_wait``
-       is not built yet.
+       at 18.5 block periods against at least 43 of ring slack.
+       ``formal_wait`` proves the bounded wait without a depth bound.
    * - 9
      - Admission counted only compute, so an instance whose window fetch took
        longer than its compute was admitted and overloaded the engine.
@@ -130,8 +134,8 @@ fix that the design meets only in part is listed in the known issues.
        does not fit is refused with ``COMMIT_LOAD``.
      - ``regs`` (loads and refusals against the test's own formula) and
        ``top_search_admission``. The engine meets the charge in the
-       fetch-heavy case of row 4 and exceeds it by 0.6% for a fetch-bound job
-       of 128 channels (known issue).
+       fetch-heavy and fetch-bound blocks of row 4, and one run of jobs of
+       ``dedisp_charge`` seed 14 exceeds it (known issue).
    * - 10
      - Windows were checked only against their own bounds, so two instance
        windows, or an instance window and the ring window, could overlap, and

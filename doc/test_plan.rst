@@ -9,8 +9,8 @@ implementation inside the test, never from the design. A test lives in
 or whose check cannot parse its input, fails. Tests that fail in the current
 tree are listed with their reasons in ``dv/known_failures.txt``.
 
-Every test folder below is built. The tests and checks that are
-planned but not built yet are listed at the end.
+Every test folder below is built. Tests that were planned under other
+names are listed at the end with the names they were built under.
 
 Unit tests
 ----------
@@ -163,18 +163,33 @@ Unit tests
        C = 128, seed 10 runs the bounded-wait assertion with saved credit,
        seed 14 the largest bottom delay with delay entries of 65,535, seed 15
        a restart during a drain and seed 16 a read error while an earlier job
-       drains.
+       drains. Seeds 20 and 21 commit a new DM grid in the clock of a block's
+       first grant and one clock after it, and check that every job of the
+       block uses one grid and that the block configuration handed to the
+       boxcar stage is the engine's own.
      - engine, SK zeroing, review finding 4, second-review cases 1, 4 and 6
-     - 1 to 19
+     - 1 to 21
+   * - ``dedisp_charge``
+     - Every job run of the ``dedisp`` seeds against its admission charge,
+       timed from the end of the job before it, leaving out clocks in which
+       the drain held every bank. A run over its charge fails, and the first
+       job after a wait for a ready block or a restart is printed only.
+     - admission charge, review finding 4
+     - 1 to 21
    * - ``boxcar``
      - Peaks, stale-row markers and records against the integer model of the
        boxcar stage, with pulses injected into the drain beats. Seeds 1 to 4
        run plain streams, and seeds 5 to 8 run two instances, one restarted
        with a stale job in its drain, whose earlier rows still make their
        peaks ahead of the stream end. Every block is started one block before
-       its first row, and in seeds 5 to 8 commits land in between.
+       its first row, and in seeds 5 to 8 commits land in between. Seed 9
+       drains two instances of 24 trials back to back with every beat
+       offered at once and a memory latency of exactly 100 clocks, and fails
+       if the drain takes more than 16 clocks per trial after the first
+       block. Seed 10 starts with a blank block followed by noise and
+       compares the S/N of the first searched block with the model.
      - boxcar stage, second-review case 6
-     - 1 to 8
+     - 1 to 10
    * - ``sifter``
      - Queues, quota and queue drops and trigger requests against a
        clustering model, from a stream of peak events with per-instance
@@ -451,8 +466,9 @@ Target              Check                                                       
                     by its test or proved equivalent, at most two waived
 ``make synth``      the whole design synthesized at full size and timed at the     built
                     slow corner, outside CI
-``make pnr``        routed netlists with no DRC violation or negative slack at     not built yet
-                    both corners, equivalence to the RTL, gate-level smoke test
+``make formal``     the SymbiYosys proofs of ``doc/formal.rst``                    built
+``make pnr``        routed netlists with no DRC violation or negative slack at     built, 4 of 12
+                    both corners, equivalence to the RTL, gate-level smoke test    units pass
 ==================  =============================================================  ==============
 
 Coverage
@@ -609,6 +625,9 @@ Proof                    Property
 ``formal_frames``        every input sample enters the hop row, word and lane
                          its position implies, once, across mode changes and
                          gaps
+``formal_frames.hist``   every tap of every frame reads the hop row and bank
+                         that its branch implies, never the bank being filled,
+                         across mode changes
 ``formal_wait``          an instance with a ready job and a credit that is not
                          negative is granted before any other is granted twice
 ``formal_window.write``  no write burst leaves its owner's window or a 4 KB
