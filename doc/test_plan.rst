@@ -517,25 +517,15 @@ per row. Module files without any point, which hold only wiring or
 assertions (``cor_top_checks.sv``, for example) or were not built, are named
 by the report.
 
-``make coverage`` has so far been run on part of the suite only: the
-Verilator runs of 16 unit tests and 13 top-level tests (98 seeds), because
-the coverage build of the top testbench took 44 minutes on a loaded machine.
-On those it measured 98.4% of lines (3,092 of 3,143) and 96.6% of branches
-(2,166 of 2,243), and 6 cover points were not reached:
-``cover_gain_delay_write_held``, ``cover_inst_event_w1c``,
-``cover_credit_top``, ``cover_credit_bottom``, ``cover_stale_row_fault`` and
-``cg_error.cp_client.filterbank_2``, so the target fails. The ``regs`` test now
-reaches the first two and ``mem_fault`` the last (measured on the Verilator
-runs of those tests alone, whose line and branch totals were not taken). The
-other three are listed in ``dv/coverage_unreached.txt``. The top-level tests
-``top_dump_span``, ``top_dump_tokens``, ``top_iso_config``, ``top_iso_flood``,
-``top_iso_mode``, ``top_output_drops``, ``top_reconstruct``, ``top_ring``,
-``top_search_four``, ``top_search_history``, ``top_search_pins``,
-``top_search_pulse``, ``top_search_rate`` and ``top_search_reset`` were not
-in that measurement. Files whose branches stay below 90% on those runs are
-``cor_pfb_coef.sv`` (57.1%), ``cor_dedisp_sched.sv`` (86.2%, among them the
-credit clamps), ``cor_regs_admit.sv`` (86.4%, the channel counts of modes no
-commit used), ``cor_ring_sched.sv`` (89.6%) and ``cor_top.sv`` (1 of 2).
+``make coverage`` on the Verilator runs of the whole ``make test`` (160
+runs) measured 98.4% of lines (3,272 of 3,325) and 96.9% of branches (2,309
+of 2,383), and every cover point of the table below was reached except
+``cover_credit_top`` and ``cover_credit_bottom``, which are listed with their
+reasons in ``dv/coverage_unreached.txt``. The report prints a listed point as
+not reached without failing, and fails on a listed point that is hit, so the
+list cannot outlive its reason. The cover property ``cover_commit_fetch`` is
+counted by the report but is not a point of the test plan, and no test reaches
+it.
 
 Run time
 --------
