@@ -2,9 +2,6 @@
 
 PYTHON ?= python3
 JOBS ?= 4
-# Threads per simulator build, several because the top testbench's build is
-# the longest step of make test
-BUILD_JOBS ?= 4
 BUILD ?= build
 TOP := cor_top
 TOP_LIST := rtl/cor_top.f
@@ -157,7 +154,7 @@ gen-check:
 # coverage build of the top testbench took over 20 minutes on a loaded
 # machine, so builds get an hour.
 test:
-	$(PYTHON) dv/run.py -j $(JOBS) --build-jobs $(BUILD_JOBS) --coverage --build-timeout 3600 --build-dir $(BUILD)/tests
+	$(PYTHON) dv/run.py -j $(JOBS) --coverage --build-timeout 3600 --build-dir $(BUILD)/tests
 
 # Merge the coverage of the last make test and check it against its targets
 .PHONY: coverage
