@@ -5,47 +5,109 @@ Each entry gives an issue and its reason. The tests that fail in the current
 tree are listed, with their reasons, in ``dv/known_failures.txt``, which the
 test run reads.
 
-Not built yet
--------------
+Layout
+------
 
-* Formal proofs. No proof has been set up yet. The pin properties (no pin on
-  the writer's current or reserved segment, no write to a pinned segment, pins
-  within quota) run only as concurrent assertions in simulation.
-* Coverage run. No line or branch coverage has been measured.
-* Layout, equivalence of the routed netlists and the gate-level test. They run
-  for a release only.
+``make pnr`` lays out each unit of ``cor_top`` on its own (see the README for
+the figures). Five of the twelve units pass: ``cor_ingest``, ``cor_mem``,
+``cor_regs``, ``cor_pfb`` and ``cor_sifter`` at reduced sizes. Three miss
+after one to five attempts, and four have not been laid out.
+
+* ``cor_requant`` (full size) misses with 8,763 router violations at the M4
+  pins of its register-file macros. Setup and hold are met at global route
+  (+185.8 ps and +10.2 ps at WC), and the routed design cannot be extracted,
+  so there is no sign-off timing. The first attempt also missed setup by
+  -369.3 ps, on input paths padded with hold buffers, which counting the input
+  delays from the unit's clock tree fixed.
+* ``cor_detect`` (full size) misses with 9,729 router violations (6,952 in
+  the best attempt, with a macro halo of 5 um that was not kept), and its
+  routed design cannot be extracted. Setup and hold are met at global route
+  (+184.2 ps and +10.0 ps at WC).
+* ``cor_ring`` (64 segments) misses with 1,629 router violations in its first
+  attempt, at the same macro pins. Setup and hold are met at global route
+  (+59.0 ps and +10.0 ps at WC).
+* The platform's ``fakeregfile_*`` abstracts leave M4 open between their M4
+  signal pins, 0.024 um wide, and their M4 power rails, while the
+  ``fakeram7_*`` abstracts block M4 over the whole body. The router leaves
+  spacing, end-of-line and short violations at those pins, and a routing
+  blockage over the macros, via-in-pin limits on M4 and a larger macro halo
+  did not clear them. Every unit with 1R1W macros is affected (detect,
+  requant, fft, normalize, ring, boxcar, and the sifter at full size). A fix
+  needs other abstracts or other macros behind the RAM wrappers.
+* ``cor_fft`` (291,014 cells), ``cor_dedisp``, ``cor_boxcar`` and
+  ``cor_normalize`` have not been laid out, for lack of time and because the
+  macro pins above would stop them in the same way.
+* The clock tree leaves 138 to 352 ps of skew between the macro clock pins
+  and the flops, which makes most of the remaining hold buffers (about 8,700
+  in ``cor_requant``, 17,900 in ``cor_ring`` and 16,200 in ``cor_sifter``).
+* The input delays of a unit in layout are counted from the clock arrival at
+  its registers, which assumes that the neighbouring unit's launching
+  register sees a clock between this unit's earliest and latest sink. Skew
+  between units at the top level is not modelled.
+* The channel count cannot be reduced. Every mode up to 4,096 channels is
+  accepted by the registers and the units reset into M = 4,096, so the FFT,
+  filter, normalizer, engine and boxcar stage exist only at full size, and
+  ``cor_fft`` stays far past 40,000 cells.
+* A unit's ports get the top's input and output delay values, and the glue
+  in ``cor_top`` between units is timed by no layout run. The four normalizers are laid out as one (``INST = 0``).
+* The router is limited to 10 passes, so a run that does not converge ends
+  with its violation count.
+* The equivalence step proves the routed netlist equal to the RTL with
+  registers matched by name and the reference allowed any power-up state.
+* ``make gate-reset`` passes on the synthesized top. ``make gate-smoke`` has
+  not finished a run, because the netlist build alone takes about 30 minutes.
+  Started from unknown values in every register, the netlist's 12 invalid
+  frames after reset carry unknown data and an unknown ``tuser[15:8]``, and
+  ``PFB_SAT_COUNT`` and ``REQ_SAT_COUNT`` read unknown, because saturation
+  flags computed from the memories' power-up contents are counted.
 
 Design shortfalls
 -----------------
 
-* A fetch-bound job of more than 32 channels can take slightly longer than
-  admission charges. Its 12 reads of 8 beats take about 110 clocks each at
-  100 clocks of memory latency (the latency, the 8 beats and the request
-  pipeline), so the fetch sustains about 0.87 beats per clock, while the
-  charge of 9 clocks per row tile of 32 channels assumes 0.89. In ``dedisp``
-  seed 19 (N_DM = 1, C = 128, a random delay table, largest delay 4,009) the
-  engine takes 9,884 clocks per block from the first grant against 9,828
-  charged. Instances of 16 or 32 channels fetch up to 16 beats a burst and
-  are not affected. In ``dedisp`` seeds 4 and 13 the fetch-heavy case
-  (N_DM = 1, a delay of 4,095, C = 16) takes 1,063 and 1,028 engine clocks
-  per block against the 1,228 charged, which the test checks. It took 1,381
-  and 1,365 before the next job's fetch overlapped the current job.
-* At the top level the restart that a mode change causes reaches the detector
-  a few clocks after the last old-mode frame, before that frame's sample has
-  left the detector, so the last sample of the old mode is cut. The detector
-  test shows the sample passed on in full when the detector ends the stream at
-  the epoch change by itself.
-* The engine loads its own copy of the DM grid a clock or two before it
-  grants a block's first job, and the boxcar stage takes the grid in the clock
-  after the grant. A DM-grid commit that becomes active within those clocks
-  makes the boxcar stage clear the history one block before the engine
-  changes the grid.
-* After a restart the boxcar stage starts no DM of any instance until the DM
-  in progress has been drained and every row it took before the restart has
-  left its pipeline, about 20 clocks after that DM's last row.
-* The boxcar stage takes about 25 clocks per DM trial (16 data beats and
-  9 record clocks), 64% of the planned 16 samples per clock, so very small
-  jobs can hold the engine back.
+* The window fetcher runs only one job ahead with its two window halves. A
+  fetch-heavy job that follows a one-trial job loads its window during that
+  job's 64 clocks of compute, so a run of such jobs can take longer than its
+  charges (1.114 in ``dedisp_charge`` seed 14, a listed known failure). Every
+  other seed stays within its charges, and the fetch-bound block of
+  ``dedisp`` seed 19 takes 8,605 engine clocks against the 9,828 charged.
+* At a mode change the detector holds the restart until the old stream's last
+  sample has gone out, and the normalizers, engine, boxcar stage and sifter
+  see it up to C/4 + 6 clocks later (1,030 clocks at C = 4,096). The delay
+  table bank has switched by then, so a job of the old stream that is in
+  progress finishes with the new table and its results for that block are
+  wrong. The engine starts no new block of the old stream in that time.
+* F0 after a mode change can be a later frame than the first new-mode frame,
+  when the old stream's last sample is still being passed on as that frame
+  arrives (possible from 4,096 to 768 channels at N_f = 1).
+* While the fetcher holds 14 reads, the record prefetch and the dump reader
+  share the other 2. The prefetch keeps 8 records in flight but only 2 reads
+  outstanding, so at 100 clocks of latency one that has fallen behind catches
+  up at about one record per 52 clocks. The dump bandwidth has not been
+  measured again at the top level since the fetcher's share grew.
+* The boxcar stage takes a trial in 16 clocks while its record prefetch keeps
+  up. At a job switch that the prefetch did not predict (a block of more than
+  64 trials split by another instance's job, or a restart) the drain waits
+  about one memory latency. An instance with fewer than about 15 trials per
+  block needs each record back before its write-back and next read, and then
+  takes more than 16 clocks per trial, while the engine makes a trial at most
+  every 4C clocks, 64 or more. A record read ahead for a trial that the drain
+  does not reach next is dropped and read again.
+* A peak takes three sifter clocks, and with the closing of the cluster it
+  opens at most four, which matches the boxcar stage's pace with no margin.
+  An assertion guards the event buffer, and no test has measured its worst
+  level.
+* A read that waits in the control port's slot returns the register values of
+  the clock in which it is answered, not of its handshake.
+* The ring writer adds the ring base and the segment offset in two halves in
+  two clocks. A ring base changed during a reservation while the ring is
+  stopped would trip the assertion ``a_split_sum``, although that reservation
+  is discarded at the next enable.
+* The normalizer's corner turn takes a restart after the samples that were
+  in its statistics pipeline, and drops a full tile that has not been written
+  to the ring by then. At a mode change this is the old stream's last tile,
+  which holds the last old-mode sample (``top_mode_search``, a listed known
+  failure). The tile belongs to a block in which the old stream ends, which
+  the engine never searches.
 * The FFT stores about 1.03 Mbit at M = 4,096 for both polarizations, against
   0.75 Mbit estimated when it was planned. No requirement sets this figure, so
   only the area estimate is exceeded.
@@ -55,10 +117,8 @@ Design shortfalls
   clock.
 * The normalizers store about 5.1 Mbit at C = 4,096 for four instances
   (statistics 1.7, SK sums and their close copy 2.3, SK flags 1.0), against
-  2.7 Mbit planned, because the plan left out the SK sums. The close copy is
-  needed because every channel of a window closes within one sample, faster
-  than the test can take them. No requirement sets this figure, so only the
-  area estimate is exceeded.
+  2.7 Mbit planned, because the plan left out the SK sums. No requirement sets
+  this figure.
 * The SK window test takes about 9 C clocks after a window's last sample, so
   with SK enabled a block becomes ready up to 36 samples later than the ring
   alone allows at M = 4,096 and N_t = 1. This reduces the ring slack of at
@@ -72,94 +132,115 @@ Design shortfalls
   so a ring stop completes up to two packets rather than one. The round robin
   between instances is decided when a packet is handed to the mover, one
   packet ahead of the one on the stream.
-* The dump mover keeps at most two reads of 4 KB outstanding, as the read caps
-  of the memory port allow, so at 100 clocks of memory latency it streams
-  0.75 beats per clock (``ring_dump``). Dumps use the read bandwidth left by
-  the search, so no requirement sets this figure.
+* The dump mover keeps at most two reads of 4 KB outstanding, so at 100
+  clocks of memory latency it streams 0.75 beats per clock (``ring_dump``).
+  Dumps use the read bandwidth left by the search, and no requirement sets
+  this figure.
 * After a commit restart, the frames that reach the detector while the old
   block's last tile is written to the ring belong to neither stream (3 frames
-  at M = 256 in ``top_iso_config``). The old stream's blocks are complete, but
-  the new stream starts a few frames after the old block boundary.
+  at M = 256 in ``top_iso_config``).
+* A valid or ready output can stay high in the clock in which ``rst_n`` first
+  falls, until the first clock edge samples it.
 
 Timing
 ------
 
 ``make synth`` meets the 2,222 ps clock at the slow corner only by the layout
-estimate of synthesis, with 12 ps to spare. Timed by ideal clock and fan-out
-wires before any buffering, the worst negative slack is -530.5 ps. Most of
-those paths end behind nets of high fan-out that layout buffers, and the rest
-are carry chains that synthesis built as ripple adders because the estimate
-met the clock. The worst of them by unit are the requantizer's output FIFO
-pointers, the ring writer's burst address, the sifter's cluster match and the
-normalizer's statistics rounding. These figures move by some tens of
+estimate of synthesis, with 2 ps to spare. Timed by ideal clock and fan-out
+wires before any buffering, the worst negative slack is -1,044.1 ps. Most
+failing paths end behind nets of high fan-out that layout buffers, chiefly
+the address pins of the normalizers' SK close RAMs (a net of 47 loads ahead of
+36 macro pins) and the dump mover's write position in the ring. The rest are
+carry chains that synthesis builds as ripple adders because the estimate meets
+the clock, and 16 x 16 multiplies. The worst of them by unit are the dump
+mover's write position, the normalizer's squaring multiplies and variance
+update, the requantizer's gain multiply, the memory manager's window end and
+the ring writer's segment-end check. These figures move by some tens of
 picoseconds, and the count of failing endpoints by several times, from one
 run to the next after small changes of the text. Only a routed design can
-settle them.
+settle them, and of the units with such paths only ``cor_mem`` and
+``cor_sifter`` have been routed, both with positive slack at both corners.
 
-* The sifter's cluster array (14,272 bits) is inferred as a memory. Synthesis
-  builds it from registers, but the layout flow refuses a memory over 4,096
-  bits, so it has to become a register array or move behind a RAM wrapper.
-* The reset port is a false path before placement only. The layout steps must
-  set ``COR_RESET_TIMED`` in the environment, and no layout step exists yet.
-* The control port's ready outputs depend combinationally on the master's
-  response ready (``awready`` and ``wready`` on ``bready``, ``arready`` on
-  ``rready``), which keeps accesses back to back but leaves a path from input
-  to output port.
-* The memory manager gates its write valid with ``rst_n``, a path from the
-  reset port to an output port that is timed only after placement.
+* The reset port is a false path before placement only. The layout steps set
+  ``COR_RESET_TIMED``, so every routed unit times it under the port delays.
 
 Search targets
 --------------
 
-* The recovery of dispersed pulses at S/N 10 within one DM trial is not met
-  for every pulse of ``top_search_pulse``. Of its 26 pulses, a 128-frame pulse
-  is found 7.2 trials from its trial position and a 2-frame pulse 2.4 trials,
-  and a 1-frame pulse reaches S/N 4.4 only and is not found. The
-  floating-point model of the same input gives the same trials and S/N, so the
-  integer pipeline is not the cause. At S/N 10 the S/N changes too little from
-  one trial to the next for noise not to move the best trial, most of all for
-  wide pulses, whose DM resolution is coarser than the largest DM step of 8
-  samples. The integer pipeline's S/N stays within 0.7% of the floating-point
-  model on all 26 pulses.
-* The boxcar statistics of a trial are seeded from the first block after a
-  start, which holds the normalizer's 2^k_n blank samples and the excised
-  start samples. That block's variance is low, so S/N reads high for the next
-  blocks, by a factor that decays by 7/8 per block. With k_n = 8 the first
-  block is blank, and pulses injected at S/N 10 in the eighth block read 13 to
-  14 in the model, so ``test_search_pulse`` places its pulses in block 24. A
-  warm-up count of blocks covers part of it, but the count is at most 15.
+* The recovery of dispersed pulses at S/N 10 within one DM trial is met for
+  25 of the 26 pulses of ``top_search_pulse``. A 1-frame pulse at trial
+  position 19.36 is found at DM 18, 1.36 trials away, in the floating-point
+  model exactly as in the design, because at S/N 10 the noise lets trial 18
+  at width 2 read 7.8 against 7.4 at trial 19. With the grid step at the
+  pulse width, as the interface prescribes, a pulse at S/N 10 is found within
+  one trial in most cases but not in every one. The integer pipeline's S/N
+  stays within 0.59% of the floating-point model on all 26 pulses.
 * The boxcar S/N assumes white noise, while the 4/3-oversampled frames are
   correlated, so noise reaches the threshold more often than Gaussian
-  statistics predict. ``top_search_pulse`` sees six noise candidates at S/N
-  6.2 to 6.5 with a threshold of 6 in the 26 blocks it searches for pulses,
-  each reproduced by the integer model.
+  statistics predict.
+
+Formal proofs
+-------------
+
+* ``formal_frames.hist`` assumes the ingest's spacing of hop rows, which
+  ``formal_frames`` proves on the ingest, but the two proofs are not composed
+  in one model. It takes "drained" from the filter's own signal and does not
+  prove that the FFT and its reorder buffer are then empty. It checks
+  addresses, frame starts, the invalid flag and the mode, not word contents,
+  gap flags or frame numbers, and it has no cover task, because its first
+  frame needs four rows of 64 beats, too deep for a bounded search in the
+  time of ``make formal``.
+* ``formal_pins`` proves ``cor_ring_seq`` and ``cor_ring_walk`` separately
+  under contracts of the writer, walk, trigger unit and dump scheduler. The
+  contracts are checked only by assertions in simulation
+  (``a_one_reservation``, ``a_move_reserved``, ``a_span_end_walked``,
+  ``a_start_idle``, ``a_pin_not_writer``). The quota-cut rule of admission
+  lives in the register block and is not proved.
+* ``formal_window`` holds the windows constant. A window change while a
+  request is in the check pipeline is checked only in simulation
+  (``a_issue_in_window``).
+* ``formal_queue`` runs at 64 entries, which uses the 64 x 64 register-file
+  models rather than the shipped 256-entry tiling.
+* ``formal_wait`` has no cover task. A bounded search for a third instance
+  granted while the first waits did not finish in 300 s, so only a planted
+  fault shows that its check can fire.
 
 Mutants
 -------
 
 The mutation table ``dv/mutants/mutants.tsv`` holds 36 rows, 18 in control
-logic. Every row is killed except two waived as equivalent. Rows 8, 11 and 24
-left the table because their lines are gone, and rows 42 and 43 were drawn to
-make up the shares of the normalizer and the boxcar stage.
+logic. Rows 8, 11, 24 and 25 left the table because their lines are gone, and
+rows 42, 43 and 44 were drawn to make up the shares of the normalizer and the
+boxcar stage. One row is waived as equivalent.
 
 * Mutant 13, because the requantizer's frame flag reset value is overwritten by
   the first beat after reset, which always starts a frame.
-* Mutant 15, because the segment table sequencer answers every operation one
-  clock after taking it and the writer's reservation reaches the table at
-  least five clocks after its close, so the ring writer leaves its waiting
-  state in the same clock with or without the fault. It survived both
-  ``ring_mem`` and ``ring_trig`` after pins were built. The equivalence is
-  argued from the design, not proved.
-* Mutant 10 survived once the detector passed samples on right after their
-  last frame, because no reset met an output in progress any more. The
-  ``detect`` test now resets the detector while it passes a sample on, which
-  kills it.
-* Mutant 36 survived ``ring_trig`` until the test checked that a request lost
-  at the sifter's full trigger queue is refused in the next clock. The fault
-  only delays that refusal by one clock.
+* Mutant 15 was waived as equivalent until a ring stop was found that is taken
+  one clock before the next slot's reservation, which happens when the ring is
+  disabled a few clocks after a frame that crossed a segment end. With the
+  fault the reservation's done is ignored, the writer waits forever and the
+  next enable writes nothing. ``ring_mem`` now stops the ring 0 to 12 clocks
+  after such a move and checks that each new enable writes from the ring
+  base, and the assertion ``a_inflight_wait`` fails first. The row is active
+  and killed.
 
 Verification
 ------------
+
+* ``.ci/run`` took 4,202 s on 8 cores in its last timed run, against the
+  30 minutes it should take, on a machine that also ran synthesis and two
+  layouts for its first 40 minutes. The coverage build of the top testbench
+  took 2,593 s of it with 2 threads. No run on 2 cores
+  was made, and the builds and runs of ``make test`` add up to about 208
+  minutes at 2 jobs, so a 2-core machine is not shown to finish within the
+  120 minutes at which CI stops (``doc/test_plan.rst``, Run time).
+* ``make coverage`` reaches every cover point of the test plan except
+  ``cover_credit_top`` and ``cover_credit_bottom``, which are listed with their
+  reasons in ``dv/coverage_unreached.txt``. Whether an admitted mix can bring a
+  credit to its upper bound has not been worked out.
+* The ``regs`` test moves the epoch after a mode change's done only in its
+  gain and delay step. Its other steps move the epoch and ``CHAN_ACTIVE`` in
+  the clock of the done, earlier than the design does.
 
 * The first twelve rows of the mutation table were run once before the table
   was committed. Later rows were committed before their first run.
@@ -167,64 +248,49 @@ Verification
   periods) is measured in the scheduler model by ``sched_mix`` only. The
   mixes that wait longest have slow instances with N_t of 16 or more, whose
   first blocks are ready after more than 1.5 million clocks even at M = 256,
-  so no top-level run of about 500,000 clocks reaches them. Within 450,000
-  clocks at M = 256 the model finds no wait longer than 4.3 block periods, so
-  no top-level test of the worst case is built.
+  so no top-level run of about 500,000 clocks reaches them.
 * The simulator's random start state is a trial feature of its current
   release.
-* The normalizer's spectral kurtosis and zero-DM stages have been read by
-  synthesis (``make elab``) but not yet timed. Their stages were sized by hand
-  against the clock, each holding at most one multiply of up to 16 x 16 bits
-  or one add of up to 42 bits, of three to five inputs where they are narrow.
+* The DM-grid race at a block's first grant is tested in ``dedisp`` (seeds 20
+  and 21) only. Seed 21, a change one clock after the grant, also passes on
+  the design before the fix, because the unit bench has no boxcar stage, and
+  no top-level test commits a grid at that clock.
+* ``TRIG_INST_OFF``, ``TRIG_FIFO_FULL``, window faults, two owners faulting
+  in one clock with different causes, and an overrun are reached in unit
+  tests only (``ring_trig``, ``mem_fault``, ``normalize_overrun``). At the top
+  level the first needs a stop in the few clocks between a candidate and its
+  check, the second is not expected in operation, no accepted configuration
+  issues a burst outside its window, and an overrun needs a block's reads held
+  off for over a million clocks. ``top_iso_fault`` raises error responses
+  only.
 * The top-level dump tests cannot place a trigger on a chosen clock, because
   a trigger follows the search of its block. ``top_dump_edges`` meets the
-  writer's next segment at three segment phases set by the ring enable, and
-  it bounds each span's first pinned slot by the writer's slot at block
-  readiness and at a read shortly after the walk. The clock-by-clock offsets
-  are covered by ``ring_trig`` only.
-* ``TRIG_INST_OFF`` and ``TRIG_FIFO_FULL`` are not provoked at the top level.
-  The first needs a stop in the few clocks between a candidate and its check,
-  and the second is not expected in operation.
+  writer's next segment at three segment phases set by the ring enable. The
+  clock-by-clock offsets are covered by ``ring_trig`` only.
 * The dump tests compare the dumped bytes exactly with the recorded channel
   stream and within 2 LSB with the model, because the FFT is not bit-exact.
   Their channel sink therefore never stalls, so that the stream holds every
   frame the ring writes.
-* The round-robin check of ``top_dump_span`` lets the first instance send a
-  second packet before the other's first, because the packet read ahead is
-  chosen when the one before it starts, and the recording has no clock
-  stamps to tell when the other span was pinned.
 * The later phases of ``top_dump_tokens``, ``top_dump_faults`` and
   ``top_dump_edges`` bring back the tables loaded before a reset by swapping
   banks, which relies on the table contents being kept across a reset.
-* The fault isolation test ``top_iso_fault`` raises only error responses
-  (cause 2). No accepted configuration makes the design issue a burst outside
-  its window, and an overrun needs the window reads of a block held off for
-  about 16,384 instance samples, which is over a million clocks. Two
-  instances therefore fault a few thousand clocks apart in seed 5, but never
-  in one clock with different causes.
-* ``top_iso_mode`` runs 570,000 to 610,000 clocks, beyond the 400,000 of the
-  other top-level tests. A block of an instance takes 262,144 clocks at
-  M = 4,096, a job must be in progress when the change lands, and the 24,576
-  coefficients of M = 4,096 are loaded before the stream starts.
-  ``top_iso_config`` runs about 420,000 clocks because it plays its stream
-  twice, once as the reference.
+* ``top_iso_mode`` runs 570,000 to 610,000 clocks and ``top_search_pulse``
+  seeds 11 and 12 about 1.1 million, beyond the 400,000 of most top-level
+  tests, because their instances integrate over many frames or a block takes
+  long at M = 4,096.
 * The isolation tests accept channel values within 2 LSB of the model, one
   more than the channelizer tests, because their noise and pulses drive the
-  requantizer into its clamp, where the FFT's rounding, which is not
-  bit-exact, can move a value by 2.
+  requantizer into its clamp, where the FFT's rounding can move a value by 2.
 * The candidate arrival times of ``top_iso_flood`` and ``top_iso_config`` are
   the clocks at which an instance interrupt rose. The first candidate of a
   group is timed exactly, and the others that the harness takes with it get
   the same clock.
-* Timing of the whole design has been estimated by synthesis
-  (``make synth``), not measured after layout.
-* The splits of the register block and of the boxcar core were checked by the
-  ``regs``, ``regs_header``, ``boxcar`` and top-level tests, not by an
-  equivalence proof.
+* The splits of the register block, the boxcar stage, the engine's fetcher,
+  the ring writer and the dump reader were checked by their unit and
+  top-level tests, not by an equivalence proof.
 * No test exercises the port checks for write data ahead of its address,
   because the memory manager sends write data only after its address.
-* ``top_dump_span`` fails because it expects instance A's span to be dumped
-  first. Its checks that a shared segment stays pinned by the second instance
-  while the writer passes every other segment therefore find both spans
-  released, and this case is shown only by ``ring_trig``, where two instances
-  pin one segment.
+* The unit testbenches of the requantizer, ring and dump reader check that
+  their outputs are quiet after every clock edge that samples reset low, as
+  the interface states, and no longer in the clock in which reset first
+  falls.

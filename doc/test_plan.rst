@@ -540,32 +540,35 @@ each counted once. It must finish within 30 minutes on 8 cores and within 120
 minutes on 2 cores. The mutants run without coverage.
 
 The last ``.ci/run`` without coverage and formal proofs took 1,376 seconds on
-8 cores. Coverage makes the Verilator builds much slower, and the build of the
-top testbench is now the longest single step. The times below were logged by
-the test runner with coverage on (``dv/run.py --coverage --sim verilator -j 2
---build-jobs 2``, the Verilator half of ``make test``) on an 8-core machine
-shared with other build and test jobs, at a load average of about 20.
+8 cores. With coverage the Verilator build of the top testbench is the longest
+step. The figures below come from one ``.ci/run`` on a clean clone with an
+empty ``HOME`` on an 8-core machine that also ran synthesis and two layouts
+for the first 40 minutes, at a load average of 15 to 28, with every build on
+2 threads.
 
 =====================================  ==========================================
-Step                                   Time with coverage
+Step                                   Time
 =====================================  ==========================================
-build of the top testbench             2,634 s
-build of a unit testbench              51 to 688 s, 3,100 s for all 15
-run of a unit test seed                0 to 135 s, 467 s for 53 seeds of 12 tests
-run of a top-level test seed           7 to 218 s, 2,892 s for 32 seeds
+``make lint``                          92 s
+``make elab`` and ``make gen-check``   10 s
+``make test``                          3,430 s, 306 runs
+build of the top testbench             2,593 s, and 2,298 s for the testbench of
+                                       ``top_search_history``
+build of a unit testbench              86 to 544 s
+``make coverage``                      5 s
+``make formal``                        52 s
+``make mutants``                       613 s, 36 rows
+whole ``.ci/run``                      4,202 s
 =====================================  ==========================================
 
-A whole ``.ci/run`` with coverage has not been timed, and no run on 2 cores
-was made. The figures are estimates from the times above. The Verilator half
-of ``make test`` takes about 14,900 seconds of builds and runs at this load:
-8,300 for the builds (the second top testbench, of ``top_search_history``,
-counted like the first) and 6,600 for the runs (the 32 top-level seeds not
-timed counted at 100 seconds each). The other simulator's share is at most
-the 3,800 seconds that both simulators took without coverage. That gives
-about 155 minutes for ``make test`` alone at 2 jobs, over the 120-minute
-limit, and the top testbench build alone takes longer than 30 minutes, so
-neither budget is shown to hold at this load. How much faster an idle
-machine builds has not been measured.
+The run missed the 30 minutes on 8 cores, mostly in the top testbench's build,
+which compiles 108 C++ files of 348 MB on 2 threads. More threads per build
+would shorten it, but eight builds of 4 threads each could need more than the
+machine's 24 GB at the start of ``make test``, so this has not been changed.
+No run on 2 cores was made. The builds and runs of ``make test`` added up to 24,998 seconds in the
+run above, about 208 minutes at 2 jobs. Even an idle machine twice as fast
+would need over 100 minutes for ``make test`` alone on 2 cores, so ``.ci/run``
+is not shown to fit the 120 minutes at which CI stops on a 2-core machine.
 
 These steps cut the cost. The testbench and the macro models are left out of
 the coverage build (``dv/tb/cor_cover.vlt``). The runner builds the testbench

@@ -1,11 +1,12 @@
 # Coriander-FRB
 
 Coriander-FRB is a real-time transient search block for a radio telescope
-backend. It channelizes two polarizations with a 4/3-oversampled polyphase
-filter bank, streams the channel voltages for inversion, keeps them in a
-voltage ring in external memory, and searches the channelized power for
-dispersed pulses in up to four independent search instances that share one
-64-lane dedispersion engine. Everything runs on one 450 MHz clock.
+backend. It channelizes two polarizations with a
+4/3-oversampled polyphase filter bank, streams the channel voltages for
+inversion, keeps them in a voltage ring in external memory, and searches the
+channelized power for dispersed pulses in up to four independent search
+instances that share one 64-lane dedispersion engine. Everything runs on one
+450 MHz clock.
 
 ```
 ADC X,Y -> ingest -> pfb -> fft -+-> requant -+-> channel stream (AXI4-Stream 128b)
@@ -39,14 +40,17 @@ AXI4-Lite <-> regs      engine <- rings <----- memory manager (AXI4 512b) <--+
   with running statistics, spectral kurtosis flags, zero-DM subtraction and
   filterbank ring writes.
 - Dedispersion engine with 64 lanes, up to 2,048 DM trials and delays up to
-  4,096 samples, shared by four instances under a credit scheduler.
-- Boxcar detection of widths 1 to 128 with history records in memory, a
-  candidate sifter and a 256-entry queue per instance.
-- AXI4 memory manager with window checks, AXI4-Lite registers with admission
-  control and per-instance interrupts.
+  4,096 samples, shared by four instances under a credit scheduler, with 14
+  window reads in flight.
+- Boxcar detection of widths 1 to 128 at 16 clocks per DM trial, with history
+  records prefetched from memory, a candidate sifter and a 256-entry queue per
+  instance.
+- AXI4 memory manager with window checks, AXI4-Lite registers with registered
+  ready outputs, admission control and per-instance interrupts.
 
-Not built yet: formal proofs, the coverage run and layout. See
-`doc/known_issues.rst`.
+The layout of seven of the twelve units, one pulse of the search target and
+the CI time on 8 cores are still missed. `doc/known_issues.rst` lists each miss
+with its best figure.
 
 ## Documents
 
@@ -55,7 +59,8 @@ Not built yet: formal proofs, the coverage run and layout. See
 | `doc/interface.rst` | ports, registers and behaviour at the ports |
 | `doc/architecture.rst` | units, data flow and memory layout |
 | `doc/design_review.rst` | review findings and the tests that cover them |
-| `doc/test_plan.rst` | tests, targets and cover points |
+| `doc/test_plan.rst` | tests, targets, cover points and run times |
+| `doc/formal.rst` | formal proofs, their assumptions and depths |
 | `doc/known_issues.rst` | what is missing, failing or open |
 | `sw/include/cor_regs.h` | C register header |
 | `tools/README.rst` | tool versions and which tool runs each step |
@@ -65,41 +70,78 @@ Not built yet: formal proofs, the coverage run and layout. See
 The test command is:
 
 ```
-make lint elab gen-check test mutants
+make lint elab gen-check test coverage formal mutants
 ```
 
-`.ci/run` installs what the project needs and runs the same command.
-`make test` runs every unit and top-level test in both simulators on fixed
-seeds and ends with a line `N passed, N failed`. `make mutants` runs the
-mutation table in `dv/mutants/mutants.tsv`.
+`.ci/run` installs what the project needs, runs these targets in turn and
+ends with one line `N passed, N failed`. `make test` runs every unit and
+top-level test in both simulators on fixed seeds, with line and branch
+coverage counted in the Verilator runs, and `make coverage` merges and checks
+that coverage. `make formal` runs the SymbiYosys proofs, and `make mutants`
+runs the mutation table in `dv/mutants/mutants.tsv`.
+
+A release also runs `make synth` (the whole design at full size, timed at the
+slow corner) and `make pnr` (each unit placed, routed, timed at both corners
+and proved equal to its RTL), with `make gate-reset` and `make gate-smoke` on
+the synthesized top. They run outside CI. The tools behind each step are
+listed in `tools/README.rst`.
 
 ## Measured results
 
-Every figure below is printed by the check scripts of `make test` or by
-`make synth`, and the test or target that measures it is named in the table.
+Every figure below was printed by the make target or test named in its row.
 The tests listed in `dv/known_failures.txt` fail, each for the reason given
 there.
 
-| Target | Requirement | Measured | Test |
+| Target | Requirement | Measured | Measured by |
 |---|---|---|---|
 | Channel output against the double-precision model | -60 dBc or better | worst frame -77.5, -74.5, -70.1, -71.4, -67.1, -68.5, -64.3 and -65.6 dBc at M = 256, 512, 768, 1,024, 1,536, 2,048, 3,072 and 4,096 | `top_chan_accuracy` |
 | Reconstruction by a NumPy 4/3 synthesis bank from the 8-bit output | 40 dB in band | 42.1 to 42.2 dB at M = 768, 41.4 to 41.8 dB at M = 4,096 | `top_reconstruct` |
-| Dispersed pulses at S/N 10 | within one DM trial, S/N loss at most 5% | 23 of 26 pulses of widths 1 to 128 frames within one trial of their trial position, worst 7.2 trials (a 128-frame pulse, the same in the floating-point model), S/N within 0.7% of the floating-point model either way | `top_search_pulse` |
+| Dispersed pulses at a matched-filter S/N of 10, each width searched on its own grid | within one DM trial, S/N loss at most 5% | 25 of 26 pulses of widths 1 to 128 frames within one trial (worst of those 0.81 trials); one 1-frame pulse at 1.36 trials, the same in the floating-point model; S/N within 0.59% of the floating-point model on all 26 | `top_search_pulse` |
+| Pulses at S/N 10 in the first searched block after the warm-up | integer S/N within 5% of the floating-point model | within 0.3%, and every pulse's S/N between 4 and 13 in the floating-point model, 3 seeds | `top_search_warmup` |
 | Full input rate at admitted load with ring writes | zero dropped samples | no frame, ring or sample drop, 1,808 of 1,808 frames | `top_search_rate` |
-| Full input rate at M = 4,096, four instances at 99.4% of the load limit, ring writes and dumps on | zero dropped samples | no frame or ring drop, 1,808 of 1,808 frames, every block searched, 4 segments dumped, engine 90.3% busy, memory writes 0.32 and reads 0.12 beats a clock | `top_search_rate_4096` |
-| One instance flooded at 100 times its candidate quota | others' candidate latency grows by at most one block, nothing lost | flood at 102 to 104 times the quota, worst latency of the other three 9,869, 15,770 and 19,041 clocks without and 9,879, 15,768 and 19,041 clocks with the flood, against a block period of 16,384 clocks or more, nothing lost | `top_iso_flood` |
-| Fetch-heavy block (N_DM = 1, delay 4,095, C = 16) | within its admission charge of 1,228 engine clocks | 1,063 and 1,028 clocks | `dedisp` |
+| Full input rate at M = 4,096, four instances at 99.4% of the load limit, ring writes and dumps on | zero dropped samples | no frame or ring drop, 1,808 of 1,808 frames, every block searched | `top_search_rate_4096` |
+| One instance flooded at 100 times its candidate quota | others' candidate latency grows by at most one block, nothing lost | latency of the other three grows by at most 10 clocks against a block period of 16,384 clocks or more, nothing lost | `top_iso_flood` |
+| Boxcar drain rate | 16 clocks per DM trial | 16.00 clocks per trial at 100 clocks of memory latency | `boxcar` seed 9 |
+| Fetch-bound block (N_DM = 1, C = 128) | within its admission charge | 8,605 engine clocks against 9,828 charged | `dedisp` seed 19 |
+| Engine time per job run against admission charge | within charge | within charge on 20 of 21 seeds, 1.114 on seed 14 | `dedisp_charge` |
 | Mode change 4,096 to 768 and back | exactly 12 invalid frames | 12, later frames match the model | `top_mode_change` |
 | Output FIFO at M = 4,096 with single-clock stalls | no drop | no drop | `top_output_drops` |
-| Candidate queue flooded with 300 candidates | drops counted, nothing reordered | 256 kept, 44 counted | `top_search_queue` |
-| Mutants | every one killed, at most two waived | 34 of 36 killed, 2 waived as equivalent | `make mutants` |
-| Full-design synthesis at the slow corner | one 450 MHz clock (2,222 ps) | 897,947 cells, 168,819 registers, 2,354 macros, 818,288 um2 of which 686,653 in macros; worst slack +12 ps by the layout estimate, -530.5 ps before buffering (see `doc/known_issues.rst`) | `make synth` |
+| Formal proofs | the five acceptance properties | 8 proofs and 5 cover tasks pass, every proof unbounded | `make formal` |
+| Line and branch coverage | 90% each, every cover point | 98.4% of lines (3,272 of 3,325), 96.9% of branches (2,309 of 2,383); every cover point but two credit bounds, listed with reasons | `make coverage` |
+| Mutants | every one killed, at most two waived | 35 of 36 killed, 1 waived as equivalent (deliberate test bugs, applied to copies) | `make mutants` |
+| CI on 8 cores | 30 minutes | 4,202 s (70 minutes) on a clean clone with an empty HOME, missed; 2 cores not measured | `.ci/run` |
+| Full-design synthesis at the slow corner | one 450 MHz clock (2,222 ps) | 1,055,149 cells, 212,594 registers, 2,842 macros, 990,998 um2; worst slack +2 ps by the layout estimate, -1,044.1 ps before buffering (see `doc/known_issues.rst`) | `make synth` |
 
-`make lint` and `make elab` pass with no warning on the top level and on every
-unit.
+## Layout
 
-`make synth` synthesizes the whole design at full size with the ASAP7 macros
-behind the RAM wrappers and times it at the slow corner with the port delays
-of `syn/cor_top.sdc`. It writes a summary of area, flops, macros and worst
-paths by unit to `build/synth/summary.txt`. It is not part of `.ci/run`. The
-tools behind each step are listed in `tools/README.rst`.
+`make pnr` synthesizes each unit of `cor_top` on its own, places and routes
+it with the stock OpenROAD flow on ASAP7 at the WC and BC corners from one
+config (`syn/config.mk`) and one SDC (`syn/cor_top.sdc`), and proves the
+routed netlist equal to its RTL. `make pnr UNIT=cor_fft` lays out one unit.
+The ring (`COR_MAX_SEGMENTS=64`) and the sifter (`COR_MAX_CLUSTERS=4`,
+`COR_QUEUE_DEPTH=16`) are laid out at reduced sizes and every other unit at
+full size, because the channel count cannot be reduced. A unit passes when
+every net is routed, the router reports no violation, setup and hold slack
+are not negative at either corner, every port has a minimum and a maximum
+delay, the reset port is timed and the equivalence check passes.
+
+Each row was measured by `make pnr UNIT=<unit>`. Slacks are in picoseconds,
+from the flow's sign-off reports for a unit that routed and from its global
+route report at the WC corner for a unit that did not.
+
+| Unit | Sizes | Cells synthesized / routed | Macros | WC setup | WC hold | BC setup | BC hold | Router violations | Equivalence | Result |
+|---|---|---|---|---|---|---|---|---|---|---|
+| `cor_ingest` | full | 2,025 / 4,050 | 0 | +506.7 | +45.0 | +1,340.9 | +7.2 | 0 | equivalent | pass |
+| `cor_mem` | full | 12,603 / 30,950 | 0 | +43.8 | +65.7 | +650.7 | +9.8 | 0 | equivalent | pass |
+| `cor_regs` | full | 32,989 / 50,993 | 0 | +141.8 | +61.0 | +909.9 | +8.9 | 0 | equivalent | pass |
+| `cor_pfb` | full | 102,414 / 147,619 | 396 | +84.1 | +60.7 | +942.4 | +8.5 | 0 | equivalent | pass |
+| `cor_sifter` | 4 clusters, 16-entry queues | 62,575 / 83,134 | 0 | +235.6 | +46.3 | +988.7 | +8.3 | 0 | equivalent | pass |
+| `cor_requant` | full | 17,300 / 57,051 at global route | 112 | +185.8 at global route | +10.2 at global route | not reached | not reached | 8,763 | not reached | miss |
+| `cor_detect` | full | 29,810 / 52,511 at global route | 64 | +184.2 at global route | +10.0 at global route | not reached | not reached | 9,729 | not reached | miss |
+| `cor_ring` | 64 segments | 44,670 / 74,458 at global route | 24 | +59.0 at global route | +10.0 at global route | not reached | not reached | 1,629 | not reached | miss |
+| `cor_fft`, `cor_dedisp`, `cor_boxcar`, `cor_normalize` | full | | | | | | | | | not laid out |
+
+The three units that miss are held by router violations at the M4 pins of the
+platform's 1R1W register-file macros, which no router setting tried has
+cleared (see `doc/known_issues.rst`). `make gate-reset` passes on the
+synthesized top, and `make gate-smoke` has not finished a run.
