@@ -741,55 +741,24 @@ module tb_regs;
     $display("slots took %0d writes and %0d reads behind held responses", writes, reads);
   endtask
 
-  // Table data write that must wait for the mode change to take effect
-  task automatic held_write(input logic [AXIL_ADDR_W-1:0] addr, input logic [AXIL_DATA_W-1:0] data);
-    int done_start = done_count;
-    int coef_start = coef_count;
-    int waited = 0;
-    bit aw_fire;
-    bit w_fire;
-    if (!mode_busy) fail("held write issued without a pending mode change");
-    @(negedge clk);
-    awvalid = 1'b1;
-    wvalid  = 1'b1;
-    awaddr  = addr;
-    wdata   = data;
-    bready  = 1'b1;
-    #1;
-    aw_fire = awready;
-    w_fire  = wready;
-    @(posedge clk);
-    @(negedge clk);
-    awvalid = 1'b0;
-    wvalid  = 1'b0;
-    if (!(aw_fire && w_fire)) fail("held write not taken into the slave");
-    while (!bvalid) begin
-      if (coef_count != coef_start) fail("held write stored early");
-      @(posedge clk);
-      @(negedge clk);
-      if (++waited > TIMEOUT) begin
-        fail("held write never answered");
-        break;
-      end
-    end
-    if (done_count == done_start) fail("held write answered before the mode change took effect");
-    $display("held write answered after %0d clocks", waited);
-    @(posedge clk);
-    @(negedge clk);
-    bready = 1'b0;
-    repeat (2) @(posedge clk);
-    if (coef_count != coef_start + 1) fail("held write not stored once");
-  endtask
+  // Stores of the tables a held write goes to: coefficients, or gain and delay
+  function automatic int held_store_count(input bit epoch_held);
+    return epoch_held ? gain_count + delay_count : coef_count;
+  endfunction
 
-  // Gain or delay data write between the mode change done and the epoch change
-  task automatic epoch_held_write(input logic [AXIL_ADDR_W-1:0] addr,
-                                  input logic [AXIL_DATA_W-1:0] data);
+  // Table data write that must wait, for the mode change to take effect
+  // (coefficients) or for the epoch to change after it (gain and delay)
+  task automatic held_write(input logic [AXIL_ADDR_W-1:0] addr, input logic [AXIL_DATA_W-1:0] data,
+                            input bit epoch_held);
+    string label = epoch_held ? "epoch-held write" : "held write";
     logic [EPOCH_W-1:0] epoch_start = epoch;
-    int table_start = gain_count + delay_count;
+    int done_start = done_count;
+    int store_start = held_store_count(epoch_held);
     int waited = 0;
     bit aw_fire;
     bit w_fire;
-    if (!epoch_wait) fail("epoch-held write issued outside the wait for the epoch");
+    if (epoch_held && !epoch_wait) fail("epoch-held write issued outside the wait for the epoch");
+    if (!epoch_held && !mode_busy) fail("held write issued without a pending mode change");
     @(negedge clk);
     awvalid = 1'b1;
     wvalid  = 1'b1;
@@ -803,25 +772,29 @@ module tb_regs;
     @(negedge clk);
     awvalid = 1'b0;
     wvalid  = 1'b0;
-    if (!(aw_fire && w_fire)) fail("epoch-held write not taken into the slave");
+    if (!(aw_fire && w_fire)) fail($sformatf("%s not taken into the slave", label));
 
-    // Wait for the response, which must not come before the epoch moves
+    // Wait for the response, which must not come before the table may take it
     while (!bvalid) begin
-      if (gain_count + delay_count != table_start) fail("epoch-held write stored early");
+      if (held_store_count(epoch_held) != store_start) fail($sformatf("%s stored early", label));
       @(posedge clk);
       @(negedge clk);
       if (++waited > TIMEOUT) begin
-        fail("epoch-held write never answered");
+        fail($sformatf("%s never answered", label));
         break;
       end
     end
-    if (epoch == epoch_start) fail("epoch-held write answered before the epoch changed");
-    $display("epoch-held write answered after %0d clocks", waited);
+    if (epoch_held && epoch == epoch_start)
+      fail("epoch-held write answered before the epoch changed");
+    if (!epoch_held && done_count == done_start)
+      fail("held write answered before the mode change took effect");
+    $display("%s answered after %0d clocks", label, waited);
     @(posedge clk);
     @(negedge clk);
     bready = 1'b0;
     repeat (2) @(posedge clk);
-    if (gain_count + delay_count != table_start + 1) fail("epoch-held write not stored once");
+    if (held_store_count(epoch_held) != store_start + 1)
+      fail($sformatf("%s not stored once", label));
   endtask
 
   // Candidate event pulsed in the clock in which an IRQ_STATUS clear is
@@ -1501,8 +1474,8 @@ module tb_regs;
                  ));
           end
         end
-        "H": held_write(a[AXIL_ADDR_W-1:0], b[AXIL_DATA_W-1:0]);
-        "G": epoch_held_write(a[AXIL_ADDR_W-1:0], b[AXIL_DATA_W-1:0]);
+        "H": held_write(a[AXIL_ADDR_W-1:0], b[AXIL_DATA_W-1:0], 1'b0);
+        "G": held_write(a[AXIL_ADDR_W-1:0], b[AXIL_DATA_W-1:0], 1'b1);
         "Q": push_candidate(int'(a), cor_cand_t'({b, c}));
         "U": pop_then_read(int'(a), b[AXIL_DATA_W-1:0], c[AXIL_DATA_W-1:0]);
         "V": pop_burst(int'(a), int'(b));
