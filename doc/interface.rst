@@ -11,8 +11,16 @@ search state in external memory behind an AXI4 master port.
 Clock and reset
 ---------------
 
+==========  =========  =====  ================================================
+Signal      Direction  Width  Meaning
+==========  =========  =====  ================================================
+``clk``     input      1      clock of every port and of the whole block
+``rst_n``   input      1      synchronous reset, active low
+==========  =========  =====  ================================================
+
 Every port is synchronous to ``clk`` (450 MHz). ``rst_n`` is a synchronous,
-active-low reset of the whole block, which has one clock domain. Every valid
+active-low reset of the whole block, which has one clock domain. Input ports
+carry the prefix ``i_`` and output ports the prefix ``o_``. Every valid
 and ready output is low at each clock edge that follows an edge at which
 ``rst_n`` was sampled low, so no port accepts a transfer while the logic behind
 it is in reset. This is what the first clock after reset means below. An
@@ -35,15 +43,17 @@ Sample input
 
 Each polarization presents one beat of three complex samples per clock.
 
-========================  =====  ===================================================
-Signal                    Width  Meaning
-========================  =====  ===================================================
-``i_adc_x_valid``         1      beat present (no ready, the block never stalls it)
-``i_adc_x_data``          48     sample k in bits [16k+15:16k], I in the low byte,
-                                 Q in the high byte, k = 0 earliest, two's complement
-``i_adc_x_count``         64     index of the beat's first sample
-``i_adc_y_*``                    the same for the Y polarization
-========================  =====  ===================================================
+========================  =========  =====  ===================================================
+Signal                    Direction  Width  Meaning
+========================  =========  =====  ===================================================
+``i_adc_x_valid``         input      1      beat present (no ready, the block never stalls it)
+``i_adc_x_data``          input      48     sample k in bits [16k+15:16k], I in the low byte,
+                                            Q in the high byte, k = 0 earliest, two's complement
+``i_adc_x_count``         input      64     index of the beat's first sample
+``i_adc_y_valid``         input      1      the same for the Y polarization
+``i_adc_y_data``          input      48     the same for the Y polarization
+``i_adc_y_count``         input      64     the same for the Y polarization
+========================  =========  =====  ===================================================
 
 A beat is accepted when both valids are high in the same clock. The first
 accepted beat after reset sets the expected count. Every later accepted beat is
@@ -114,16 +124,16 @@ sets the frame's req_sat flag.
 Channel output stream
 ---------------------
 
-======================  =====  ==============================================
-Signal                  Width  Meaning
-======================  =====  ==============================================
-``o_chan_tvalid``       1      AXI4-Stream valid
-``i_chan_tready``       1      AXI4-Stream ready
-``o_chan_tdata``        128    4 channels, lane l in bits [32l+31:32l] as
-                               {Y.Q, Y.I, X.Q, X.I}, X.I lowest, int8
-``o_chan_tlast``        1      last beat of a frame
-``o_chan_tuser``        16     see below
-======================  =====  ==============================================
+======================  =========  =====  ==============================================
+Signal                  Direction  Width  Meaning
+======================  =========  =====  ==============================================
+``o_chan_tvalid``       output     1      AXI4-Stream valid
+``i_chan_tready``       input      1      AXI4-Stream ready
+``o_chan_tdata``        output     128    4 channels, lane l in bits [32l+31:32l] as
+                                          {Y.Q, Y.I, X.Q, X.I}, X.I lowest, int8
+``o_chan_tlast``        output     1      last beat of a frame
+``o_chan_tuser``        output     16     see below
+======================  =========  =====  ==============================================
 
 A frame is M/4 beats. Beat j carries channels 4j to 4j + 3, channel k being
 DFT bin k of the transform above (bin 0 is DC).
@@ -224,7 +234,9 @@ delays         channel c, 0 to M - 1         u(c) x 2^16, 16-bit unsigned
 
 M is the channel count in ``CHAN_MODE`` when the data is written, so the mode
 must be written before its tables. A coefficient data write at an address of
-6M or more is ignored. A data write issued while a mode commit is pending is
+6M or more is ignored. A gain or delay data write at channel M or above stores
+an entry that no channel of that M uses. Each address register reads the
+address of the next data write and wraps at its width. A data write issued while a mode commit is pending is
 held without a response until ``CHAN_STATUS[0]`` falls, and a held coefficient
 write then goes to the new shadow bank. Gain and delay data writes are held
 further, until the epoch changes, as described under Mode change.
@@ -382,8 +394,12 @@ accepted by the bus belong to the next commit.
   refused interrupt. The active configuration, the state and ``LOAD`` are
   unchanged.
 
-Commits are checked one at a time, channelizer mode commits included, in the
-order in which the bus accepted their writes. Each is checked against the
+``STATE[11:8]`` shows the result decided last. A commit refused with
+``COMMIT_BUSY`` because an earlier one is pending is decided at its write, so
+once the earlier commit is decided, ``STATE[11:8]`` shows that commit's result.
+
+Commits are checked one at a time, channelizer mode commits and ring enables
+included, in the order in which the bus accepted their writes. Each is checked against the
 state left by the commits before it. A commit waits with ``STATE[12]`` set
 until the one before it is decided.
 
@@ -399,7 +415,7 @@ Code  Reason                     Refused when
                                  N_sk code is 3
 3     ``COMMIT_DELAY``           DM0 + (N_DM - 1) DMSTEP is 4,096 x 2^8 or more
 4     ``COMMIT_STEP``            DMSTEP is above 8 x 2^8 (a step of 8 samples)
-5     ``COMMIT_NF``              N_f does not divide the active M
+5     ``COMMIT_NF``              N_f does not divide M
 6     ``COMMIT_WINDOW_SIZE``     the window base is not a multiple of 4 KB, the
                                  window passes the end of the 40-bit address
                                  space, or its size is below
@@ -411,6 +427,10 @@ Code  Reason                     Refused when
 2     ``COMMIT_LOAD``            the load sum exceeds ``LOAD_LIMIT``
 10    ``COMMIT_FETCH``           reserved, never reported
 ====  =========================  ===============================================
+
+In these checks M is the channel count of the last accepted mode commit, even
+while that change is still pending, and 256 when no mode commit has been
+accepted since reset.
 
 Admission
 ~~~~~~~~~
@@ -947,7 +967,7 @@ Pulse S/N and DM grid
 
 The S/N of a dispersed pulse is stated in the channelized power, before any
 search. Let R_k(f) be the rise that the pulse alone gives to the mean of
-|X_k(f)|^2 + |Y_k(f)|^2 in channel k of frame f, and let f_k be the first
+\|X_k(f)\|^2 + \|Y_k(f)\|^2 in channel k of frame f, and let f_k be the first
 frame of the pulse in channel k. A pulse of w frames has
 
    S = (sum over k = 0..M - 1 and f = f_k..f_k + w - 1 of R_k(f)) / (sigma_I sqrt(w M)),
@@ -1035,9 +1055,9 @@ to ``CAND_POP[0]``. ``CAND_LEVEL`` gives the number queued. The queue loses,
 duplicates and reorders nothing.
 
 ``CAND_LEVEL`` and ``CAND_HEAD0`` to ``CAND_HEAD3`` show the new head from
-the second clock after the write response of a pop. Reads and further pops of
-the instance are held until then, so a read issued after the response never
-sees the old head. A pop while ``CAND_LEVEL`` reads 0 is ignored. A candidate
+the second clock after the write response of a pop. Every read, at any
+address, and every further pop, of any instance, is held until then, so a
+read issued after the response never sees the old head. A pop while ``CAND_LEVEL`` reads 0 is ignored. A candidate
 counts in ``CAND_LEVEL`` only once it is at the head, so the level can read 0
 for up to two clocks after a pop when the next candidate was queued in the
 same or the previous clock.
@@ -1187,19 +1207,19 @@ done interrupt unless its last packet was among those completed.
 Dump stream
 ~~~~~~~~~~~
 
-======================  =====  ==============================================
-Signal                  Width  Meaning
-======================  =====  ==============================================
-``o_dump_tvalid``       1      AXI4-Stream valid
-``i_dump_tready``       1      AXI4-Stream ready
-``o_dump_tdata``        512    header or 64 bytes of segment data
-``o_dump_tkeep``        64     valid bytes of the beat
-``o_dump_tlast``        1      last beat of a packet
-``o_dump_tuser``        4      [0] header beat, [1] packet is the last of its
-                               span (every beat), [2] the beat's read had an
-                               error response, [3] zero
-``o_dump_tid``          2      instance, on every beat of the packet
-======================  =====  ==============================================
+======================  =========  =====  ==============================================
+Signal                  Direction  Width  Meaning
+======================  =========  =====  ==============================================
+``o_dump_tvalid``       output     1      AXI4-Stream valid
+``i_dump_tready``       input      1      AXI4-Stream ready
+``o_dump_tdata``        output     512    header or 64 bytes of segment data
+``o_dump_tkeep``        output     64     valid bytes of the beat
+``o_dump_tlast``        output     1      last beat of a packet
+``o_dump_tuser``        output     4      [0] header beat, [1] packet is the last of its
+                                          span (every beat), [2] the beat's read had an
+                                          error response, [3] zero
+``o_dump_tid``          output     2      instance, on every beat of the packet
+======================  =========  =====  ==============================================
 
 The dump reader serves the instances that have pinned segments in round-robin
 order, one packet per turn, and each instance's segments in slot order. A
@@ -1251,6 +1271,43 @@ Memory port
 The block is an AXI4 master with 512-bit data and 40-bit byte addresses. It
 issues only incrementing bursts of full 64-byte beats.
 
+======================  =========  =====  =====================================
+Signal                  Direction  Width  Meaning
+======================  =========  =====  =====================================
+``o_m_axi_awvalid``     output     1      write address valid
+``i_m_axi_awready``     input      1      write address ready
+``o_m_axi_awid``        output     4      write ID
+``o_m_axi_awaddr``      output     40     write byte address
+``o_m_axi_awlen``       output     8      write burst length
+``o_m_axi_awsize``      output     3      write beat size
+``o_m_axi_awburst``     output     2      write burst type
+``o_m_axi_wvalid``      output     1      write data valid
+``i_m_axi_wready``      input      1      write data ready
+``o_m_axi_wdata``       output     512    write data
+``o_m_axi_wstrb``       output     64     write byte strobes
+``o_m_axi_wlast``       output     1      last beat of a write burst
+``i_m_axi_bvalid``      input      1      write response valid
+``o_m_axi_bready``      output     1      write response ready
+``i_m_axi_bid``         input      4      write response ID
+``i_m_axi_bresp``       input      2      write response
+``o_m_axi_arvalid``     output     1      read address valid
+``i_m_axi_arready``     input      1      read address ready
+``o_m_axi_arid``        output     4      read ID
+``o_m_axi_araddr``      output     40     read byte address
+``o_m_axi_arlen``       output     8      read burst length
+``o_m_axi_arsize``      output     3      read beat size
+``o_m_axi_arburst``     output     2      read burst type
+``i_m_axi_rvalid``      input      1      read data valid
+``o_m_axi_rready``      output     1      read data ready
+``i_m_axi_rid``         input      4      read ID
+``i_m_axi_rdata``       input      512    read data
+``i_m_axi_rresp``       input      2      read response
+``i_m_axi_rlast``       input      1      last beat of a read burst
+======================  =========  =====  =====================================
+
+The port has no lock, cache, protection, QoS, region or user signals, so the
+interconnect must supply their defaults.
+
 =========================================  ========================================
 Signal                                     Value
 =========================================  ========================================
@@ -1271,8 +1328,8 @@ ID    Client                     Direction  Window  Bursts
       instance 0 to 3
 5     boxcar record write-back   write      own     record pieces
 8     window fetch               read       own     8 beats, or up to 16 of
-                                                consecutive row tiles when
-                                                C is 16 or 32
+                                                    consecutive row tiles when
+                                                    C is 16 or 32
 9     boxcar record prefetch     read       own     record pieces
 10    dump reader                read       ring    segment pieces
 ====  =========================  =========  ======  =============================
@@ -1314,6 +1371,30 @@ dump reader                                    2 reads
 Control port
 ------------
 
+======================  =========  =====  =====================================
+Signal                  Direction  Width  Meaning
+======================  =========  =====  =====================================
+``i_s_axil_awvalid``    input      1      write address valid
+``o_s_axil_awready``    output     1      write address ready
+``i_s_axil_awaddr``     input      16     write byte address
+``i_s_axil_awprot``     input      3      ignored
+``i_s_axil_wvalid``     input      1      write data valid
+``o_s_axil_wready``     output     1      write data ready
+``i_s_axil_wdata``      input      32     write data
+``i_s_axil_wstrb``      input      4      ignored
+``o_s_axil_bvalid``     output     1      write response valid
+``i_s_axil_bready``     input      1      write response ready
+``o_s_axil_bresp``      output     2      write response, always OKAY
+``i_s_axil_arvalid``    input      1      read address valid
+``o_s_axil_arready``    output     1      read address ready
+``i_s_axil_araddr``     input      16     read byte address
+``i_s_axil_arprot``     input      3      ignored
+``o_s_axil_rvalid``     output     1      read data valid
+``i_s_axil_rready``     input      1      read data ready
+``o_s_axil_rdata``      output     32     read data
+``o_s_axil_rresp``      output     2      read response, always OKAY
+======================  =========  =====  =====================================
+
 The control port is an AXI4-Lite slave. ``i_s_axil_awprot``,
 ``i_s_axil_arprot`` and the write strobes are ignored, so every write is a
 full 32-bit word. The write address and data may arrive in either order or
@@ -1335,14 +1416,18 @@ Candidate queue). With ``bready`` and ``rready`` held high you can issue one
 read and one write, with address and data together, in every clock without
 idle clocks.
 
-======================  ===============================================
-Signal                  Meaning
-======================  ===============================================
-``o_irq_inst[i]``       high while any bit of instance i's
-                        ``IRQ_STATUS & IRQ_ENABLE`` is set
-``o_irq_global``        high while any bit of the global
-                        ``IRQ_STATUS & IRQ_ENABLE`` is set
-======================  ===============================================
+======================  =========  =====  ====================================
+Signal                  Direction  Width  Meaning
+======================  =========  =====  ====================================
+``o_irq_inst``          output     4      bit i high while any bit of instance
+                                          i's ``IRQ_STATUS & IRQ_ENABLE`` is
+                                          set
+``o_irq_global``        output     1      high while any bit of the global
+                                          ``IRQ_STATUS & IRQ_ENABLE`` is set
+======================  =========  =====  ====================================
+
+Each interrupt output is a combination of status and enable registers, so it
+changes in the clock after the event or the write that changes one of them.
 
 Register map
 ------------
@@ -1352,7 +1437,7 @@ be 32-bit aligned. An unmapped address reads 0 and
 ignores writes, both with OKAY. Global registers lie below 0x1000. Instance i
 has its group at 0x1000 + 0x100 i. Field positions are given in
 ``sw/include/cor_regs.h``. Every RW register, counter, status and interrupt
-bit resets to 0, and bits outside the listed fields read 0. The refusal
+bit resets to 0, and bits outside the listed fields read 0. A WO register reads 0. The refusal
 reasons in ``CHAN_STATUS`` and ``STATE`` are the codes of ``cor_commit_e``.
 
 Global registers:
@@ -1374,20 +1459,23 @@ Offset  Name                 Type  Fields
                                    bits, bit 2 + s for stage s
 0x018   CHAN_SHIFT           RW    [3:0] PFB_SHIFT, [11:8] REQ_SHIFT
 0x01C   CHAN_COMMIT          WO    [0] commit
-0x020   CHAN_STATUS          RO    [0] pending, [1] last commit refused,
+0x020   CHAN_STATUS          RO    [0] commit pending, from the commit write
+                                   until the change takes effect or the commit
+                                   is refused, [1] last commit refused,
                                    [2] invalid frames in progress,
                                    [7:4] refusal reason, [15:8] epoch
 0x024   CHAN_ACTIVE          RO    [2:0] active size code, [8] active
                                    coefficient bank, [9] gain bank,
                                    [10] delay bank, [17:16] active radix-3 shift
-0x030   COEF_ADDR            RW    [14:0]
-0x034   COEF_DATA            WO    [17:0]
-0x038   GAIN_ADDR            RW    [11:0]
-0x03C   GAIN_DATA            WO    [15:0]
-0x040   DELAY_ADDR           RW    [11:0]
-0x044   DELAY_DATA           WO    [15:0]
-0x050   RING_BASE_LO         RW    [31:0], low 16 bits ignored (64 KB aligned)
-0x054   RING_BASE_HI         RW    [7:0]
+0x030   COEF_ADDR            RW    [14:0] next coefficient index n
+0x034   COEF_DATA            WO    [17:0] h[n]
+0x038   GAIN_ADDR            RW    [11:0] next gain channel
+0x03C   GAIN_DATA            WO    [15:0] gain
+0x040   DELAY_ADDR           RW    [11:0] next delay channel
+0x044   DELAY_DATA           WO    [15:0] delay fraction
+0x050   RING_BASE_LO         RW    [31:16] ring base bits [31:16], the base is
+                                   64 KB aligned
+0x054   RING_BASE_HI         RW    [7:0] ring base bits [39:32]
 0x058   RING_SEG             RW    [4:0] SEG_LOG2 (16 to 26), [26:16] NSEG
 0x05C   RING_CTRL            RW    [0] enable
 0x060   RING_STATUS          RO    [0] running, [1] configuration refused,
@@ -1499,6 +1587,8 @@ dump done            the last packet of a span has been accepted
 The global bits are set by a gap, a dropped one-polarization beat, any FFT
 stage saturation, a frame dropped at the output FIFO, a ring fault, a mode
 change taking effect, a refused mode commit and a frame dropped from the ring.
+The ring fault bit is set again in every clock while ``RING_STATUS[2]`` is 1,
+so you can clear it only after the ring has stopped with ``RING_CTRL`` at 0.
 
 Requests that meet
 ------------------
@@ -1509,15 +1599,19 @@ is the one below.
 =================================================  ==================================================
 Requests                                           Outcome
 =================================================  ==================================================
+two writes on the control port                     never applied in one clock, because writes are
+                                                   applied one per clock in the order of their
+                                                   handshakes
 shadow register write while a commit of that       the write changes the shadow for the next commit,
 instance, or a mode commit, is pending             and the pending commit keeps the values captured
                                                    at its own write
 commit while a commit of the same instance is      the new one is refused with ``COMMIT_BUSY``, and
-pending                                            the pending one is still decided
+pending                                            the pending one is still decided, after which
+                                                   ``STATE[11:8]`` shows the pending one's result
 mode commit while a mode commit is pending         refused with ``COMMIT_BUSY``, which
                                                    ``CHAN_STATUS`` then shows
 commits of different instances or of the mode,     decided one at a time in the order the bus
-close together                                     accepted them
+and ring enables, close together                   accepted them
 table data write while a mode commit is pending    held without a response until ``CHAN_STATUS[0]``
                                                    falls, then a coefficient write goes to the new
                                                    shadow bank
@@ -1537,11 +1631,17 @@ fault or stop while a commit of the instance is    applied at once, and the pend
 pending                                            refused with ``COMMIT_BUSY``
 pop of an empty queue                              ignored, answered OKAY, nothing counted
 read or pop right after a pop                      held until the new head shows, two clocks after
-                                                   the pop's write response
+                                                   the pop's write response, whatever the address
+                                                   of the read or the instance of the pop
 pop and a new candidate in one clock               both take effect, but a candidate that finds 256
                                                    queued is dropped even if a pop is in that clock
 event and a write of 1 to its status bit in one    the bit stays set
 clock
+write of 1 to the ring fault interrupt bit while   the bit stays set, because a ring fault sets it in
+``RING_STATUS[2]`` is 1                            every clock until ``RING_CTRL`` is 0 and the ring
+                                                   has stopped
+instance stop or fault in the clock of a mode      the instance leaves running and is not restarted
+change
 counter event and a read of the counter in one     the read returns the value before the event,
 clock                                              because a counter lags its event by two clocks
 read and write of one register in one clock        the read returns the value before the write
@@ -1556,7 +1656,15 @@ trigger and ring stop or ring fault in one clock   refused with ``TRIG_RING_OFF`
 walk ends with no slot and another refusal of the  both are counted, the walk's one clock later
 same instance in one clock
 token refill and token charge in one clock         both apply
+trigger requests of several instances              checked one per clock in the order the sifter
+                                                   sends them
+pin walks of several instances                     run at the same time and take the sequencer's free
+                                                   clocks in turn
+pinned segments of several instances at the dump   served in round-robin order, one packet per turn
+reader
 ring configuration write while the ring runs       ignored
+write of 1 to ``RING_CTRL`` while the ring is      checked as usual, and an accepted enable clears
+still stopping                                     the segment table once the stop has completed
 ring configuration write while a ring enable is    held without a response until the enable is
 being checked                                      decided
 ring stop while a dump packet is being sent        the packet and at most one read ahead behind it
