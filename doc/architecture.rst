@@ -15,17 +15,20 @@ Data flow
 ::
 
    ADC X, Y --> ingest --> polyphase filter --> FFT --+--> requantizer --+--> channel stream
-                                                           |                  |
-                                                           |                  +--> ring writer --+
-                                                           |                                     |
-                                                           +--> detector --> normalizer ---------+
-                                                                                                 v
-   control <--> registers                                           memory manager <--> AXI4 memory
-                                                                          |    ^
-                                        dedispersion engine <--------+    |
-                                          --> boxcar --> sifter --> candidate queues
-                                                                |
-                                                                +--> triggers, pins --> dump stream
+                                                      |                  |
+                                                      |                  +--> ring writer -+
+                                                      |                                    |
+                                                      +--> detector --> normalizer -+      |
+                                                                                    |      |
+                                                                                    v      v
+   control <--> registers                                      AXI4 memory <--> memory manager
+                                                                                  |       ^
+                                                                                  v       |
+                                          dedispersion engine <-- window fetch ---+       |
+                                             |                                            |
+                                             +--> boxcar --> sifter --> candidate queues  |
+                                                               |                          |
+                                                               +--> triggers, pins --> dump reader --> dump stream
 
 The channelizer path never stalls. The ingest checks the sample counters,
 flags gaps and packs samples into hop rows of 3M/4 samples. The polyphase
@@ -34,7 +37,7 @@ of M branches in M/4 clocks from 12 taps per branch, with the circular shift
 that keeps channel phase continuous. The FFT is a four-lane pipeline with a
 bypassable radix-3 stage followed by up to 12 radix-2 stages, and delivers the
 channels in natural order from a double-buffered reorder buffer. The radix-2
-stages are single-delay feedback stages, each shared by the four lanes, except
+stages are delay feedback stages with one feedback delay per lane, except
 the last two, which work across the lanes and round once together. Every
 stage rounds half to even. The requantizer applies a gain per
 channel and feeds both the inversion stream and the voltage ring.
@@ -132,6 +135,113 @@ Shared types, widths and states are in ``cor_pkg``, and register offsets in
 wrappers, which map arrays above 4,096 bits to the ASAP7 SRAM macros. Every
 size comes from a package parameter, so tests and proofs can build the block
 small.
+
+Source files
+------------
+
+Every module has a file of its own under ``rtl/``, named after the module, and
+the file lists (``rtl/*.f``) give the compile order. The ASAP7 macro tiling
+and the simulation models of the macros (``fakeram7_*`` and
+``fakeregfile_*``) are under ``rtl/asap7/``, and the lint waivers are in
+``rtl/cor_waivers.vlt``.
+
+==========================  ========================================================
+Module                      Contents
+==========================  ========================================================
+``cor_top``                 top level, connects the units
+``cor_top_checks``          port handshake checks, in simulation only
+``cor_pkg``                 shared types, widths, states and sizes
+``cor_regs_pkg``            register offsets, values and field positions
+``cor_ingest``              counter check, gap and one-polarization events, hop-row
+                            packing
+``cor_pfb``                 polyphase filter and mode change sequencer
+``cor_pfb_hist``            17 history banks of one hop row each
+``cor_pfb_coef``            coefficient store in half storage, active and shadow
+                            banks
+``cor_pfb_mac``             12-tap multiply and sum, rounding and saturation
+``cor_fft``                 FFT pipeline, scaling schedule and saturation flags
+``cor_fft_pkg``             FFT datapath types
+``cor_fft_const_pkg``       twiddle and borrow-save digit tables, written by
+                            ``rtl/gen/cor_fft_gen.py``
+``cor_fft_r3``              radix-3 decimation-in-frequency stage
+``cor_fft_sdf``             radix-2 stage with a delay feedback per lane
+``cor_fft_track``           frame position after a stage delay
+``cor_fft_twstage``         twiddle rotation after a stage pair or the radix-3 stage
+``cor_fft_twgen``           twiddle lookup from octant tables
+``cor_fft_cmul``            truncated complex twiddle multiplier
+``cor_fft_rot8``            eighth-turn rotator with borrow-save constants
+``cor_fft_r4``              last two radix-2 stages, across the lanes
+``cor_fft_reorder``         reorder from bit-reversed to natural channel order
+``cor_requant``             gain tables, 8-bit rounding, output FIFO and channel
+                            stream
+``cor_detect``              detector and integrator, one context per instance
+``cor_detect_pkg``          detector widths and squarer truncation
+``cor_detect_power``        Stokes I from four squarers per channel
+``cor_detect_square``       VCT-truncated squarer
+``cor_detect_context``      channel and time sums of one instance, excision
+``cor_normalize``           normalizer of one instance
+``cor_normalize_pkg``       normalizer widths and constants
+``cor_normalize_stats``     running mean and variance, normalized samples
+``cor_normalize_rsqrt``     reciprocal square root table
+``cor_normalize_sk``        SK window sums
+``cor_normalize_sk_close``  SK window test and flag memory
+``cor_normalize_mul``       pipelined 26 x 26 multiplier of the window test
+``cor_normalize_ring``      corner turn and filterbank ring writes
+``cor_normalize_zero_dm``   zero-DM mean of each instance sample
+``cor_dedisp``              dedispersion engine
+``cor_dedisp_pkg``          engine types
+``cor_dedisp_sched``        job scheduler, credits and block descriptors
+``cor_dedisp_fetch``        window fetch reads
+``cor_dedisp_delay``        delay table and channel delays of a job
+``cor_dedisp_beat``         placement of fetched beats in the window buffer
+``cor_dedisp_sk``           window buffer writes with SK zeroing
+``cor_dedisp_window``       window buffer of two halves
+``cor_dedisp_accum``        64-lane accumulators
+``cor_dedisp_drain``        drain of finished rows to the boxcar stage
+``cor_boxcar``              boxcar and threshold stage
+``cor_boxcar_pkg``          boxcar stage types and constants
+``cor_boxcar_fetch``        record prefetch
+``cor_boxcar_core``         boxcar sums, S/N and running statistics
+``cor_boxcar_seq``          drain sequencer
+``cor_boxcar_hist``         record loader, history into running sums
+``cor_boxcar_snr``          S/N, threshold and peak events
+``cor_boxcar_core_stats``   statistics update and record contents
+``cor_boxcar_writer``       record write-back
+``cor_sifter``              clusters, block quota and trigger requests
+``cor_sifter_pkg``          sifter types
+``cor_sifter_match``        comparison of a peak with the clusters
+``cor_sifter_queue``        candidate queue of one instance
+``cor_ring``                voltage ring, triggers and dumps
+``cor_ring_pkg``            ring types
+``cor_ring_writer``         ring writer
+``cor_ring_buffer``         burst buffer of the ring writer
+``cor_ring_reserve``        reservation of the next segment
+``cor_ring_pick``           next unpinned segment finder
+``cor_ring_landing``        count of finished slots
+``cor_ring_seq``            segment table sequencer and pin bits
+``cor_ring_trig``           trigger span, checks and token buckets
+``cor_ring_walk``           pin walk over the slots of a span
+``cor_ring_sched``          dump packet scheduler and headers
+``cor_ring_dump``           dump mover
+``cor_ring_dump_out``       output queue and port of the dump stream
+``cor_mem``                 memory manager, AXI4 master
+``cor_mem_port``            request arbiter and window check of one direction
+``cor_mem_fifo``            RAM-backed stream FIFO
+``cor_regs``                control registers, read and write decode
+``cor_regs_axil``           AXI4-Lite slave
+``cor_regs_global``         global registers, mode commit and ring enable
+``cor_regs_inst``           register group of one instance
+``cor_regs_admit``          commit admission checks
+``cor_regs_admit_scan``     admission sums and window compares
+``cor_regs_divider``        serial restoring divider
+``cor_regs_counter``        saturating event counter
+``cor_fifo``                synchronous FIFO
+``cor_ram_sp``              single-port RAM wrapper
+``cor_ram_1r1w``            two-port RAM wrapper, one read and one write port
+``cor_asap7_pkg``           table of the ASAP7 macros the wrappers use
+``cor_asap7_sp_tile``       tiling of single-port macros
+``cor_asap7_rf_tile``       tiling of two-port register-file macros
+==========================  ========================================================
 
 Memory layout
 -------------
@@ -267,5 +377,5 @@ specification.
 This release
 ------------
 
-Every unit of the plan is built and connected in the top level. The known
-issues list the remaining shortfalls.
+Every unit is built and connected in the top level. The known issues list
+the remaining shortfalls.
