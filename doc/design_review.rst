@@ -49,9 +49,11 @@ issues.
        plus and minus the largest job, and the fallback grant goes to the ready
        instance with the highest credit.
      - ``top_search_rate``, the model's scheduler simulation
-       (``dv/model/tests/test_search_sched.py``), ``dedisp`` (bounded-wait
-       and credit assertions on instance mixes) and ``formal_wait``, an
-       unbounded proof of the bounded wait on the scheduler.
+       (``dv/model/tests/test_search_sched.py``), which runs the three mixes
+       of this case, the random admitted-mix test ``sched_mix``, ``dedisp``
+       (bounded-wait and credit assertions on instance mixes) and
+       ``formal_wait``, an unbounded proof of the bounded wait on the
+       scheduler.
    * - 4
      - Window fetch outran the read bandwidth for small or coarse DM grids. 14
        trials reaching a 4,095-sample delay needed 1.2 beats per clock, and a
@@ -88,7 +90,7 @@ issues.
        the first pinned slot against the writer's position and every dumped
        byte. ``formal_pins`` proves on the sequencer that the writer's current
        and reserved segments are never pinned, and ``ring_mem`` stops the
-       ring at each clock around a segment move.
+       ring at each clock from 0 to 12 after a segment move.
    * - 6
      - With 16 segments and quotas 7, 0 and 7, instance C pinned 7, then C's
        quota was cut to 0 and B's raised to 7, both accepted. A pinned 7 and B
@@ -145,7 +147,11 @@ issues.
      - An instance commit, a ring enable and a mode commit are refused when a
        window would overlap another or be too small at the new M
        (``COMMIT_WINDOW_OVERLAP``, ``COMMIT_WINDOW_SIZE``).
-     - ``regs``, ``top_search_admission``
+     - ``regs``, ``top_search_admission``. The checks compare against the
+       windows in force, so a change of window or N_f that an accepted
+       commit holds until the instance's next block boundary is not seen by
+       an instance commit, mode commit or ring enable decided meanwhile (see
+       the known issues).
    * - 11
      - After a fetch stall of an odd number of clocks the accumulator resumed
        with its row parity flipped, so a read and a write-back met in one

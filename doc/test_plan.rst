@@ -9,8 +9,7 @@ implementation inside the test, never from the design. A test lives in
 or whose check cannot parse its input, fails. Tests that fail in the current
 tree are listed with their reasons in ``dv/known_failures.txt``.
 
-Every test folder below is built. Tests that were planned under other
-names are listed at the end with the names they were built under.
+Every test below has its folder under ``dv/tests/``.
 
 Unit tests
 ----------
@@ -124,8 +123,11 @@ Unit tests
      - review finding 6, second-review cases 2 and 3
      - 1 to 3
    * - ``regs_header``
-     - The C register header agrees with the register package in every offset
-       and field.
+     - The C register header agrees with the register package and the
+       enumerations of ``cor_pkg`` in every offset, field position, field
+       width and value, with no macro missing or extra. The register offsets
+       and candidate word fields of this interface agree with the header, and
+       the header compiles as C11 without warnings.
      - register header
      - 1
    * - ``detect``
@@ -467,7 +469,7 @@ Target              Check                                                       
 ``make synth``      the whole design synthesized at full size and timed at the     built
                     slow corner, outside CI
 ``make formal``     the SymbiYosys proofs of ``doc/formal.rst``                    built
-``make pnr``        routed netlists with no DRC violation or negative slack at     built, 4 of 12
+``make pnr``        routed netlists with no DRC violation or negative slack at     built, 5 of 12
                     both corners, equivalence to the RTL, gate-level smoke test    units pass
 ==================  =============================================================  ==============
 
@@ -632,50 +634,41 @@ Proof                    Property
 ``formal_queue``         candidate queues lose, duplicate and reorder nothing
 =======================  =======================================================
 
-Planned tests built under other names
--------------------------------------
+Corner cases and their tests
+----------------------------
 
-These tests were planned under other names and are built as the tests on the
-right. The table says where a planned check is not made.
+The corner cases of the requirements and the checks that no single test
+above is named for are made by these tests. The last column says where a
+check is not made at the top level.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 30 52
+   :widths: 30 26 44
 
-   * - Planned
-     - Built as
-     - Difference
-   * - ``ring_dump``
-     - ``ring_dump`` (unit test of the dump mover)
-     - Header fields and the round robin between instances are checked at the
-       top level by ``top_dump_span``, whose segments include one closed
-       early.
-   * - ``top_flood``
-     - ``top_iso_flood``
+   * - Case
+     - Tests
+     - Limit
+   * - Dump packets, headers and the round robin between instances
+     - ``ring_dump``, ``top_dump_span``
+     - None. ``top_dump_span`` includes a segment closed early.
+   * - A trigger span wrapping the ring end
+     - ``top_dump_span``, ``ring_trig``
      - None.
-   * - ``top_trigger_wrap``
-     - ``top_dump_span``
-     - ``top_dump_span`` is a known failure (``dv/known_failures.txt``),
-       although its checks of the wrapped span pass.
-   * - ``top_pins``
+   * - Two instances pinning overlapping segments while a third is
+       reconfigured
      - ``top_dump_span``, ``top_search_pins``
-     - As above, the case of a shared segment held by the second instance
-       while the writer passes is shown by ``ring_trig`` only.
-   * - ``top_restart``
-     - ``top_iso_mode``, ``top_iso_config``
+     - None. ``top_dump_span`` holds a shared segment with the second
+       instance while the writer passes every other segment.
+   * - Restart of an instance
+     - ``top_iso_mode``, ``top_iso_config``, ``dedisp``, ``boxcar``
      - No top-level test checks that the ring is not written before the
        discarded job's reads end.
-   * - ``top_fault_window``
-     - ``mem_fault`` (unit test of the memory manager)
-     - A window violation and two owners faulting in one clock with different
-       causes are reached at unit level only, because no accepted
-       configuration makes the design issue a burst outside its window. An
-       overrun fault is reached by ``normalize_overrun`` only, because at the
-       top level it needs the window reads of a block held off for about
-       16,384 instance samples, over a million clocks.
-
-Not built yet
--------------
+   * - Window violation, overrun, and two owners faulting in one clock
+     - ``mem_fault``, ``normalize_overrun``
+     - Reached at unit level only, because no accepted configuration makes
+       the design issue a burst outside its window, and an overrun at the
+       top level needs the window reads of a block held off for about 16,384
+       instance samples, over a million clocks.
 
 Cover points
 ------------
