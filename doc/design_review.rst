@@ -150,8 +150,8 @@ issues.
      - ``regs``, ``top_search_admission``. The checks compare against the
        windows in force, so a change of window or N_f that an accepted
        commit holds until the instance's next block boundary is not seen by
-       an instance commit, mode commit or ring enable decided meanwhile (see
-       the known issues).
+       an instance commit, mode commit or ring enable decided meanwhile.
+       ``regs_window_hold`` shows all three and is a known failure.
    * - 11
      - After a fetch stall of an odd number of clocks the accumulator resumed
        with its row parity flipped, so a read and a write-back met in one

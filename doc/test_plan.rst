@@ -130,6 +130,16 @@ Unit tests
        the header compiles as C11 without warnings.
      - register header
      - 1
+   * - ``regs_window_hold``
+     - The register block's checks while an accepted change of window or
+       N_f waits for the instance's block boundary. A second instance's
+       window overlapping the held window must be refused with
+       ``COMMIT_WINDOW_OVERLAP``, a ring enable inside it must be refused,
+       and a mode commit whose M the held N_f does not divide must be
+       refused with ``COMMIT_NF``. It fails against the current design
+       (``dv/known_failures.txt``).
+     - review finding 10 (second-review case 3)
+     - 1
    * - ``detect``
      - Power and integration for four contexts against the model, excision of
        invalid and gap frames, and the last sample of a stream at a stop, a
