@@ -1433,7 +1433,7 @@ Register map
 ------------
 
 The AXI4-Lite slave has 32-bit data and a 16-bit byte address. Accesses must
-be 32-bit aligned. An unmapped address reads 0 and
+be 32-bit aligned, and the two low address bits are ignored. An unmapped address reads 0 and
 ignores writes, both with OKAY. Global registers lie below 0x1000. Instance i
 has its group at 0x1000 + 0x100 i. Field positions are given in
 ``sw/include/cor_regs.h``. Every RW register, counter, status and interrupt
@@ -1510,7 +1510,10 @@ which takes a few clocks, or up to about 360 clocks behind queued instance
 commits. Enabling a ring whose window exceeds the
 40-bit address space or has NSEG outside 2 to 1,024 is refused
 (``RING_STATUS[1]``) and the ring stays stopped. The other checks of an enable
-are listed under Voltage ring.
+are listed under Voltage ring. ``RING_STATUS[25:16]`` and ``RING_SLOT`` show
+the physical segment and sequence number of the writer's current slot. They
+are 0 after reset, and after a stop they keep their values until slot 0 of
+the next enable starts.
 
 Instance registers, at 0x1000 + 0x100 i:
 
