@@ -526,8 +526,8 @@ counted.
 Expression and toggle coverage are not measured. Exclusions are listed, each
 with its reason, in ``dv/coverage_exclusions.txt``, one file or line range
 per row. Module files without any point, which hold only wiring or
-assertions (``cor_top_checks.sv``, for example) or were not built, are named
-by the report.
+assertions (``cor_top_checks.sv``, for example) or are compiled by no
+coverage build, are named by the report.
 
 ``make coverage`` on the Verilator runs of the whole ``make test`` (160
 runs) measured 98.4% of lines (3,272 of 3,325) and 96.9% of branches (2,309
