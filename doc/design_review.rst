@@ -186,4 +186,8 @@ issues.
        that have not started to drain are discarded, and the ring writer
        waits for the reads. Rows of a job whose drain had started are marked
        stale and make no peak, candidate or record write-back. ``dedisp``
-       seeds 15 and 16 and ``boxcar`` seeds 5 to 8.
+       seeds 15 and 16 and ``boxcar`` seeds 5 to 8. ``normalize`` checks that
+       no ring write is issued while the engine reports reads of the old
+       stream, and ``top_iso_mode`` that no fetch of the old mode follows a
+       mode change's restart. No top-level test checks that the ring is not
+       written before those reads end.
