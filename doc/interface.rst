@@ -1645,6 +1645,8 @@ write of 1 to the ring fault interrupt bit while   the bit stays set, because a 
                                                    has stopped
 instance stop or fault in the clock of a mode      the instance leaves running and is not restarted
 change
+instance stop and fault in one clock               the fault wins, and the instance is faulted with
+                                                   its cause and fault interrupt
 counter event and a read of the counter in one     the read returns the value before the event,
 clock                                              because a counter lags its event by two clocks
 read and write of one register in one clock        the read returns the value before the write
