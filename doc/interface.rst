@@ -1432,13 +1432,15 @@ changes in the clock after the event or the write that changes one of them.
 Register map
 ------------
 
-The AXI4-Lite slave has 32-bit data and a 16-bit byte address. Accesses must
-be 32-bit aligned, and the two low address bits are ignored. An unmapped address reads 0 and
-ignores writes, both with OKAY. Global registers lie below 0x1000. Instance i
-has its group at 0x1000 + 0x100 i. Field positions are given in
-``sw/include/cor_regs.h``. Every RW register, counter, status and interrupt
-bit resets to 0, and bits outside the listed fields read 0. A WO register reads 0. The refusal
-reasons in ``CHAN_STATUS`` and ``STATE`` are the codes of ``cor_commit_e``.
+The AXI4-Lite slave has 32-bit data and a 16-bit byte address. Accesses must be
+32-bit aligned, and the two low address bits are ignored. An unmapped address
+reads 0 and ignores writes, both with OKAY. Global registers lie below 0x1000.
+Instance i has its group at 0x1000 + 0x100 i. The C header
+``sw/include/cor_regs.h`` gives every offset, field position and value of this
+map. Every RW register, counter, status and interrupt bit resets to 0, and bits
+outside the listed fields read 0. A WO register reads 0, and no read has a side
+effect. The refusal reasons in ``CHAN_STATUS`` and ``STATE`` are the codes of
+``cor_commit_e``.
 
 Global registers:
 
