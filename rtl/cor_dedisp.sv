@@ -17,10 +17,11 @@ module cor_dedisp
     input cor_chan_active_t i_chan_active,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Delay table writes into the shadow bank
+    // Delay table writes into the shadow bank, held while a stream reads it
     input logic i_delay_wr_valid,
     input logic [CHAN_W-1:0] i_delay_wr_addr,
     input logic [UFRAC_W-1:0] i_delay_wr_data,
+    output logic o_delay_hold,
 
     // Filterbank rings
     input  logic [TIME_W-1:0] i_ring_samples [NUM_INST],
@@ -53,6 +54,9 @@ module cor_dedisp
 );
 
   logic [NUM_INST-1:0] kill;
+  logic [NUM_INST-1:0] stream_bank;
+  logic [NUM_INST-1:0] shadow_reader;
+  logic delay_hold_r;
   logic [NUM_INST-1:0] fault;
   logic job_valid;
   logic job_ready;
@@ -105,9 +109,11 @@ module cor_dedisp
       .i_inst_restart(i_inst_restart),
       .i_inst_load(i_inst_load),
       .i_mode(i_chan_active.mode),
+      .i_delay_bank(i_chan_active.delay_bank),
       .i_ring_samples(i_ring_samples),
       .i_fault(fault),
       .o_kill(kill),
+      .o_stream_bank(stream_bank),
       .i_job_ready(job_ready),
       .o_job_valid(job_valid),
       .o_job(job),
@@ -241,6 +247,25 @@ module cor_dedisp
       .o_block_done(o_block_done)
   );
 
+  // Hold delay writes while a live stream still reads the shadow bank, which
+  // the old streams do from a mode change's bank swap until their restarts
+  // arrive here
+  always_comb begin
+    for (int i = 0; i < NUM_INST; i++) begin
+      shadow_reader[i] = !kill[i] && (stream_bank[i] != i_chan_active.delay_bank);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      delay_hold_r <= 1'b0;
+    end else begin
+      delay_hold_r <= |shadow_reader;
+    end
+  end
+
+  assign o_delay_hold = delay_hold_r;
+
   // Mark a block's start in the clock after the grant of its first job, when
   // the block's configuration is presented. A grant needs the previous job
   // taken, so the job valid falls between jobs.
@@ -263,6 +288,37 @@ module cor_dedisp
   a_read_owner :
   assert property (@(posedge clk) disable iff (!rst_n)
       o_rd_req_valid |-> int'(o_rd_req.owner) < NUM_INST);
+
+  // A mode change's restarts reach the engine at most C/4 + 6 clocks after
+  // its bank swap, so delay writes are held for at most C/4 + 8
+  int unsigned hold_clocks_r;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !delay_hold_r) begin
+      hold_clocks_r <= 0;
+    end else begin
+      hold_clocks_r <= hold_clocks_r + 1;
+    end
+  end
+
+  a_delay_hold_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_clocks_r <= MAX_CHANNELS / 4 + 8);
+
+  // A live job's rows are computed with the delay bank its stream started with
+  for (genvar h = 0; h < 2; h++) begin : g_task_bank
+    a_task_stream_bank :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        task_valid[h] && !task_stale[h] && !kill[tasks[h].job.inst] |->
+        tasks[h].job.delay_bank == stream_bank[tasks[h].job.inst]);
+  end
+
+  a_job_stream_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_valid && !kill[job.inst] |-> job.delay_bank == stream_bank[job.inst]);
+
+  // No delay write lands in a bank that a live stream reads
+  a_delay_write_unread :
+  assert property (@(posedge clk) disable iff (!rst_n) i_delay_wr_valid |-> shadow_reader == '0);
 `endif
 
 endmodule

@@ -11,10 +11,11 @@ module cor_dedisp_delay
     input logic i_delay_wr_valid,
     input logic [CHAN_W-1:0] i_delay_wr_addr,
     input logic [UFRAC_W-1:0] i_delay_wr_data,
-    input logic i_delay_bank,
+    input logic i_write_bank,
 
-    // One channel of the job's channel block a clock
+    // One channel of the job's channel block a clock, from the job's bank
     input logic i_read,
+    input logic i_read_bank,
     input logic [CHAN_W-1:0] i_read_chan,
     input logic [BLOCK_CHAN_W-1:0] i_read_index,
     input logic [BDM_W-1:0] i_bdm_lo,
@@ -39,6 +40,8 @@ module cor_dedisp_delay
   logic [PREP_STAGES-1:0] prep_valid_r;
   logic [PREP_STAGES-1:0][BLOCK_CHAN_W-1:0] prep_index_r;
   logic [UFRAC_W-1:0] table_rdata[2];
+  logic [1:0] table_write;
+  logic read_bank_r;
   logic [BDM_W-1:0] bdm_hi_r;
   logic [UFRAC_W-1:0] ufrac_r;
   logic [UFRAC_W-1:0] ufrac_mid_r;
@@ -56,18 +59,16 @@ module cor_dedisp_delay
 
   // Delay table, active and shadow banks
   for (genvar b = 0; b < 2; b++) begin : g_table
-    logic write;
-
-    assign write = i_delay_wr_valid && (i_delay_bank != 1'(b));
+    assign table_write[b] = i_delay_wr_valid && (i_write_bank == 1'(b));
 
     cor_ram_sp #(
         .DEPTH(MAX_CHANNELS),
         .WIDTH(UFRAC_W)
     ) u_table (
         .clk(clk),
-        .i_en(write || (i_read && (i_delay_bank == 1'(b)))),
-        .i_we(write),
-        .i_addr(write ? i_delay_wr_addr : i_read_chan),
+        .i_en(table_write[b] || (i_read && (i_read_bank == 1'(b)))),
+        .i_we(table_write[b]),
+        .i_addr(table_write[b] ? i_delay_wr_addr : i_read_chan),
         .i_wdata(i_delay_wr_data),
         .o_rdata(table_rdata[b])
     );
@@ -84,6 +85,7 @@ module cor_dedisp_delay
 
   always_ff @(posedge clk) begin
     prep_index_r <= {prep_index_r[PREP_STAGES-2:0], i_read_index};
+    read_bank_r  <= i_read_bank;
   end
 
   // Delay products, split in bytes of u for timing
@@ -93,7 +95,7 @@ module cor_dedisp_delay
   assign tile_hi = REL_TILE_W'((32'(delay_hi_r) + BLOCK_SAMPLES - 1) >> 4);
 
   always_ff @(posedge clk) begin
-    ufrac_r <= table_rdata[i_delay_bank];
+    ufrac_r <= table_rdata[read_bank_r];
     lo_lo_r <= i_bdm_lo * ufrac_r[7:0];
     lo_hi_r <= i_bdm_lo * ufrac_r[15:8];
     hi_lo_r <= bdm_hi_r * ufrac_r[7:0];
@@ -123,6 +125,13 @@ module cor_dedisp_delay
   assign o_entry_tile_hi = tile_hi;
 
 `ifndef SYNTHESIS
+  // A table write never takes the clock of a read from its bank
+  for (genvar b = 0; b < 2; b++) begin : g_table_check
+    a_write_read_apart :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        table_write[b] |-> !(i_read && i_read_bank == 1'(b)));
+  end
+
   // Delays stay within the specification's limit, and each channel's tiles fit the window
   a_delay_range :
   assert property (@(posedge clk) disable iff (!rst_n)

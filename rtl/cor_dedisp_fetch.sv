@@ -17,6 +17,7 @@ module cor_dedisp_fetch
     input logic i_delay_wr_valid,
     input logic [CHAN_W-1:0] i_delay_wr_addr,
     input logic [UFRAC_W-1:0] i_delay_wr_data,
+    // Active bank, which table writes stay out of
     input logic i_delay_bank,
 
     // Memory read client
@@ -188,7 +189,7 @@ module cor_dedisp_fetch
       (half_state_r[fill_half_r] == HALF_FREE);
   assign job_take = i_job_valid && o_job_ready;
 
-  // Delay table, active and shadow banks
+  // Delay table, read from the bank of the job's stream
   assign table_read = (state_r == ST_PREP) && (prep_issue_r < nchan) && !job_stale_r;
 
   cor_dedisp_delay u_delay (
@@ -197,8 +198,9 @@ module cor_dedisp_fetch
       .i_delay_wr_valid(i_delay_wr_valid),
       .i_delay_wr_addr(i_delay_wr_addr),
       .i_delay_wr_data(i_delay_wr_data),
-      .i_delay_bank(i_delay_bank),
+      .i_write_bank(!i_delay_bank),
       .i_read(table_read),
+      .i_read_bank(job_r.delay_bank),
       .i_read_chan(cprime_r),
       .i_read_index(BLOCK_CHAN_W'(prep_issue_r)),
       .i_bdm_lo(job_r.bdm_lo),

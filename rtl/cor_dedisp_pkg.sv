@@ -56,6 +56,7 @@ package cor_dedisp_pkg;
     logic [NF_W-1:0] nf;
     logic [1:0] sk_code;
     logic [AXI_ADDR_W-1:0] base;
+    logic delay_bank;
   } cor_dedisp_job_t;
 
   // Channel block loaded into one half of the window buffer

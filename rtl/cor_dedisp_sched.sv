@@ -13,9 +13,11 @@ module cor_dedisp_sched
     input logic [NUM_INST-1:0] i_inst_restart,
     input logic [LOAD_W-1:0] i_inst_load[NUM_INST],
     input cor_mode_e i_mode,
+    input logic i_delay_bank,
     input logic [TIME_W-1:0] i_ring_samples[NUM_INST],
     input logic [NUM_INST-1:0] i_fault,
     output logic [NUM_INST-1:0] o_kill,
+    output logic [NUM_INST-1:0] o_stream_bank,
 
     // Jobs to the fetcher
     input logic i_job_ready,
@@ -83,6 +85,7 @@ module cor_dedisp_sched
   logic [BDM_W-1:0] bdm_next_r[NUM_INST];
   logic [NUM_INST-1:0] fault_hold_r;
   cor_mode_e stream_mode_r[NUM_INST];
+  logic [NUM_INST-1:0] stream_bank_r;
   logic [NUM_INST-1:0] ready_r;
   logic [NUM_INST-1:0] running;
   logic [NUM_INST-1:0] kill;
@@ -423,6 +426,23 @@ module cor_dedisp_sched
     end
   end
 
+  // Give each stream the delay bank that is active when it starts. A mode
+  // change swaps the bank up to C/4 + 6 clocks before its restart arrives
+  // here, and the old stream's jobs must keep reading the old bank until then.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stream_bank_r <= '0;
+    end else begin
+      for (int i = 0; i < NUM_INST; i++) begin
+        if (i_inst_restart[i] || !running[i]) begin
+          stream_bank_r[i] <= i_delay_bank;
+        end
+      end
+    end
+  end
+
+  assign o_stream_bank = stream_bank_r;
+
   // Hold the granted job until the fetcher takes it
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -452,6 +472,7 @@ module cor_dedisp_sched
       job_r.nf <= nf_r[grant_inst];
       job_r.sk_code <= sk_code_r[grant_inst];
       job_r.base <= base_r[grant_inst];
+      job_r.delay_bank <= stream_bank_r[grant_inst];
     end
   end
 
@@ -535,6 +556,16 @@ module cor_dedisp_sched
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       best_onehot
   ) && (best_found == (best_onehot != '0)));
+
+  // A stream keeps its delay bank from start to end
+  for (genvar i = 0; i < NUM_INST; i++) begin : g_bank
+    a_stream_bank_kept :
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        running[i] && !i_inst_restart[i]
+    ) |-> $stable(
+        stream_bank_r[i]
+    ));
+  end
 
   // One job offered at a time
   a_job_stable :
