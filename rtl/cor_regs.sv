@@ -48,6 +48,7 @@ module cor_regs
     output logic o_delay_wr_valid,
     output logic [CHAN_W-1:0] o_delay_wr_addr,
     output logic [UFRAC_W-1:0] o_delay_wr_data,
+    input logic i_delay_hold,
 
     // Channelizer events
     input logic i_gap_event,
@@ -273,6 +274,7 @@ module cor_regs
       .o_delay_wr_valid(o_delay_wr_valid),
       .o_delay_wr_addr(o_delay_wr_addr),
       .o_delay_wr_data(o_delay_wr_data),
+      .i_delay_hold(i_delay_hold),
       .i_gap_event(i_gap_event),
       .i_gap_exp(i_gap_exp),
       .i_gap_seen(i_gap_seen),

@@ -36,6 +36,7 @@ module cor_regs_global
     output logic o_delay_wr_valid,
     output logic [CHAN_W-1:0] o_delay_wr_addr,
     output logic [UFRAC_W-1:0] o_delay_wr_data,
+    input logic i_delay_hold,
 
     // Channelizer events
     input logic i_gap_event,
@@ -153,7 +154,8 @@ module cor_regs_global
     o_wr_hold = 1'b0;
     unique case (i_wr_word)
       REG_COEF_DATA: o_wr_hold = table_hold;
-      REG_GAIN_DATA, REG_DELAY_DATA: o_wr_hold = table_hold || active_wait_r;
+      REG_GAIN_DATA: o_wr_hold = table_hold || active_wait_r;
+      REG_DELAY_DATA: o_wr_hold = table_hold || active_wait_r || i_delay_hold;
       REG_RING_BASE_LO, REG_RING_BASE_HI, REG_RING_SEG, REG_RING_CTRL: o_wr_hold = ring_req_r;
       default: ;
     endcase
@@ -572,6 +574,11 @@ module cor_regs_global
   a_table_active :
   assert property (@(posedge clk) disable iff (!rst_n)
       i_wr_valid && (i_wr_word inside {REG_GAIN_DATA, REG_DELAY_DATA}) |-> !active_wait_r);
+
+  // Delay writes never reach a bank that an old stream still reads
+  a_delay_engine_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      i_wr_valid && (i_wr_word == REG_DELAY_DATA) |-> !i_delay_hold);
 
   // Channel commit pulses once per accepted check, never while pending
   a_chan_commit :

@@ -119,6 +119,7 @@ module cor_top
   logic delay_wr_valid;
   logic [CHAN_W-1:0] delay_wr_addr;
   logic [UFRAC_W-1:0] delay_wr_data;
+  logic delay_hold;
 
   // Ingest to filter
   logic switch_req;
@@ -281,6 +282,7 @@ module cor_top
       .o_delay_wr_valid    (delay_wr_valid),
       .o_delay_wr_addr     (delay_wr_addr),
       .o_delay_wr_data     (delay_wr_data),
+      .i_delay_hold        (delay_hold),
       .i_gap_event         (gap_event),
       .i_gap_exp           (gap_exp),
       .i_gap_seen          (gap_seen),
@@ -597,6 +599,7 @@ module cor_top
       .i_delay_wr_valid(delay_wr_valid),
       .i_delay_wr_addr (delay_wr_addr),
       .i_delay_wr_data (delay_wr_data),
+      .o_delay_hold    (delay_hold),
       .i_ring_samples  (ring_samples),
       .o_oldest_sample (oldest_sample),
       .o_rd_req_valid  (rd_req_valid[RD_FETCH]),

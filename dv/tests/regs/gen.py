@@ -7,10 +7,13 @@ Writes OUTDIR/commands.txt, one command per line as four hex fields:
   P addr expect mask   poll until the masked value matches
   S id value -         drive a testbench input (1 fault, 2 pinned, 3 mode-change delay, 4 ring running,
                        5 start frame, 6 epoch step, 7 trigger refusal, 8 span held, 9 token level,
-                       10 dump done, 11 ring samples, 12 clocks from mode change done to epoch change)
+                       10 dump done, 11 ring samples, 12 clocks from mode change done to epoch change,
+                       13 clocks of the engine's delay hold after an epoch change)
   X id index expect    compare a port of the unit
   H addr data -        write that must be held until the mode change takes effect
   G addr data -        gain or delay write that must be held from the mode change done until the epoch changes
+  D addr data gain -   once the engine holds delay writes after an epoch change, a gain write that is not
+                       held, then a delay write that is held until the engine lets it through
   E cycles - -         random events, then counters, logs and sticky flags checked by the testbench
   F cycles - -         random search events, then instance counters and interrupt bits checked
   Q inst hi lo         queue a candidate (record bits 127:64 and 63:0) and pulse its event
@@ -559,6 +562,28 @@ def build(rng):
         s.observe(addr_obs, 0, start)
         s.observe(data_obs, 0, value)
         s.read(addr_reg, start + 1)
+    s.emit("S", 12, 0)
+    s.write(IRQ_STATUS, 0xFF)
+    s.read(IRQ_STATUS, 0, 0xFF)
+
+    s.marker("delay data write held until the engine has taken the new delay bank")
+    s.emit("S", 12, 200)
+    s.emit("S", 13, 400)
+    start = rng.randrange(256)
+    gain_start = rng.randrange(256)
+    value = rng.getrandbits(16)
+    gain = rng.getrandbits(16)
+    s.write(GAIN_ADDR, gain_start)
+    s.chan_commit(0, OK)
+    s.write(DELAY_ADDR, start)
+    s.emit("D", DELAY_DATA, value, gain)
+    s.observe(OBS_GAIN_ADDR, 0, gain_start)
+    s.observe(OBS_GAIN_DATA, 0, gain)
+    s.observe(OBS_DELAY_ADDR, 0, start)
+    s.observe(OBS_DELAY_DATA, 0, value)
+    s.read(GAIN_ADDR, gain_start + 1)
+    s.read(DELAY_ADDR, start + 1)
+    s.emit("S", 13, 0)
     s.emit("S", 12, 0)
     s.write(IRQ_STATUS, 0xFF)
     s.read(IRQ_STATUS, 0, 0xFF)

@@ -137,6 +137,7 @@ module tb_regs;
       .o_delay_wr_valid(delay_wr_valid),
       .o_delay_wr_addr(delay_wr_addr),
       .o_delay_wr_data(delay_wr_data),
+      .i_delay_hold(delay_hold),
       .i_gap_event(gap_event),
       .i_gap_exp(gap_exp),
       .i_gap_seen(gap_seen),
@@ -286,6 +287,32 @@ module tb_regs;
   endfunction
   logic mode_busy_d = 1'b0;
   logic epoch_bump = 1'b0;
+
+  // Engine stand-in: after each epoch change the old streams hold delay writes
+  // for a set lag, from the clock after the change as the engine's register does
+  int engine_lag = 0;
+  int engine_count = 0;
+  logic delay_hold = 1'b0;
+  logic [EPOCH_W-1:0] engine_epoch_r = '0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      delay_hold <= 1'b0;
+      engine_count <= 0;
+      engine_epoch_r <= '0;
+    end else begin
+      engine_epoch_r <= epoch;
+      if (epoch != engine_epoch_r && engine_lag > 0) begin
+        delay_hold   <= 1'b1;
+        engine_count <= engine_lag;
+      end else if (engine_count > 1) begin
+        engine_count <= engine_count - 1;
+      end else begin
+        delay_hold   <= 1'b0;
+        engine_count <= 0;
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -742,23 +769,32 @@ module tb_regs;
   endtask
 
   // Stores of the tables a held write goes to: coefficients, or gain and delay
-  function automatic int held_store_count(input bit epoch_held);
-    return epoch_held ? gain_count + delay_count : coef_count;
+  function automatic int held_store_count(input int kind);
+    return (kind != HELD_MODE) ? gain_count + delay_count : coef_count;
   endfunction
 
   // Table data write that must wait, for the mode change to take effect
-  // (coefficients) or for the epoch to change after it (gain and delay)
+  // (coefficients), for the epoch to change after it (gain and delay), or for
+  // the engine to take the new delay bank after the epoch (delay)
+  localparam int HELD_MODE = 0;
+  localparam int HELD_EPOCH = 1;
+  localparam int HELD_ENGINE = 2;
+
   task automatic held_write(input logic [AXIL_ADDR_W-1:0] addr, input logic [AXIL_DATA_W-1:0] data,
-                            input bit epoch_held);
-    string label = epoch_held ? "epoch-held write" : "held write";
+                            input int kind);
+    string label = (kind == HELD_ENGINE) ? "engine-held write" :
+        (kind == HELD_EPOCH) ? "epoch-held write" : "held write";
     logic [EPOCH_W-1:0] epoch_start = epoch;
     int done_start = done_count;
-    int store_start = held_store_count(epoch_held);
+    int store_start = held_store_count(kind);
     int waited = 0;
     bit aw_fire;
     bit w_fire;
-    if (epoch_held && !epoch_wait) fail("epoch-held write issued outside the wait for the epoch");
-    if (!epoch_held && !mode_busy) fail("held write issued without a pending mode change");
+    if (kind == HELD_EPOCH && !epoch_wait)
+      fail("epoch-held write issued outside the wait for the epoch");
+    if (kind == HELD_MODE && !mode_busy) fail("held write issued without a pending mode change");
+    if (kind == HELD_ENGINE && !delay_hold)
+      fail("engine-held write issued outside the engine's hold");
     @(negedge clk);
     awvalid = 1'b1;
     wvalid  = 1'b1;
@@ -776,7 +812,7 @@ module tb_regs;
 
     // Wait for the response, which must not come before the table may take it
     while (!bvalid) begin
-      if (held_store_count(epoch_held) != store_start) fail($sformatf("%s stored early", label));
+      if (held_store_count(kind) != store_start) fail($sformatf("%s stored early", label));
       @(posedge clk);
       @(negedge clk);
       if (++waited > TIMEOUT) begin
@@ -784,17 +820,18 @@ module tb_regs;
         break;
       end
     end
-    if (epoch_held && epoch == epoch_start)
+    if (kind == HELD_EPOCH && epoch == epoch_start)
       fail("epoch-held write answered before the epoch changed");
-    if (!epoch_held && done_count == done_start)
+    if (kind == HELD_MODE && done_count == done_start)
       fail("held write answered before the mode change took effect");
+    if (kind == HELD_ENGINE && delay_hold)
+      fail("engine-held write answered while the engine holds");
     $display("%s answered after %0d clocks", label, waited);
     @(posedge clk);
     @(negedge clk);
     bready = 1'b0;
     repeat (2) @(posedge clk);
-    if (held_store_count(epoch_held) != store_start + 1)
-      fail($sformatf("%s not stored once", label));
+    if (held_store_count(kind) != store_start + 1) fail($sformatf("%s not stored once", label));
   endtask
 
   // Candidate event pulsed in the clock in which an IRQ_STATUS clear is
@@ -1451,6 +1488,7 @@ module tb_regs;
             9: token_level[b[1:0]] = b[8+:SEG_CNT_W];
             11: ring_samples[b[1:0]] = b[63:32];
             12: epoch_lag = int'(b);
+            13: engine_lag = int'(b);
             10: begin
               dump_done_event[b[1:0]] = 1'b1;
               @(negedge clk);
@@ -1474,8 +1512,23 @@ module tb_regs;
                  ));
           end
         end
-        "H": held_write(a[AXIL_ADDR_W-1:0], b[AXIL_DATA_W-1:0], 1'b0);
-        "G": held_write(a[AXIL_ADDR_W-1:0], b[AXIL_DATA_W-1:0], 1'b1);
+        "H": held_write(a[AXIL_ADDR_W-1:0], b[AXIL_DATA_W-1:0], HELD_MODE);
+        "G": held_write(a[AXIL_ADDR_W-1:0], b[AXIL_DATA_W-1:0], HELD_EPOCH);
+        "D": begin
+          int waited;
+          int gains;
+          waited = 0;
+          while (!delay_hold && waited < TIMEOUT) begin
+            @(posedge clk);
+            waited++;
+          end
+          gains = gain_count;
+          axi_write(REG_GAIN_DATA, c[AXIL_DATA_W-1:0]);
+          repeat (2) @(posedge clk);
+          if (gain_count != gains + 1 || !delay_hold)
+            fail("gain write held by the engine's delay hold");
+          held_write(a[AXIL_ADDR_W-1:0], b[AXIL_DATA_W-1:0], HELD_ENGINE);
+        end
         "Q": push_candidate(int'(a), cor_cand_t'({b, c}));
         "U": pop_then_read(int'(a), b[AXIL_DATA_W-1:0], c[AXIL_DATA_W-1:0]);
         "V": pop_burst(int'(a), int'(b));
