@@ -266,11 +266,46 @@ def check_queued_restart(index, lines):
     return 1
 
 
+def check_swap_window(lines, drains, bank_swap):
+    """Old-stream jobs in the hold of a bank swap, each drained whole.
+
+    The instance that triggers the swap must drain whole, before its restart,
+    a job that was in progress at the swap or one that it took after the
+    swap, as the scenario asks, so that such a job is compared with the old
+    table.
+    """
+    index = bank_swap["inst"]
+    swap_at = next(int(line.split()[1]) for line in lines if line.startswith("S "))
+    taken_at = {}
+    ended_at = {}
+    for line in lines:
+        fields = line.split()
+        if fields and fields[0] == "R" and int(fields[1]) == index:
+            break
+        if fields and fields[0] == "G" and int(fields[2]) == index:
+            taken_at[(int(fields[3]), int(fields[4]))] = int(fields[1])
+        if fields and fields[0] == "J" and int(fields[2]) == index and fields[5] == "0":
+            ended_at[(int(fields[3]), int(fields[4]))] = int(fields[1])
+    drained = {(fields[1], fields[2]) for fields in drains.get(index, [[]])[0] if not fields[8]}
+    after = [job for job, cycle in taken_at.items() if cycle > swap_at and job in drained]
+    across = [job for job, cycle in taken_at.items()
+              if cycle <= swap_at and ended_at.get(job, -1) > swap_at and job in drained]
+    print(f"check: instance {index}: swap at cycle {swap_at}, {len(across)} old-stream jobs "
+          f"in progress and {len(after)} taken after it drained whole before the restart")
+    if not {"across": across, "after": after}[bank_swap["want"]]:
+        print(f"check: instance {index}: no old-stream job {bank_swap['want']} the swap was drained")
+        return 1
+    return 0
+
+
 def main():
     outdir = Path(sys.argv[1])
     scenario = json.loads((outdir / "scenario.json").read_text())
     instances = {int(key): value for key, value in scenario["instances"].items()}
     table = np.load(outdir / "delay.npy")
+    # After a bank swap every restarted stream reads the new table
+    bank_swap = scenario.get("bank_swap")
+    new_table = np.load(outdir / "delay_new.npy") if bank_swap else table
     resets = {}
     faults = {}
     drains = split_epochs((outdir / "drain.txt").read_text().splitlines(), "D", instances, resets,
@@ -294,8 +329,12 @@ def main():
     for index, inst in instances.items():
         ring = np.load(outdir / f"ring{index}.npy").astype(np.int64)
         delay = delays(inst, table)
+        new_delay = delays(inst, new_table)
         print(f"check: instance {index}: delays {delay.min()} to {delay.max()} samples")
-        if "delay_exact" in inst and delay.max() != inst["delay_exact"]:
+        if bank_swap:
+            print(f"check: instance {index}: delays {new_delay.min()} to {new_delay.max()} samples "
+                  f"after the swap")
+        if "delay_exact" in inst and max(delay.max(), new_delay.max()) != inst["delay_exact"]:
             print(f"check: instance {index}: largest delay {delay.max()}, the scenario gave "
                   f"{inst['delay_exact']}")
             failures += 1
@@ -306,6 +345,15 @@ def main():
         for block in range(inst["blocks"]):
             grid = grids.get(index, {}).get(block) if switch and switch["inst"] == index else None
             sums[block] = dedispersed(ring, delays(inst, table, grid) if grid else delay, block, flags, nsk)
+        new_sums = {}
+        if bank_swap:
+            for block in range(inst["blocks"]):
+                new_sums[block] = dedispersed(ring, new_delay, block, flags, nsk)
+            changed = sum(int((new_sums[block] != sums[block]).sum()) for block in range(inst["blocks"]))
+            print(f"check: instance {index}: {changed} sums differ between the two tables")
+            if changed == 0:
+                print(f"check: instance {index}: the tables give the same sums, so the swap is not tested")
+                failures += 1
         unflagged = np.zeros_like(flags)
         zeroed = sum(int((sums[block] != dedispersed(ring, delay, block, unflagged, nsk)).sum())
                      for block in range(min(inst["blocks"], 2)))
@@ -386,10 +434,12 @@ def main():
                       f"of {len(seen)} (expected {len(order)})")
                 failures += 1
             bad = 0
+            # The stream that ran at the swap keeps the old table to its end
+            stream_sums = new_sums if bank_swap and number > 0 else sums
             for fields in epoch:
                 block, dm, row, part = fields[1:5]
                 start = 64 * row + 16 * part
-                want = sums[block][dm, start:start + LANES]
+                want = stream_sums[block][dm, start:start + LANES]
                 got = np.array(fields[9:9 + LANES])
                 if not np.array_equal(got, want):
                     if bad < 5:
@@ -423,6 +473,9 @@ def main():
                 failures += 1
             else:
                 print(f"check: instance {index}: job at block {block} dm {low} discarded by the restart")
+
+    if bank_swap:
+        failures += check_swap_window(grant_lines, drains, bank_swap)
 
     if failures:
         print(f"check: FAILED, {failures} failures")

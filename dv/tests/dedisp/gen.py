@@ -52,6 +52,15 @@ DRAIN_PERCENT = {15: 15, 16: 8, 18: 8}
 # Grid changes: instance, block, clock offset from the block's first grant, new DM0 and step
 GRID_SWITCH = {20: (0, 1, 0, 3000, 256), 21: (0, 1, 1, 3000, 256)}
 
+# Delay bank swaps of a mode change that keeps M: the swap comes a set number
+# of clocks after an instance takes its job of a given number, and each running
+# instance restarts a set number of clocks after the swap, at most C/4 + 6 =
+# 1,030 as the detector may hold it at M = 4,096. Instance, job, offset, each
+# instance's restart lag, and the old-stream jobs that must drain whole in the
+# hold: one in progress at the swap, or one taken after it.
+BANK_SWAP = {22: (0, 3, 10, (1030, 0, 200, 600), "across"),
+             23: (2, 2, 5, (0, 3, 1030, 0), "after")}
+
 
 def scenario(seed, rng):
     """Instances of each seed: ndm, dm0, step (samples x 2^8), nf, blocks, period, restart.
@@ -132,6 +141,22 @@ def scenario(seed, rng):
         # Fetch-heavy with four channel blocks a job, whose rows are not contiguous,
         # and a random delay table so that every block spans the full delay
         return 2048, True, {2: inst(1, 1048320, 0, 16, 4)}
+    if seed == 22:
+        # Two channel blocks a job on instance 0, so a job's second block
+        # reads the table after the swap, and restarts spread over the hold
+        return 256, True, {
+            0: inst(1, 3000, 0, 4, 8, load=8388608),
+            2: inst(1, 1000, 256, 8, 4),
+            3: inst(14, 2000, 512, 16, 2, period=40),
+        }
+    if seed == 23:
+        # Swap while instance 2 reads the delays of its third job, whose jobs
+        # are short enough to start and drain more old-stream blocks in the
+        # hold, with instance 1 restarted at once and so on the new bank
+        return 256, True, {
+            1: inst(1, 20000, 0, 8, 6),
+            2: inst(1, 3000, 0, 8, 10, load=8388608),
+        }
     if seed in GRID_SWITCH:
         # A new grid, with smaller delays, becomes active at a block's first grant
         return 256, False, {
@@ -223,6 +248,10 @@ def main():
             channels = mode // inst["nf"]
             full_scale.update(c * inst["nf"] + inst["nf"] // 2 for c in (0, channels // 3, channels - 1))
     table = delay_table(mode, random_table, rng, sorted(full_scale))
+    # The new stream's table, and the one written into the old bank after the swap
+    swap = BANK_SWAP.get(seed)
+    new_table = delay_table(mode, True, np.random.default_rng(5000 + seed)) if swap else table
+    late_table = delay_table(mode, True, np.random.default_rng(6000 + seed)) if swap else table
 
     reset_grant = 3 if seed == 8 else 0
     lines = [f"{MODES[mode]} 100 80 {DRAIN_PERCENT.get(seed, 70)} {reset_grant}"]
@@ -242,7 +271,7 @@ def main():
         inst["dmax"] = delay_max(inst)
         inst["load"] = inst["load"] or engine_load(inst, channels)
         bottom = inst["dm0"] + np.arange(inst["ndm"], dtype=np.int64) * inst["step"]
-        fraction = table[np.arange(channels) * inst["nf"] + inst["nf"] // 2]
+        fraction = np.maximum(table, new_table)[np.arange(channels) * inst["nf"] + inst["nf"] // 2]
         inst["delay_exact"] = int(((bottom.max() * fraction.max()) + (1 << 23)) >> 24)
         inst["sk_code"], flags = sk_flags(sk_rng, channels)
         np.save(outdir / f"sk{index}.npy", flags)
@@ -270,6 +299,19 @@ def main():
         (outdir / "switch.txt").write_text(f"{index} {block} {offset} {dm0} {step}\n")
         print(f"gen: instance {index} changes to DM0 {dm0}, step {step} at clock {offset} "
               f"from the first grant of block {block}")
+    bank_swap = None
+    if swap:
+        index, job, offset, lags, want = swap
+        bank_swap = {"inst": index, "job": job, "offset": offset, "want": want,
+                     "lags": {str(i): lags[i] for i in instances}}
+        (outdir / "swap.txt").write_text(
+            f"{index} {job} {offset} " + " ".join(str(lags[i] if i in instances else 0)
+                                                  for i in range(NUM_INST)) + "\n")
+        (outdir / "delay_new.hex").write_text("\n".join(f"{value:04x}" for value in new_table) + "\n")
+        (outdir / "delay_late.hex").write_text("\n".join(f"{value:04x}" for value in late_table) + "\n")
+        np.save(outdir / "delay_new.npy", new_table)
+        print(f"gen: delay bank swaps {offset} clocks after instance {index} takes its job {job}, "
+              f"restarts " + ", ".join(f"{i} at +{lags[i]}" for i in sorted(instances)))
     (outdir / "delay.hex").write_text("\n".join(f"{value:04x}" for value in table) + "\n")
     (outdir / "ring.hex").write_text("\n".join(hex_lines) + "\n")
     (outdir / "sk.hex").write_text("\n".join(sk_lines) + "\n")
@@ -277,6 +319,7 @@ def main():
     (outdir / "scenario.json").write_text(json.dumps({"mode": mode, "instances": instances,
                                                       "reset_grant": reset_grant,
                                                       "switch": switch,
+                                                      "bank_swap": bank_swap,
                                                       "rate_check": seed in RATE_SEEDS}))
     print(f"gen: seed {seed}, M {mode}, {len(instances)} instances")
 

@@ -23,6 +23,7 @@ module tb_dedisp;
   logic delay_wr_valid;
   logic [CHAN_W-1:0] delay_wr_addr;
   logic [UFRAC_W-1:0] delay_wr_data;
+  logic delay_hold;
   logic [TIME_W-1:0] ring_samples[NUM_INST];
   logic [TIME_W-1:0] oldest_sample[NUM_INST];
   logic rd_req_valid;
@@ -56,6 +57,7 @@ module tb_dedisp;
       .i_delay_wr_valid(delay_wr_valid),
       .i_delay_wr_addr(delay_wr_addr),
       .i_delay_wr_data(delay_wr_data),
+      .o_delay_hold(delay_hold),
       .i_ring_samples(ring_samples),
       .o_oldest_sample(oldest_sample),
       .o_rd_req_valid(rd_req_valid),
@@ -116,6 +118,13 @@ module tb_dedisp;
   int switch_step;
   bit switch_now;
   bit switched_r;
+  int swap_inst = -1;
+  int swap_job;
+  int swap_offset;
+  int swap_lag[NUM_INST];
+  longint swap_at = -1;
+  longint late_first_write = -1;
+  int restarts_left;
   bit acc_idle;
   bit engine_starved;
   bit drain_wait;
@@ -128,6 +137,8 @@ module tb_dedisp;
   int contended_grants;
   int grants_total;
   logic [UFRAC_W-1:0] delay_table[MAX_CHANNELS];
+  logic [UFRAC_W-1:0] delay_new[MAX_CHANNELS];
+  logic [UFRAC_W-1:0] delay_late[MAX_CHANNELS];
   logic [AXI_DATA_W-1:0] mem[NUM_INST*BEATS_PER_INST];
   logic [SK_WORD_CHANNELS-1:0] sk_table[NUM_INST*SK_WINDOWS*(MAX_CHANNELS/SK_WORD_CHANNELS)];
 
@@ -209,6 +220,25 @@ module tb_dedisp;
       if (fields != 5) $fatal(1, "bad grid switch line");
       $fclose(file);
     end
+
+    // A delay bank swap with each instance's restart lag after it
+    path = {outdir, "/swap.txt"};
+    file = $fopen(path, "r");
+    if (file != 0) begin
+      fields = $fscanf(
+          file,
+          "%d %d %d %d %d %d %d",
+          swap_inst,
+          swap_job,
+          swap_offset,
+          swap_lag[0],
+          swap_lag[1],
+          swap_lag[2],
+          swap_lag[3]
+      );
+      if (fields != 7) $fatal(1, "bad bank swap line");
+      $fclose(file);
+    end
   endfunction
 
   initial begin
@@ -217,6 +247,10 @@ module tb_dedisp;
     rng = new(plusarg_seed(32'h0DED));
     read_config();
     $readmemh({outdir, "/delay.hex"}, delay_table);
+    if (swap_inst >= 0) begin
+      $readmemh({outdir, "/delay_new.hex"}, delay_new);
+      $readmemh({outdir, "/delay_late.hex"}, delay_late);
+    end
     $readmemh({outdir, "/ring.hex"}, mem);
     $readmemh({outdir, "/sk.hex"}, sk_table);
     drain_file = $fopen({outdir, "/drain.txt"}, "w");
@@ -260,6 +294,19 @@ module tb_dedisp;
     delay_wr_valid <= 1'b0;
     chan_active.delay_bank <= 1'b1;
     @(posedge clk);
+
+    // Load the next stream's table into the new shadow bank
+    if (swap_inst >= 0) begin
+      $display("tb_dedisp: loading the next stream's delay table");
+      for (int c = 0; c < MAX_CHANNELS; c++) begin
+        delay_wr_valid <= 1'b1;
+        delay_wr_addr  <= CHAN_W'(c);
+        delay_wr_data  <= delay_new[c];
+        @(posedge clk);
+      end
+      delay_wr_valid <= 1'b0;
+      @(posedge clk);
+    end
 
     // Start the instances
     for (int i = 0; i < NUM_INST; i++) begin
@@ -315,9 +362,86 @@ module tb_dedisp;
     if (!rst_n) begin
       switched_r <= 1'b0;
     end else if (switch_now) begin
-      $display("tb_dedisp: grid of instance %0d changes at cycle %0d, offset %0d from the first grant of block %0d",
-               switch_inst, cycle + switch_offset, switch_offset, switch_block);
+      $display(
+          "tb_dedisp: grid of instance %0d changes at cycle %0d, offset %0d from the first grant of block %0d",
+          switch_inst, cycle + switch_offset, switch_offset, switch_block);
       switched_r <= 1'b1;
+    end
+  end
+
+  // Swap the delay bank as a mode change does, then restart each running
+  // instance after its lag. Table writes start again as the register block
+  // lets them, one clock after the engine's hold is seen low, and fill the old
+  // bank with a table that no stream may read.
+  initial begin
+    longint restart_due[NUM_INST];
+    wait (rst_n === 1'b1);
+    if (swap_inst >= 0) begin
+      wait (grant_count[swap_inst] >= swap_job);
+      repeat (swap_offset) @(posedge clk);
+      chan_active.delay_bank <= 1'b0;
+      swap_at = cycle;
+      $fdisplay(grant_file, "S %0d", cycle);
+      restarts_left = 0;
+      for (int i = 0; i < NUM_INST; i++) begin
+        restart_due[i] = -1;
+        if (active[i] != 0 && inst_state[i] == INST_RUNNING) begin
+          restart_due[i] = cycle + longint'(swap_lag[i]);
+          restarts_left++;
+        end
+      end
+      $display(
+          "tb_dedisp: delay bank swaps at cycle %0d, %0d clocks after instance %0d took job %0d",
+          cycle, swap_offset, swap_inst, swap_job);
+      for (int i = 0; i < NUM_INST; i++) begin
+        if (restart_due[i] >= 0) begin
+          restart_at[i] <= int'(restart_due[i]);
+        end
+      end
+      @(posedge clk);
+      for (int c = 0; c < MAX_CHANNELS; c++) begin
+        @(posedge clk);
+        while (delay_hold) @(posedge clk);
+        if (c == 0) begin
+          late_first_write = cycle + 1;
+          $display("tb_dedisp: delay writes resume at cycle %0d, %0d clocks after the swap",
+                   late_first_write, late_first_write - swap_at);
+        end
+        delay_wr_valid <= 1'b1;
+        delay_wr_addr  <= CHAN_W'(c);
+        delay_wr_data  <= delay_late[c];
+        @(posedge clk);
+        delay_wr_valid <= 1'b0;
+      end
+    end
+  end
+
+  // Count the swap's restarts, and hold delay writes no longer than the last
+  // of them needs: one clock for the restart to reach the stream's bank and
+  // one for the hold register
+  always @(posedge clk) begin
+    if (swap_at >= 0) begin
+      int due;
+      due = 0;
+      for (int i = 0; i < NUM_INST; i++) begin
+        if (cycle == restart_at[i]) due++;
+      end
+      restarts_left <= restarts_left - due;
+      if (restarts_left != 0 && !delay_hold && cycle > swap_at + 1) begin
+        $error("delay writes let through at cycle %0d with an old stream running", cycle);
+        errors <= errors + 1;
+      end
+      if (restarts_left == 0 && delay_hold && cycle > swap_at + 2) begin
+        bit was_restart;
+        was_restart = 0;
+        for (int i = 0; i < NUM_INST; i++) begin
+          if (restart_at[i] >= 0 && cycle <= restart_at[i] + 2) was_restart = 1;
+        end
+        if (!was_restart) begin
+          $error("delay writes held at cycle %0d with every stream restarted", cycle);
+          errors <= errors + 1;
+        end
+      end
     end
   end
 
@@ -623,8 +747,8 @@ module tb_dedisp;
       end
       for (int i = 0; i < NUM_INST; i++) begin
         if (block_start[i]) begin
-          $fdisplay(grant_file, "B %0d %0d %0d %0d %0d %0d", cycle, i, dut.job.block, block_cfg[i].ndm,
-                    block_cfg[i].dm0, block_cfg[i].dm_step);
+          $fdisplay(grant_file, "B %0d %0d %0d %0d %0d %0d", cycle, i, dut.job.block,
+                    block_cfg[i].ndm, block_cfg[i].dm0, block_cfg[i].dm_step);
         end
       end
       if (dut.done_valid) begin
@@ -690,6 +814,9 @@ module tb_dedisp;
         if (fault_grant[i] != 0 && faulted[i] == 0) begin
           finished = 0;
         end
+      end
+      if (swap_inst >= 0 && (swap_at < 0 || restarts_left != 0 || late_first_write < 0)) begin
+        finished = 0;
       end
       if (cycle > max_cycles) begin
         $error("watchdog: %0d cycles", max_cycles);
