@@ -258,8 +258,12 @@ drops the clusters of the block that the restart cut. Each block is searched
 with the settings in force when the engine started it, which the boxcar stage
 and the sifter keep per instance for the blocks started ahead of them. The
 restarted stream writes its ring only after the old stream's reads have
-completed. A fault in one instance stops
-that instance only.
+completed. The engine gives each stream the delay bank that is active when
+the stream starts, and every job reads the delay table from its stream's
+bank. The old streams therefore keep the old table after the mode change
+swaps the banks, until their restarts arrive, and the register block holds
+delay table writes while any live stream reads the shadow bank. A fault in
+one instance stops that instance only.
 
 The ports, registers, formulas and ordering rules are given in the interface
 specification.

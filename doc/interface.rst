@@ -199,6 +199,19 @@ response until the epoch changes, and then goes to the new shadow bank. You
 can therefore write the tables of the next mode as soon as the mode change
 done interrupt is set.
 
+Each search stream computes with the delay table that was active when the
+stream started. The search instances that were running at the mode change
+keep computing their old streams with the old table, which is now the shadow
+bank, until their restarts reach the engine up to C/4 + 6 clocks after the
+epoch changes. Blocks of an old stream that start in that time use the old
+table too, and every block of a new stream uses the new one. A delay data
+write is therefore held without a response further, until two clocks after
+the last of those restarts reaches the engine. This is at most C/4 + 8 clocks after the epoch
+changes (1,032 clocks at C = 4,096), where C is the largest channel count of
+the instances that were running. A gain data write is not held after the
+epoch changes, because every frame of the old mode has read its gains by
+then.
+
 Without a mode change after reset, the first frame is mode frame 0, computed
 once hop rows 0 to 15 have filled, and no frame is invalid.
 
@@ -227,7 +240,8 @@ must be written before its tables. A coefficient data write at an address of
 6M or more is ignored. A data write issued while a mode commit is pending is
 held without a response until ``CHAN_STATUS[0]`` falls, and a held coefficient
 write then goes to the new shadow bank. Gain and delay data writes are held
-further, until the epoch changes, as described under Mode change.
+further, until the epoch changes, and delay data writes until the engine has
+taken the new delay table, as described under Mode change.
 
 Voltage ring
 ------------
@@ -818,11 +832,11 @@ The delay of trial d in instance channel c is, exactly,
 
    Delta(d, c) = floor((B(d) x U(c N_f + floor(N_f / 2)) + 2^23) / 2^24)
 
-where U is the 16-bit entry of the active delay table for that channelizer
-channel, so u = U / 2^16. Delta lies in 0 to 4,096 and never exceeds D_max. It
-reaches 4,096 when B(d) x U is at least 2^36 - 2^23, for example for
-B(d) >= 1,048,464 with U = 65,535, and a delay of 4,096 must be handled like
-any other. The dedispersed series of trial d is the 20-bit sum
+where U is the 16-bit entry for that channelizer channel of the delay table
+that was active when the instance's stream started, so u = U / 2^16. Delta
+lies in 0 to 4,096 and never exceeds D_max. It reaches 4,096 when B(d) x U
+is at least 2^36 - 2^23, for example for B(d) >= 1,048,464 with U = 65,535,
+and a delay of 4,096 must be handled like any other. The dedispersed series of trial d is the 20-bit sum
 
    x_d(t) = sum over c = 0..C - 1 of s_c(t + Delta(d, c)),
 

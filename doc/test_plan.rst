@@ -119,7 +119,8 @@ Unit tests
        accesses, the write and read slots filled behind held responses with
        no ready following ``bready`` or ``rready`` within a clock, gain and
        delay data writes held from the mode change done until a later epoch
-       change, an instance's candidate event in the clock of its status clear
+       change, a delay data write held while the engine holds delay writes
+       after the epoch change and a gain write let through then, an instance's candidate event in the clock of its status clear
        (kept) and one clock before it (cleared), random initial state.
      - review finding 6, second-review cases 2 and 3
      - 1 to 3
@@ -166,9 +167,14 @@ Unit tests
        drains. Seeds 20 and 21 commit a new DM grid in the clock of a block's
        first grant and one clock after it, and check that every job of the
        block uses one grid and that the block configuration handed to the
-       boxcar stage is the engine's own.
-     - engine, SK zeroing, review finding 4, second-review cases 1, 4 and 6
-     - 1 to 21
+       boxcar stage is the engine's own. Seeds 22 and 23 swap the delay bank
+       while an old-stream job reads its delays and restart each instance up
+       to 1,030 clocks later, check every old-stream row against the old
+       table and every new-stream row against the new one, and write a third
+       table into the old bank as soon as the engine's delay hold allows.
+     - engine, SK zeroing, delay bank at a mode change, review finding 4,
+       second-review cases 1, 4 and 6
+     - 1 to 23
    * - ``dedisp_charge``
      - Every job run of the ``dedisp`` seeds against its admission charge,
        timed from the end of the job before it, leaving out clocks in which
