@@ -11,6 +11,7 @@ module cor_formal_wait
     input logic [NUM_INST-1:0] i_inst_restart,
     input logic [LOAD_W-1:0] i_inst_load[NUM_INST],
     input cor_mode_e i_mode,
+    input logic i_delay_bank,
     input logic [TIME_W-1:0] i_ring_samples[NUM_INST],
     input logic [NUM_INST-1:0] i_fault,
     input logic i_job_ready,
@@ -19,6 +20,7 @@ module cor_formal_wait
 );
 
   logic [NUM_INST-1:0] kill;
+  logic [NUM_INST-1:0] stream_bank;
   logic job_valid;
   cor_dedisp_job_t job;
   logic [TIME_W-1:0] oldest_sample[NUM_INST];
@@ -31,9 +33,11 @@ module cor_formal_wait
       .i_inst_restart(i_inst_restart),
       .i_inst_load(i_inst_load),
       .i_mode(i_mode),
+      .i_delay_bank(i_delay_bank),
       .i_ring_samples(i_ring_samples),
       .i_fault(i_fault),
       .o_kill(kill),
+      .o_stream_bank(stream_bank),
       .i_job_ready(i_job_ready),
       .o_job_valid(job_valid),
       .o_job(job),
