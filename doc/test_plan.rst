@@ -745,9 +745,11 @@ code ``COMMIT_FETCH`` and must stay 0.
        causes
      - ``cover_mem_fault_window``, ``cover_mem_fault_axi_resp``,
        ``cover_normalize_overrun``, ``cover_two_faults_mixed``
-   * - A table data write held by a pending commit, and a gain or delay write
-       held until the epoch change
-     - ``cover_table_write_held``, ``cover_gain_delay_write_held``
+   * - A table data write held by a pending commit, a gain or delay write
+       held until the epoch change, and a delay write held by the engine after
+       it
+     - ``cover_table_write_held``, ``cover_gain_delay_write_held``,
+       ``cover_delay_write_engine_held``
    * - A status event and its W1C write in one clock
      - ``cover_inst_event_w1c``, ``cover_global_event_w1c``
    * - A pop of an empty queue, a pop and a push in one clock, a full queue

@@ -33,6 +33,8 @@ bind cor_regs cor_cover_global u_cover_global (
                   (u_global.i_wr_word == cor_regs_pkg::REG_DELAY_DATA)),
     .i_table_hold(u_global.table_hold),
     .i_active_wait(u_global.active_wait_r),
+    .i_delay_word(u_global.i_wr_word == cor_regs_pkg::REG_DELAY_DATA),
+    .i_engine_hold(u_global.i_delay_hold),
     .i_status_w1c(u_global.i_wr_valid && (u_global.i_wr_word == cor_regs_pkg::REG_IRQ_STATUS)),
     .i_w1c_mask(u_global.i_wr_data[7:0]),
     .i_irq_set(u_global.irq_set)

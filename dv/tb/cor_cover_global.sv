@@ -15,6 +15,8 @@ module cor_cover_global
     input logic i_table_word,
     input logic i_table_hold,
     input logic i_active_wait,
+    input logic i_delay_word,
+    input logic i_engine_hold,
     input logic i_status_w1c,
     input logic [7:0] i_w1c_mask,
     input logic [7:0] i_irq_set
@@ -53,6 +55,9 @@ module cor_cover_global
   cover_gain_delay_write_held :
   cover property (@(posedge clk) disable iff (!rst_n)
       i_write_held && i_table_word && i_active_wait && !i_table_hold);
+  cover_delay_write_engine_held :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      i_write_held && i_delay_word && i_engine_hold && !i_active_wait && !i_table_hold);
 
   // Status event meeting its W1C write
   cover_global_event_w1c :
