@@ -1537,6 +1537,10 @@ table data write while a mode commit is pending    held without a response until
                                                    shadow bank
 gain or delay data write after ``CHAN_STATUS[0]``  held without a response until the epoch changes,
 falls and before the epoch changes                 then written to the new shadow bank
+delay data write after the epoch changes, while    held without a response until two clocks after
+an instance running at the mode change has not     the last such restart reaches the engine, at most
+yet restarted in the engine                        C/4 + 8 clocks after the epoch change, then
+                                                   written to the shadow bank
 commit while a job of the instance runs            every block the engine has started finishes with
                                                    the old configuration
 commit between the engine's start of a block and   the block is searched with the configuration in
