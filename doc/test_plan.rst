@@ -118,7 +118,8 @@ Unit tests
        accesses, the write and read slots filled behind held responses with
        no ready following ``bready`` or ``rready`` within a clock, gain and
        delay data writes held from the mode change done until a later epoch
-       change, an instance's candidate event in the clock of its status clear
+       change, a delay data write held while the engine holds delay writes
+       after the epoch change and a gain write let through then, an instance's candidate event in the clock of its status clear
        (kept) and one clock before it (cleared), random initial state.
      - review finding 6, second-review cases 2 and 3
      - 1 to 3
@@ -178,9 +179,14 @@ Unit tests
        drains. Seeds 20 and 21 commit a new DM grid in the clock of a block's
        first grant and one clock after it, and check that every job of the
        block uses one grid and that the block configuration handed to the
-       boxcar stage is the engine's own.
-     - engine, SK zeroing, review finding 4, second-review cases 1, 4 and 6
-     - 1 to 21
+       boxcar stage is the engine's own. Seeds 22 and 23 swap the delay bank
+       while an old-stream job reads its delays and restart each instance up
+       to 1,030 clocks later, check every old-stream row against the old
+       table and every new-stream row against the new one, and write a third
+       table into the old bank as soon as the engine's delay hold allows.
+     - engine, SK zeroing, delay bank at a mode change, review finding 4,
+       second-review cases 1, 4 and 6
+     - 1 to 23
    * - ``dedisp_charge``
      - Every job run of the ``dedisp`` seeds against its admission charge,
        timed from the end of the job before it, leaving out clocks in which
@@ -742,9 +748,11 @@ code ``COMMIT_FETCH`` and must stay 0.
        causes
      - ``cover_mem_fault_window``, ``cover_mem_fault_axi_resp``,
        ``cover_normalize_overrun``, ``cover_two_faults_mixed``
-   * - A table data write held by a pending commit, and a gain or delay write
-       held until the epoch change
-     - ``cover_table_write_held``, ``cover_gain_delay_write_held``
+   * - A table data write held by a pending commit, a gain or delay write
+       held until the epoch change, and a delay write held by the engine after
+       it
+     - ``cover_table_write_held``, ``cover_gain_delay_write_held``,
+       ``cover_delay_write_engine_held``
    * - A status event and its W1C write in one clock
      - ``cover_inst_event_w1c``, ``cover_global_event_w1c``
    * - A pop of an empty queue, a pop and a push in one clock, a full queue
