@@ -256,6 +256,23 @@ instance ID and full byte enables.
        frames exact, exactly 12 invalid frames, first new hop at 3 or later.
      - mode change corner case, review finding 1
      - 1
+   * - ``top_mode_inflight``
+     - A mode change from 4,096 to 256 channels, with ``SWAP_DELAY`` and a
+       new delay table that differs from the old one in every channel, lands
+       while the engine searches the old stream's last ready block (C =
+       4,096, eight trials in one job of about 131,000 clocks, dispersed
+       pulses in that block). Seed 1 places the change while the job
+       computes, seed 2 near the end of its compute. The old stream's
+       candidates must equal the model's for its whole blocks plus those of
+       one cut block closed up to some drain position, with the sums taken
+       exactly from the ring. Every boxcar record must equal the model's
+       record of the block that this outcome allows for its trial, so a row
+       summed with the wrong delay table fails. The new stream must start at
+       F0 and its candidates must match the model with the new table. The
+       log names the case each seed reached.
+     - restart at a mode change with a job in progress, delay bank at the
+       mode change
+     - 1, 2
    * - ``top_mode_search``
      - A mode change from 1,024 to 256 channels with an instance running
        (N_f = 4). The commit's hop row is chosen so that the old stream ends
