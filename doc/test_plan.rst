@@ -261,8 +261,9 @@ instance ID and full byte enables.
        new delay table that differs from the old one in every channel, lands
        while the engine searches the old stream's last ready block (C =
        4,096, eight trials in one job of about 131,000 clocks, dispersed
-       pulses in that block). Seed 1 places the change while the job
-       computes, seed 2 near the end of its compute. The old stream's
+       pulses in that block). Seed 1 places the change while the job still
+       fetches, seed 2 while it computes its last channel blocks, and seed 3
+       while it drains, three trials before its end. The old stream's
        candidates must equal the model's for its whole blocks plus those of
        one cut block closed up to some drain position, with the sums taken
        exactly from the ring. Every boxcar record must equal the model's
@@ -272,7 +273,7 @@ instance ID and full byte enables.
        log names the case each seed reached.
      - restart at a mode change with a job in progress, delay bank at the
        mode change
-     - 1, 2
+     - 1, 2, 3
    * - ``top_mode_search``
      - A mode change from 1,024 to 256 channels with an instance running
        (N_f = 4). The commit's hop row is chosen so that the old stream ends

@@ -27,8 +27,9 @@ WIDTH = 8
 
 # Hop rows of the old mode, in which the commit is written, and idle clocks put into the
 # stream before that row. Block 1 of the old stream is ready about hop row 580 and its one
-# job computes for about 128 hop rows, so row 650 lands in its compute and rows near 708
-# land near the end of it. The idle clocks move the change within a hop.
+# job computes for about 128 hop rows, so row 650 lands while it fetches, row 708 while it
+# computes its last channel blocks, row 709 with 512 idle clocks while it drains and row
+# 710 after it. The idle clocks move the change within a hop.
 PLACEMENTS = {
     1: (650, 0),
     2: (708, 0),
