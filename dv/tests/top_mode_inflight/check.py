@@ -266,11 +266,18 @@ def main():
         held.append("unwritten" if record is None else f"block {seen[0]}" if seen else "no model block")
     verdict.info(f"old records by trial: {held}")
 
-    # Find the outcomes that the candidates and the records both allow
-    choices = outcomes(events, cfg)
+    # Find the outcomes that the candidates and the records both allow. A block that
+    # BLOCK_COUNT counted at the epoch took its last row before the restart.
+    counted = regs.get("epoch_BLOCK_COUNT")
+    verdict.check(counted is not None, f"BLOCK_COUNT {counted} at the epoch, so blocks 0 to "
+                  f"{(counted or 0) - 1} were searched in full")
+    choices = [choice for choice in outcomes(events, cfg) if counted is None or choice[0] >= counted]
     matching = [choice for choice in choices if not same_candidates(found, choice[3], threshold)]
     allowed = [choice for choice in matching if not records_allowed(stored, records, choice[0], choice[2])]
     full = [choice for choice in choices if choice[0] == blocks]
+    if not full:
+        verdict.check(False, f"BLOCK_COUNT {counted} at the epoch exceeds the {blocks} ready blocks")
+        verdict.finish()
     verdict.check(len(full[0][3]) > 0, f"model: {len(full[0][3])} candidates from the old stream's blocks in full")
     if not matching:
         nearest = min(choices, key=lambda choice: len(same_candidates(found, choice[3], threshold)))

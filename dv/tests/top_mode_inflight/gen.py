@@ -177,6 +177,7 @@ def main():
     script.write(io.CHAN_COMMIT, 1)
     script.poll(io.CHAN_STATUS, NEW_EPOCH << EPOCH_SHIFT, 0xFF << EPOCH_SHIFT, EPOCH_CLOCKS)
     script.add("mark", "epoch")
+    script.read(ss.inst_reg(INDEX, ss.BLOCK_COUNT), "epoch_BLOCK_COUNT")
 
     # Old ring at the epoch, record write-backs from the epoch on, records once they settle
     script.add("dump", f"{base:x}", f"{old_ring_bytes(p):x}", "old_ring.txt")
