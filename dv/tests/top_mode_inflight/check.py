@@ -319,8 +319,8 @@ def main():
     window = [(clock, address) for clock, address in bursts if epoch <= clock < epoch + RESTART_CLOCKS]
     foreign = [(clock, address) for clock, address in window if (address - base) // tile_bytes not in rows]
     late = [(clock, address) for clock, address in bursts if epoch + RESTART_CLOCKS <= clock < settled_clock]
-    verdict.check(not foreign, f"{len(window)} fetch bursts from the epoch to the restart, all in block "
-                  f"{blocks - 1}'s window rows {rows.start} to {rows.stop - 1}, others "
+    verdict.check(not foreign, f"{len(window)} fetch bursts from the epoch to the restart, {len(foreign)} of them "
+                  f"outside block {blocks - 1}'s window rows {rows.start} to {rows.stop - 1} "
                   f"{[(clock, hex(address)) for clock, address in foreign[:4]]}")
     verdict.check(not late, f"{len(late)} fetch bursts from the restart until the new stream can be ready "
                   f"{[(clock, hex(address)) for clock, address in late[:4]]}")
