@@ -138,6 +138,7 @@ module cor_regs
   logic push_valid;
   logic [2:0] push_id;
   cor_inst_cfg_t inst_shadow[NUM_INST];
+  cor_inst_cfg_t inst_held[NUM_INST];
   logic [AXIL_DATA_W-1:0] inst_load[NUM_INST];
   logic [NUM_INST-1:0] inst_done;
   logic chan_done;
@@ -320,6 +321,7 @@ module cor_regs
         .i_commit_load(admit_load),
         .o_load(inst_load[k]),
         .o_cfg(o_inst_cfg[k]),
+        .o_held(inst_held[k]),
         .o_state(o_inst_state[k]),
         .o_restart(o_inst_restart[k]),
         .i_fault(i_inst_fault[k]),
@@ -370,9 +372,11 @@ module cor_regs
       .i_push_id(push_id),
       .i_inst_shadow(inst_shadow),
       .i_inst_cfg(o_inst_cfg),
+      .i_inst_held(inst_held),
       .i_inst_state(o_inst_state),
       .i_inst_load(inst_load),
       .i_inst_pinned(i_inst_pinned),
+      .i_chan_active_mode(i_chan_active.mode),
       .i_chan_mode(chan_mode),
       .i_chan_new_mode(chan_new_mode),
       .i_ring_window(o_ring_window),

@@ -17,11 +17,13 @@ module cor_regs_admit
     // Instances
     input cor_inst_cfg_t i_inst_shadow[NUM_INST],
     input cor_inst_cfg_t i_inst_cfg[NUM_INST],
+    input cor_inst_cfg_t i_inst_held[NUM_INST],
     input cor_inst_state_e i_inst_state[NUM_INST],
     input logic [AXIL_DATA_W-1:0] i_inst_load[NUM_INST],
     input logic [SEG_CNT_W-1:0] i_inst_pinned[NUM_INST],
 
     // Channelizer
+    input cor_mode_e i_chan_active_mode,
     input cor_mode_e i_chan_mode,
     input cor_mode_e i_chan_new_mode,
 
@@ -165,6 +167,7 @@ module cor_regs_admit
   logic [NFNT_W-1:0] nfnt_r;
   logic [JOBS_W-1:0] jobs_r;
   logic [NEED_W-1:0] need_r;
+  logic [NEED_W-1:0] need_active_r;
   logic [END_W-1:0] end_r;
   logic [END_LOW_W:0] end_low_r;
   logic [QUOTA_SUM_W-1:0] quota_sum_r;
@@ -184,6 +187,7 @@ module cor_regs_admit
   // Channel and ring checks
   logic [NUM_INST-1:0] chan_nf_bad_r;
   logic [NEED_W-1:0] chan_need_r[NUM_INST];
+  logic [NEED_W-1:0] chan_held_need_r[NUM_INST];
   logic ring_range_bad_r;
   logic [RING_SIZE_W-1:0] ring_size_r;
   logic [RING_END_W-1:0] ring_new_end_r;
@@ -249,7 +253,6 @@ module cor_regs_admit
   cor_regs_admit_scan #(
       .NEED_W(NEED_W),
       .END_W(END_W),
-      .RING_END_W(RING_END_W),
       .QUOTA_SUM_W(QUOTA_SUM_W),
       .LOAD_SUM_W(LOAD_SUM_W)
   ) u_scan (
@@ -260,9 +263,10 @@ module cor_regs_admit
       .i_quota(quota_r),
       .i_window_base(window_r.base),
       .i_end(end_r),
-      .i_ring_new_end(ring_new_end_r),
       .i_chan_need(chan_need_r),
+      .i_chan_held_need(chan_held_need_r),
       .i_inst_cfg(i_inst_cfg),
+      .i_inst_held(i_inst_held),
       .i_inst_state(i_inst_state),
       .i_inst_load(i_inst_load),
       .i_inst_pinned(i_inst_pinned),
@@ -459,8 +463,11 @@ module cor_regs_admit
         prod_r <= PROD_W'(ndm_r - 1'b1) * PROD_W'(step_r);
         nfnt_r <= NFNT_W'(nf_r) * NFNT_W'(nt_r);
         jobs_r <= JOBS_W'(((NDM_W + 1)'(ndm_r) + (NDM_W + 1)'(NUM_LANES - 1)) >> JOB_TRIALS_LOG2);
-        nf_bad_r <= !nf_divides(i_chan_mode, nf_r);
+        // Check N_f and the window size at the M in force and at the M of the
+        // last accepted mode commit, which differ while a mode change is pending
+        nf_bad_r <= !nf_divides(i_chan_mode, nf_r) || !nf_divides(i_chan_active_mode, nf_r);
         need_r <= window_need(inst_channels(i_chan_mode, nf_r), ndm_r);
+        need_active_r <= window_need(inst_channels(i_chan_active_mode, nf_r), ndm_r);
         // Finish the window end from the low half added at capture, which
         // keeps the 41-bit carry chain out of one clock
         end_r <= {
@@ -472,12 +479,13 @@ module cor_regs_admit
       end
       ST_I_BOUNDS: begin
         dbot_r <= DBOT_W'(dm0_r) + DBOT_W'(prod_r);
-        size_bad_r <= align_bad_r || (window_r.size < AXI_ADDR_W'(need_r)) || (end_r > ADDR_SPACE);
-        overlap_bad_r <= overlap_any;
+        size_bad_r <= align_bad_r || (window_r.size < AXI_ADDR_W'(need_r)) ||
+            (window_r.size < AXI_ADDR_W'(need_active_r)) || (end_r > ADDR_SPACE);
         quota_sum_r <= quota_sum;
         load_pairs_r <= load_pairs;
       end
       ST_I_DELAY: begin
+        overlap_bad_r <= overlap_any;
         others_load_r <= others_load;
         delay_bad_r <= dbot_r >= DELAY_LIMIT;
         dmax_r <= DMAX_W'((dbot_r + DBOT_W'((1 << DELAY_FRAC_BITS) - 1)) >> DELAY_FRAC_BITS);
@@ -514,11 +522,16 @@ module cor_regs_admit
       end
       ST_C_NEED: begin
         for (int k = 0; k < NUM_INST; k++) begin
-          chan_nf_bad_r[k] <= (i_inst_state[k] == INST_RUNNING) && !nf_divides(
+          chan_nf_bad_r[k] <= (i_inst_state[k] == INST_RUNNING) && (!nf_divides(
               i_chan_new_mode, i_inst_cfg[k].nf
-          );
+          ) || !nf_divides(
+              i_chan_new_mode, i_inst_held[k].nf
+          ));
           chan_need_r[k] <= window_need(
               inst_channels(i_chan_new_mode, i_inst_cfg[k].nf), i_inst_cfg[k].ndm
+          );
+          chan_held_need_r[k] <= window_need(
+              inst_channels(i_chan_new_mode, i_inst_held[k].nf), i_inst_held[k].ndm
           );
         end
       end
@@ -575,6 +588,74 @@ module cor_regs_admit
   a_divider_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
       state_r inside {ST_I_PARTS, ST_I_TOTAL} |-> !jobs_busy && !load_busy);
+
+  // Whether two windows share a byte
+  function automatic logic windows_meet(cor_window_t a, cor_window_t b);
+    return (END_W'(a.base) < END_W'(a.base) + END_W'(a.size)) &&
+        (END_W'(b.base) < END_W'(b.base) + END_W'(b.size)) &&
+        (END_W'(a.base) < END_W'(b.base) + END_W'(b.size)) &&
+        (END_W'(b.base) < END_W'(a.base) + END_W'(a.size));
+  endfunction
+
+  cor_window_t live_window[2*NUM_INST];
+  logic [2*NUM_INST-1:0] live;
+  logic windows_clash;
+  logic ring_clash;
+  logic nf_clash;
+
+  // Collect every window that can be in force, the active and the held one of each instance
+  always_comb begin
+    for (int k = 0; k < NUM_INST; k++) begin
+      live_window[k] = i_inst_cfg[k].window;
+      live_window[NUM_INST+k] = i_inst_held[k].window;
+      live[k] = i_inst_state[k] != INST_IDLE;
+      live[NUM_INST+k] = i_inst_state[k] != INST_IDLE;
+    end
+  end
+
+  // Compare windows of different instances, the ring, and N_f against both M
+  always_comb begin
+    windows_clash = 1'b0;
+    ring_clash = 1'b0;
+    nf_clash = 1'b0;
+    for (int a = 0; a < 2 * NUM_INST; a++) begin
+      for (int b = 0; b < 2 * NUM_INST; b++) begin
+        if ((a % NUM_INST != b % NUM_INST) && live[a] && live[b] && windows_meet(
+                live_window[a], live_window[b]
+            )) begin
+          windows_clash = 1'b1;
+        end
+      end
+      if (i_ring_enabled && live[a] && windows_meet(i_ring_window, live_window[a])) begin
+        ring_clash = 1'b1;
+      end
+    end
+    for (int k = 0; k < NUM_INST; k++) begin
+      if ((i_inst_state[k] == INST_RUNNING) && !(nf_divides(
+              i_chan_mode, i_inst_cfg[k].nf
+          ) && nf_divides(
+              i_chan_mode, i_inst_held[k].nf
+          ) && nf_divides(
+              i_chan_active_mode, i_inst_cfg[k].nf
+          ) && nf_divides(
+              i_chan_active_mode, i_inst_held[k].nf
+          ))) begin
+        nf_clash = 1'b1;
+      end
+    end
+  end
+
+  // No two windows that can be in force at once overlap
+  a_windows_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !windows_clash);
+
+  // The enabled ring overlaps no window that can be in force
+  a_ring_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !ring_clash);
+
+  // Every N_f that can be in force divides every M that can be in force with it
+  a_nf_divides :
+  assert property (@(posedge clk) disable iff (!rst_n) !nf_clash);
 `endif
 
 endmodule

@@ -25,6 +25,7 @@ module cor_regs_inst
 
     // Instance control
     output cor_inst_cfg_t o_cfg,
+    output cor_inst_cfg_t o_held,
     output cor_inst_state_e o_state,
     output logic o_restart,
     input logic i_fault,
@@ -507,6 +508,7 @@ module cor_regs_inst
   assign o_shadow = pend_cfg_r;
   assign o_load = load_r;
   assign o_cfg = cfg_r;
+  assign o_held = target_r;
   assign o_state = state_r;
   assign o_restart = restart_r;
   assign o_cand_pop = pop_r;
@@ -537,6 +539,14 @@ module cor_regs_inst
   ) && !o_restart |-> $stable(
       {cfg_r.nt, cfg_r.nf, cfg_r.sk_code, cfg_r.window}
   ));
+
+  // The held configuration differs from the one in force only while a restart waits
+  a_held_deferred :
+  assert property (@(posedge clk) disable iff (!rst_n) !defer_r |-> {
+      cfg_r.nt, cfg_r.nf, cfg_r.sk_code, cfg_r.window
+  } == {
+      target_r.nt, target_r.nf, target_r.sk_code, target_r.window
+  });
 
   // A deferred restart leaves nothing behind once the stream restarts
   a_defer_cleared :
