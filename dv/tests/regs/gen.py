@@ -142,6 +142,7 @@ class Model:
     def reset(self):
         self.shadow = [self.empty_cfg() for _ in range(4)]
         self.active = [self.empty_cfg() for _ in range(4)]
+        self.held = [None] * 4
         self.state = [IDLE] * 4
         self.load = [0] * 4
         self.result = [OK] * 4
@@ -153,6 +154,7 @@ class Model:
         self.pops = [0] * 4
         self.epoch_restarts = 0
         self.mode = 0
+        self.active_mode = 0
         self.chan_shadow_mode = 0
         self.commits = 0
         self.ring = dict(base=0, log2=0, nseg=0, enabled=False, refused=False)
@@ -160,6 +162,10 @@ class Model:
     @staticmethod
     def empty_cfg():
         return dict(ndm=0, dm0=0, step=0, nt=0, nf=0, sk=0, base=0, size=0, quota=0)
+
+    def configs(self, k):
+        """Configurations of instance k that can be in force, the held one while its restart waits."""
+        return [self.active[k]] + ([self.held[k]] if self.held[k] is not None else [])
 
     def ring_window(self):
         return self.ring["base"], self.ring["nseg"] << self.ring["log2"]
@@ -187,14 +193,16 @@ class Model:
             return DELAY, None
         if cfg["step"] > 8 * 256:
             return STEP, None
-        channels = CHANNELS[self.mode]
-        if channels % cfg["nf"]:
+        # Both the M in force and the M of a pending mode change
+        counts = {CHANNELS[self.mode], CHANNELS[self.active_mode]}
+        if any(channels % cfg["nf"] for channels in counts):
             return NF, None
-        need = channels // cfg["nf"] * 16384 + cfg["ndm"] * 320
+        need = max(channels // cfg["nf"] * 16384 + cfg["ndm"] * 320 for channels in counts)
         if cfg["base"] % 4096 or cfg["base"] + cfg["size"] > 2**40 or cfg["size"] < need:
             return WSIZE, None
         for k in range(4):
-            if k != i and self.state[k] != IDLE and overlap(cfg["base"], cfg["size"], self.active[k]["base"], self.active[k]["size"]):
+            if k != i and self.state[k] != IDLE and any(
+                    overlap(cfg["base"], cfg["size"], other["base"], other["size"]) for other in self.configs(k)):
                 return OVERLAP, None
         if self.ring["enabled"] and overlap(cfg["base"], cfg["size"], *self.ring_window()):
             return OVERLAP, None
@@ -208,13 +216,11 @@ class Model:
 
     def check_mode(self, new_mode):
         channels = CHANNELS[new_mode]
-        for k in range(4):
-            if self.state[k] == RUNNING and channels % self.active[k]["nf"]:
-                return NF
-        for k in range(4):
-            cfg = self.active[k]
-            if self.state[k] == RUNNING and cfg["size"] < channels // cfg["nf"] * 16384 + cfg["ndm"] * 320:
-                return WSIZE
+        running = [cfg for k in range(4) if self.state[k] == RUNNING for cfg in self.configs(k)]
+        if any(channels % cfg["nf"] for cfg in running):
+            return NF
+        if any(cfg["size"] < channels // cfg["nf"] * 16384 + cfg["ndm"] * 320 for cfg in running):
+            return WSIZE
         return OK
 
     def check_ring(self):
@@ -225,7 +231,7 @@ class Model:
         if base + size > 2**40:
             return False
         for k in range(4):
-            if self.state[k] != IDLE and overlap(base, size, self.active[k]["base"], self.active[k]["size"]):
+            if self.state[k] != IDLE and any(overlap(base, size, cfg["base"], cfg["size"]) for cfg in self.configs(k)):
                 return False
         return self.quota_sum() <= max(ring["nseg"] - 2, 0)
 
@@ -236,8 +242,11 @@ class Script:
         self.lines = []
         self.model = Model()
         self.step = 0
+        self.epoch_lag = 0
 
     def emit(self, op, a=0, b=0, c=0):
+        if op == "S" and a == 12:
+            self.epoch_lag = b
         self.lines.append(f"{op} {a:x} {b:x} {c:x}")
 
     def marker(self, text):
@@ -301,6 +310,7 @@ class Script:
             if m.state[i] != RUNNING or any(previous.get(key) != m.shadow[i][key] for key in restart_keys):
                 m.restarts[i] += 1
             m.active[i] = dict(m.shadow[i])
+            m.held[i] = None
             m.state[i] = RUNNING
             m.load[i] = load
             m.inst_irq[i] |= 1 << 3
@@ -367,7 +377,11 @@ class Script:
         self.poll(CHAN_STATUS, 0, 1)
         self.read(CHAN_STATUS, (result << 4) | (int(result != OK) << 1), 0xF3)
         if result == OK:
+            # The testbench changes CHAN_ACTIVE with the done unless a lag is set, and the
+            # script sets a lag only around commits that keep the mode
+            assert self.epoch_lag == 0 or mode == m.active_mode
             m.mode = mode
+            m.active_mode = mode
             m.commits += 1
             self.restart_running()
         self.observe(OBS_COMMITS, 0, m.commits)
@@ -527,6 +541,7 @@ def build(rng):
     s.read(CHAN_STATUS, 1 | 2 | (BUSY << 4), 0xF3)
     s.read(CHAN_MODE, 3, 7)
     m.mode = 2
+    m.active_mode = 2
     m.commits += 1
     s.marker("table data write held while the mode change is pending")
     s.write(COEF_ADDR, 0x100)
@@ -820,6 +835,7 @@ def build(rng):
     s.write(s.inst(0, CMD), 1)
     s.poll(s.inst(0, STATE), 0, 1 << 12)
     m.result[0], m.load[0] = OK, load
+    m.held[0] = dict(m.shadow[0])
     m.inst_irq[0] |= 1 << 3
     s.read(s.inst(0, STATE), s.state_word(0), 0x1FFF)
     s.observe(OBS_RESTARTS, 0, m.restarts[0])
@@ -832,6 +848,7 @@ def build(rng):
     s.emit("C", 4)
     m.restarts[0] += 1
     m.active[0] = dict(m.shadow[0])
+    m.held[0] = None
     s.observe(OBS_RESTARTS, 0, m.restarts[0])
     s.observe(OBS_NT, 0, 32)
     s.program(0, **dict(good, nt=32, ndm=96))
@@ -844,10 +861,12 @@ def build(rng):
     s.write(s.inst(0, CMD), 1)
     s.poll(s.inst(0, STATE), 0, 1 << 12)
     m.result[0], m.load[0] = OK, load
+    m.held[0] = dict(m.shadow[0])
     m.inst_irq[0] |= 1 << 3
     s.observe(OBS_NT, 0, 32)
     s.stop(0)
     m.active[0] = dict(m.shadow[0])
+    m.held[0] = None
     s.observe(OBS_NT, 0, 64)
     s.observe(OBS_RESTARTS, 0, m.restarts[0])
     s.emit("S", 11, 0)
