@@ -301,10 +301,11 @@ finds a next segment.
 Writing 1 to ``RING_CTRL`` enables the ring after these checks. The enable is
 refused, ``RING_STATUS[1]`` is set and ``RING_CTRL`` returns to 0 if NSEG is
 outside 2 to 1,024, SEG_LOG2 is outside 16 to 26, the window passes the end of
-the 40-bit address space, the window overlaps the window of a running or
-faulted instance, or the pin quota sum of Admission exceeds NSEG - 2. An
-accepted enable clears ``RING_STATUS[1]``, the segment table and every pin, and
-numbers slots from 0 again. Writing 1 while the ring runs has no effect.
+the 40-bit address space, the window overlaps the active window of a running
+or faulted instance or a window accepted for its next restart, or the pin
+quota sum of Admission exceeds NSEG - 2. An accepted enable clears
+``RING_STATUS[1]``, the segment table and every pin, and numbers slots from 0
+again. Writing 1 while the ring runs has no effect.
 
 Writing 0 stops the ring. The writer completes the frame in progress and its
 bursts, the dump reader completes the packets in progress (see Pins), every pinned
@@ -403,6 +404,11 @@ included, in the order in which the bus accepted their writes. Each is checked a
 state left by the commits before it. A commit waits with ``STATE[12]`` set
 until the one before it is decided.
 
+The checks cover every configuration that can be in force. An accepted commit
+whose restart waits for the block boundary (see Restart) counts from its
+acceptance, so until that restart the checks of other commits, ring enables
+and mode commits see both the old and the new window and N_f of the instance.
+
 The checks run in the order of this table, and the first one that fails is
 reported. The codes are those of ``cor_commit_e``.
 
@@ -421,16 +427,23 @@ Code  Reason                     Refused when
                                  space, or its size is below
                                  C x 16,384 + N_DM x 320 bytes
 7     ``COMMIT_WINDOW_OVERLAP``  the window overlaps the active window of
-                                 another running or faulted instance, or the
+                                 another running or faulted instance, or a
+                                 window accepted for its next restart, or the
                                  ring window while the ring is enabled
 8     ``COMMIT_QUOTA``           the pin quota sum exceeds NSEG - 2
 2     ``COMMIT_LOAD``            the load sum exceeds ``LOAD_LIMIT``
 10    ``COMMIT_FETCH``           reserved, never reported
 ====  =========================  ===============================================
 
-In these checks M is the channel count of the last accepted mode commit, even
-while that change is still pending, and 256 when no mode commit has been
-accepted since reset.
+In these checks M is the channel count that ``CHAN_ACTIVE`` shows, 256 after
+reset. From the acceptance of a mode commit until ``CHAN_ACTIVE`` shows its
+mode, the committed values may take effect at either channel count, so N_f
+must divide both and the window size must suffice at both. For example, while a change from
+1,024 to 768 channels is pending, an N_f of 3 is refused with ``COMMIT_NF``.
+``CHAN_ACTIVE`` changes when the first frame of the new mode starts, also after
+a mode commit before the first sample, so with a 768, 1,536 or 3,072-channel
+mode an N_f of 3, 6 or 12 is accepted only once ``CHAN_ACTIVE`` shows that
+mode.
 
 Admission
 ~~~~~~~~~
@@ -493,11 +506,13 @@ and the mode commit refused interrupt.
 Code  Reason                     Refused when
 ====  =========================  ===============================================
 9     ``COMMIT_BUSY``            an earlier mode commit is still pending
-5     ``COMMIT_NF``              the N_f of a running instance does not divide
+5     ``COMMIT_NF``              the N_f of a running instance, active or
+                                 accepted for its next restart, does not divide
                                  the new M
-6     ``COMMIT_WINDOW_SIZE``     the window of a running instance is below
+6     ``COMMIT_WINDOW_SIZE``     the window of a running instance, active or
+                                 accepted for its next restart, is below
                                  (M / N_f) x 16,384 + N_DM x 320 bytes at the
-                                 new M
+                                 new M, with the N_f and N_DM that go with it
 ====  =========================  ===============================================
 
 An accepted mode commit clears ``CHAN_STATUS[1]`` and sets
