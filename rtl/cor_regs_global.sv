@@ -208,9 +208,9 @@ module cor_regs_global
     end
   end
 
-  // Queue, decide and pulse the mode commit
+  // Queue, decide and pulse the mode commit, refused as busy until the last one reaches the epoch
   assign chan_busy_refuse = i_wr_valid && (i_wr_word == REG_CHAN_COMMIT) &&
-      i_wr_data[CHAN_COMMIT_GO_LSB] && (chan_req_r || chan_busy);
+      i_wr_data[CHAN_COMMIT_GO_LSB] && (chan_req_r || chan_busy || active_wait_r);
   assign chan_take = i_wr_valid && (i_wr_word == REG_CHAN_COMMIT) && i_wr_data[CHAN_COMMIT_GO_LSB] &&
       !chan_busy_refuse;
 
