@@ -22,6 +22,8 @@ BIG = 1 << 30
 MODE_768, MODE_1024 = 2, 3
 # Clocks from an accepted mode commit to its done, enough for several instance commits
 PENDING_CLOCKS = 1000
+# Clocks from a mode change done to its epoch change, well inside a poll
+EPOCH_LAG = 400
 
 
 def held_commit(s, i, expect_state):
@@ -157,6 +159,22 @@ def build(rng):
     s.program(1, base=new_base, **dict(good, nf=3))
     s.commit(1, regs.OK)
     settle(s)
+
+    s.marker("a mode commit before the last one reaches the epoch")
+    s.emit("S", 12, EPOCH_LAG)
+    s.write(regs.CHAN_MODE, MODE_1024)
+    s.write(regs.CHAN_COMMIT, 1)
+    s.poll(regs.CHAN_STATUS, 0, 0xF3)
+    s.read(regs.CHAN_ACTIVE, MODE_768, 0x7)
+    s.write(regs.CHAN_MODE, MODE_768)
+    s.write(regs.CHAN_COMMIT, 1)
+    s.read(regs.CHAN_STATUS, (regs.BUSY << 4) | (1 << 1), 0xF3)
+    s.poll(regs.CHAN_ACTIVE, MODE_1024, 0x7)
+    s.write(regs.CHAN_COMMIT, 1)
+    s.poll(regs.CHAN_STATUS, 0, 0xF3)
+    s.poll(regs.CHAN_ACTIVE, MODE_768, 0x7)
+    s.emit("S", 12, 0)
+    s.model.commits += 2
 
     s.marker("registers still answer")
     for _ in range(40):
