@@ -505,7 +505,8 @@ and the mode commit refused interrupt.
 ====  =========================  ===============================================
 Code  Reason                     Refused when
 ====  =========================  ===============================================
-9     ``COMMIT_BUSY``            an earlier mode commit is still pending
+9     ``COMMIT_BUSY``            an earlier mode commit is still pending, or
+                                 ``CHAN_ACTIVE`` does not yet show its mode
 5     ``COMMIT_NF``              the N_f of a running instance, active or
                                  accepted for its next restart, does not divide
                                  the new M
@@ -516,7 +517,10 @@ Code  Reason                     Refused when
 ====  =========================  ===============================================
 
 An accepted mode commit clears ``CHAN_STATUS[1]`` and sets
-``CHAN_STATUS[0]`` until the change takes effect. Mode commits are decided in
+``CHAN_STATUS[0]`` until the change takes effect. The next mode commit is
+accepted only once the epoch has changed as well, when ``CHAN_ACTIVE`` shows
+the new mode, so that admission never has more than two channel counts to
+check against. Mode commits are decided in
 bus order, and ``CHAN_STATUS[1]`` and ``CHAN_STATUS[7:4]`` show the last one
 decided. A second commit refused with ``COMMIT_BUSY`` while the first is still
 being checked therefore leaves the busy result in ``CHAN_STATUS``. The loads of the instances do
@@ -1628,8 +1632,8 @@ instance, or a mode commit, is pending             and the pending commit keeps 
 commit while a commit of the same instance is      the new one is refused with ``COMMIT_BUSY``, and
 pending                                            the pending one is still decided, after which
                                                    ``STATE[11:8]`` shows the pending one's result
-mode commit while a mode commit is pending         refused with ``COMMIT_BUSY``, which
-                                                   ``CHAN_STATUS`` then shows
+mode commit while a mode commit is pending, or     refused with ``COMMIT_BUSY``, which
+before ``CHAN_ACTIVE`` shows its mode              ``CHAN_STATUS`` then shows
 commits of different instances or of the mode,     decided one at a time in the order the bus
 and ring enables, close together                   accepted them
 table data write while a mode commit is pending    held without a response until ``CHAN_STATUS[0]``
