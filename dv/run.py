@@ -4,14 +4,15 @@
 import argparse
 import configparser
 import hashlib
+import heapq
 import os
 import re
 import shlex
+import signal
 import subprocess
 import sys
 import threading
 import time
-from concurrent.futures import FIRST_COMPLETED, ThreadPoolExecutor, wait
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
@@ -75,11 +76,16 @@ def load_simulators(coverage=False):
             build += " " + section.get("coverage_build", "")
         if coverage:
             run += " " + section.get("coverage_run", "")
+        status = section.get("status", "").split(None, 1)
+        if len(status) == 1:
+            raise ValueError(f"{SIM_CONFIG.relative_to(ROOT)}: status of {name} needs a file and a pattern")
         simulators[name] = {
             "build": " ".join(build.split()),
             "run": " ".join(run.split()),
             "random_state": " ".join(section.get("random_state", "").split()),
             "fail": [re.compile(p, re.MULTILINE) for p in section.get("fail", "").split("\n") if p.strip()],
+            "status": status[0] if status else "",
+            "built": re.compile(status[1], re.MULTILINE) if status else None,
         }
     if not simulators:
         raise ValueError(f"{SIM_CONFIG.relative_to(ROOT)} names no simulator")
@@ -98,24 +104,90 @@ def load_known_failures(path):
     return known
 
 
+def source_bytes(list_path, seen=None):
+    """Add up the sizes of the sources that a file list names, nested lists included."""
+    seen = set() if seen is None else seen
+    total = 0
+    path = ROOT / list_path
+    if path in seen or not path.is_file():
+        return 0
+    seen.add(path)
+    words = []
+    for line in path.read_text(errors="replace").splitlines():
+        words += line.split("//", 1)[0].split("#", 1)[0].split()
+    for index, word in enumerate(words):
+        if index > 0 and words[index - 1] in ("-f", "-F"):
+            total += source_bytes(word, seen)
+        elif not word.startswith(("-", "+")) and (ROOT / word).is_file() and ROOT / word not in seen:
+            seen.add(ROOT / word)
+            total += (ROOT / word).stat().st_size
+    return total
+
+
+class Scheduler:
+    """Start tasks in priority order, each once its threads fit in the free job slots."""
+
+    def __init__(self, slots):
+        self.slots = max(slots, 1)
+        self.free = self.slots
+        self.queue = []
+        self.count = 0
+        self.running = 0
+        self.errors = 0
+        self.condition = threading.Condition()
+
+    def submit(self, priority, threads, function, *args):
+        with self.condition:
+            heapq.heappush(self.queue, (priority, self.count, min(max(threads, 1), self.slots), function, args))
+            self.count += 1
+            self.condition.notify_all()
+
+    def _work(self, threads, function, args):
+        try:
+            function(*args)
+        except Exception as error:  # a runner crash must count as a failure
+            report(f"FAIL  runner error: {error!r}")
+            with self.condition:
+                self.errors += 1
+        finally:
+            with self.condition:
+                self.free += threads
+                self.running -= 1
+                self.condition.notify_all()
+
+    def run(self):
+        """Run every task, also those that tasks submit, and return the number of crashes."""
+        with self.condition:
+            while self.queue or self.running:
+                # The first task waits for its threads, so that a wide build is not starved
+                if self.queue and self.queue[0][2] <= self.free:
+                    _, _, threads, function, args = heapq.heappop(self.queue)
+                    self.free -= threads
+                    self.running += 1
+                    threading.Thread(target=self._work, args=(threads, function, args), daemon=True).start()
+                else:
+                    self.condition.wait()
+        return self.errors
+
+
 def run_command(command, log_path, timeout, env=None):
     """Run a shell command from the repository root, return (exit code, log text)."""
     start = time.monotonic()
+    # Run in a session of its own, so that a time-out stops the simulator and
+    # not only the shell that started it
+    process = subprocess.Popen(command, shell=True, cwd=ROOT, env=env, stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, start_new_session=True)
     try:
-        result = subprocess.run(
-            command,
-            shell=True,
-            cwd=ROOT,
-            env=env,
-            stdout=subprocess.PIPE,
-            stderr=subprocess.STDOUT,
-            timeout=timeout,
-            check=False,
-        )
-        text = result.stdout.decode(errors="replace")
-        code = result.returncode
-    except subprocess.TimeoutExpired as expired:
-        text = (expired.stdout or b"").decode(errors="replace")
+        output, _ = process.communicate(timeout=timeout)
+        text = output.decode(errors="replace")
+        code = process.returncode
+    except subprocess.TimeoutExpired:
+        try:
+            os.killpg(process.pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+        output, _ = process.communicate()
+        text = (output or b"").decode(errors="replace")
         text += f"\nrunner: timed out after {timeout} s\n"
         code = -1
     elapsed = time.monotonic() - start
@@ -143,6 +215,9 @@ class Runner:
         self.results_lock = threading.Lock()
         self.builds = {}
         self.seconds = 0.0
+        self.failed_tests = set()
+        self.skipped = []
+        self.widest_build = 0
 
     def record(self, test, sim, seed, passed, detail, log_path, seconds=0.0):
         label = f"{test.name} [{sim} seed {seed}]"
@@ -163,6 +238,19 @@ class Runner:
         with self.results_lock:
             self.results.append((test.name, sim, seed, passed))
             self.seconds += seconds
+            if not passed and test.name not in self.known:
+                self.failed_tests.add(test.name)
+
+    def skip_after_failure(self, test, sim, seed):
+        """With --fail-fast, skip the runs of a test that has already failed."""
+        if not self.args.fail_fast:
+            return False
+        with self.results_lock:
+            if test.name not in self.failed_tests:
+                return False
+            self.skipped.append((test.name, sim, seed))
+        report(f"SKIP  {test.name} [{sim} seed {seed}]: an earlier run of the test failed")
+        return True
 
     def format_map(self, test, sim, seed, outdir, build_dir):
         values = {
@@ -173,7 +261,7 @@ class Runner:
             "outdir": str(outdir),
             "builddir": str(build_dir),
             "cycles": str(test.cycles),
-            "build_jobs": str(self.args.build_jobs),
+            "build_jobs": str(self.build_threads(test) if self.simulators[sim]["build"] else self.args.build_jobs),
             "dut": test.dut or "",
         }
         values["random_state"] = ""
@@ -196,7 +284,16 @@ class Runner:
         code, _ = run_command(command, log_dir / "check.log", test.timeout, python_env())
         return code == 0, f"check exited {code}"
 
+    def build_threads(self, test):
+        """The widest build gets half the jobs, every other build --build-jobs threads."""
+        threads = self.args.build_jobs
+        if test.top and source_bytes(test.files) >= self.widest_build:
+            threads = max(threads, self.args.jobs // 2)
+        return max(1, min(threads, self.args.jobs))
+
     def run_check_seed(self, test, seed):
+        if self.skip_after_failure(test, CHECK_ONLY, seed):
+            return
         start = time.monotonic()
         outdir = self.build_root / test.name / CHECK_ONLY / f"seed{seed}"
         outdir.mkdir(parents=True, exist_ok=True)
@@ -220,7 +317,7 @@ class Runner:
             if entry[1] is None:
                 build_dir.mkdir(parents=True, exist_ok=True)
                 values = self.format_map(test, sim, 0, build_dir, build_dir)
-                report(f"build {test.top} [{sim}]")
+                report(f"build {test.top} [{sim}] on {values['build_jobs']} threads")
                 start = time.monotonic()
                 code, _ = run_command(config["build"].format(**values), build_dir / "build.log",
                                       self.args.build_timeout)
@@ -237,6 +334,8 @@ class Runner:
         return True
 
     def run_seed(self, test, sim, seed):
+        if self.skip_after_failure(test, sim, seed):
+            return
         start = time.monotonic()
         config = self.simulators[sim]
         build_dir = self.build_dir(test, sim) if config["build"] else self.build_root / test.name / sim
@@ -248,8 +347,14 @@ class Runner:
         if ok:
             values = self.format_map(test, sim, seed, outdir, build_dir)
             report(f"run   {test.name} [{sim} seed {seed}]")
+            status_path = Path(config["status"].format(**values)) if config["status"] else None
+            if status_path:
+                status_path.unlink(missing_ok=True)
             code, text = run_command(config["run"].format(**values), log_path, test.timeout)
-            ok, detail = self.judge(config, code, text)
+            status = None
+            if status_path and status_path.is_file():
+                status = status_path.read_text(errors="replace")
+            ok, detail = self.judge(config, code, text, status)
         if ok:
             ok, detail = self.check(test, seed, outdir, outdir)
             if not ok:
@@ -257,14 +362,21 @@ class Runner:
         self.record(test, sim, seed, ok, detail, log_path, time.monotonic() - start)
 
     @staticmethod
-    def judge(config, code, text):
-        if code != 0:
-            return False, f"simulator exited {code}"
+    def judge(config, code, text, status=None):
+        # A simulator without a build step tells in its status file whether it compiled the design
+        if config["built"] and code != -1 and not (status and config["built"].search(status)):
+            words = " ".join(status.split()) if status else "missing"
+            return False, f"build refused, simulator exited {code} with status {words}"
+        evidence = ""
         if FAIL_LINE.search(text):
-            return False, "log holds TEST FAILED"
+            evidence = "log holds TEST FAILED"
         for pattern in config["fail"]:
-            if pattern.search(text):
-                return False, f"log matches /{pattern.pattern}/"
+            if not evidence and pattern.search(text):
+                evidence = f"log matches /{pattern.pattern}/"
+        if code != 0:
+            return False, f"simulator exited {code}" + (f", {evidence}" if evidence else "")
+        if evidence:
+            return False, evidence
         if not PASS_LINE.search(text):
             return False, "no TEST PASSED line"
         return True, ""
@@ -275,13 +387,16 @@ def main():
     parser.add_argument("--test", action="append", help="run only this test (repeatable)")
     parser.add_argument("--sim", action="append", help="run only this simulator (repeatable)")
     parser.add_argument("-j", "--jobs", type=int, default=4, help="tests run in parallel")
-    parser.add_argument("--build-jobs", type=int, default=2, help="threads per simulator build")
+    parser.add_argument("--build-jobs", type=int, default=2,
+                        help="threads per simulator build, and at least half the jobs for the largest build")
     parser.add_argument("--build-timeout", type=int, default=1200, help="seconds per simulator build")
     parser.add_argument("--build-dir", default="build/tests", help="output folder, relative to the repository root")
     parser.add_argument("--tests-dir", default="dv/tests", help="folder of test folders, relative to the repository root")
     parser.add_argument("--known-failures", default=str(KNOWN_FAILURES.relative_to(ROOT)), help="known failure list")
     parser.add_argument("--coverage", action="store_true",
                         help="add the coverage options of tools/sim.cfg to builds and runs")
+    parser.add_argument("--fail-fast", action="store_true",
+                        help="skip the remaining runs of a test once one of its runs has failed")
     parser.add_argument("--list", action="store_true", help="list tests and simulators, run nothing")
     args = parser.parse_args()
 
@@ -345,46 +460,41 @@ def main():
         elif test.top and test.sims:
             print(f"note  {test.name} skipped, its sims= names none of the selected simulators", flush=True)
     start = time.monotonic()
-    # Builds go first because they take longest, the one with most runs first, and
-    # each releases the seeds of every test that shares it. Tests that share a
-    # build wait for it without holding a worker.
+    # Builds go first, the largest first with the most threads, and each releases
+    # the seeds of every test that shares it. A build holds one job slot per
+    # thread, so that builds and runs together keep to the job count. Runs follow
+    # the longest first, judged by their tests' time limits and cycle counts.
     groups = {}
     for test in tests:
         for sim in test_sims[test.name] if test.top else []:
             if simulators[sim]["build"]:
                 groups.setdefault((runner.build_dir(test, sim), sim), []).append(test)
-    order = sorted(groups.items(), key=lambda item: -sum(len(test.seeds) for test in item[1]))
+    runner.widest_build = max((source_bytes(members[0].files) for members in groups.values()), default=0)
+    scheduler = Scheduler(args.jobs)
+
+    def run_priority(test, seed):
+        return (1, -test.timeout, -test.cycles, test.name, seed)
 
     def build_group(members, sim):
-        return [test for test in members if runner.build(test, sim)]
+        for test in members:
+            if runner.build(test, sim):
+                for seed in test.seeds:
+                    scheduler.submit(run_priority(test, seed), 1, runner.run_seed, test, sim, seed)
 
-    with ThreadPoolExecutor(max_workers=max(args.jobs, 1)) as pool:
-        pending = set()
-        builds = {}
-        for (_, sim), members in order:
-            future = pool.submit(build_group, members, sim)
-            builds[future] = sim
-            pending.add(future)
-        for test in tests:
-            if not test.top:
-                pending.update(pool.submit(runner.run_check_seed, test, seed) for seed in test.seeds)
-                continue
-            for sim in test_sims[test.name]:
-                if not simulators[sim]["build"]:
-                    pending.update(pool.submit(runner.run_seed, test, sim, seed) for seed in test.seeds)
-        while pending:
-            done, pending = wait(pending, return_when=FIRST_COMPLETED)
-            for future in done:
-                try:
-                    built = future.result()
-                except Exception as error:  # a runner crash must count as a failure
-                    print(f"FAIL  runner error: {error!r}", flush=True)
-                    errors += 1
-                    continue
-                if future in builds:
-                    for test in built:
-                        pending.update(pool.submit(runner.run_seed, test, builds[future], seed)
-                                       for seed in test.seeds)
+    for (_, sim), members in groups.items():
+        size = source_bytes(members[0].files)
+        runs = sum(len(test.seeds) for test in members)
+        scheduler.submit((0, -size, -runs), runner.build_threads(members[0]), build_group, members, sim)
+    for test in tests:
+        if not test.top:
+            for seed in test.seeds:
+                scheduler.submit(run_priority(test, seed), 1, runner.run_check_seed, test, seed)
+            continue
+        for sim in test_sims[test.name]:
+            if not simulators[sim]["build"]:
+                for seed in test.seeds:
+                    scheduler.submit(run_priority(test, seed), 1, runner.run_seed, test, sim, seed)
+    errors += scheduler.run()
 
     # Summarize
     passed = sum(1 for result in runner.results if result[3])
@@ -401,6 +511,8 @@ def main():
         print(f"listed as known failure but passed every run: {name}")
     if known_runs:
         print(f"{len(known_runs)} known failures")
+    if runner.skipped:
+        print(f"{len(runner.skipped)} runs skipped after a failure of their test (--fail-fast)")
     if not runner.results and not errors:
         print("error: no test ran")
         failed = 1
