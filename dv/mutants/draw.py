@@ -16,8 +16,8 @@ OPERATORS = ["swap comparison", "swap logic", "drop term", "off by one",
 HEADER = """\
 # Mutation table. Every row is a deliberate test bug: a one-line fault that
 # dv/mutants/run.py applies to a copy of the repository, never to the product,
-# and that the named test must catch. The test runs in Verilator only, to keep
-# the run short.
+# and that the named test must catch. The test runs on one simulator, the one
+# that tools/sim.cfg marks for mutants, and stops at its first failing seed.
 #
 # Rows are drawn by dv/mutants/draw.py with shuf from a fixed seed, and later
 # draws only add rows. A row leaves the table only if it does not build or its

@@ -2,6 +2,7 @@
 """Run the faults of the mutation table against their tests."""
 
 import argparse
+import configparser
 import os
 import re
 import shutil
@@ -19,10 +20,22 @@ ROOT = draw.ROOT
 IGNORED = {".git", "build", "__pycache__"}
 SUMMARY = re.compile(r"^(\d+) passed, (\d+) failed$", re.MULTILINE)
 FAIL_LINE = re.compile(r"^FAIL\s+(.*)$", re.MULTILINE)
-BUILD_FAIL = re.compile(r"build exited")
+BUILD_FAIL = re.compile(r"build exited|build refused")
+# A kill is a failing check, assertion or watchdog: the check script exits 1,
+# or the log holds a failure line or lacks the pass line. A simulator that
+# exits without a failure line, crashes or times out kills nothing.
+KILL_DETAIL = re.compile(r": (check exited 1|(simulator exited 1, )?(log holds TEST FAILED|log matches /)|no TEST PASSED line)")
 TIMED_OUT = "runner: timed out"
 NO_KNOWN_FAILURES = "build/no_known_failures"
 MAX_WAIVED = 2
+
+
+def mutant_simulator():
+    """Return the simulator that tools/sim.cfg marks for mutants, or Verilator."""
+    parser = configparser.ConfigParser(interpolation=None)
+    parser.read(ROOT / "tools" / "sim.cfg")
+    marked = [name for name in parser.sections() if parser[name].getboolean("mutants", fallback=False)]
+    return marked[0] if marked else "verilator"
 
 
 def copy_tree(source, destination):
@@ -63,11 +76,13 @@ def apply_fault(copy, row):
     return True, note
 
 
-def run_test(copy, test, args, log_path):
+def run_test(copy, test, args, log_path, fail_fast=False):
     """Run one test in a copy, return (exit code or None on time-out, output)."""
-    command = [sys.executable, "dv/run.py", "--test", test, "--sim", "verilator",
+    command = [sys.executable, "dv/run.py", "--test", test, "--sim", args.sim,
                "-j", str(args.seed_jobs), "--build-jobs", str(args.build_jobs),
                "--build-dir", "build/tests", "--known-failures", NO_KNOWN_FAILURES]
+    if fail_fast:
+        command.append("--fail-fast")
     with open(log_path, "w") as log:
         process = subprocess.Popen(command, cwd=copy, stdout=log, stderr=subprocess.STDOUT,
                                    start_new_session=True)
@@ -92,14 +107,14 @@ def inner_timeout(copy, test):
     return False
 
 
-def judge(code, output, copy, test):
+def judge(code, output, copy, test, sim):
     """Return (result, detail) for one run of a test."""
     failures = FAIL_LINE.findall(output)
     if code is None:
         return "timeout", "wall-clock limit reached"
     if any(BUILD_FAIL.search(line) for line in failures):
         return "no-build", next(line for line in failures if BUILD_FAIL.search(line))
-    if not any((copy / "build" / "tests" / "_builds").glob("verilator-*/obj/sim")):
+    if sim == "verilator" and not any((copy / "build" / "tests" / "_builds").glob("verilator-*/obj/sim")):
         return "no-build", "no simulator executable was built"
     if inner_timeout(copy, test):
         return "timeout", "a simulation hit the runner's time limit"
@@ -108,8 +123,10 @@ def judge(code, output, copy, test):
         return "error", f"test runner exited {code} without a summary"
     if code == 0 and int(summary.group(2)) == 0 and int(summary.group(1)) > 0:
         return "survived", f"{summary.group(1)} runs passed"
-    if failures:
+    if failures and KILL_DETAIL.search(failures[0]):
         return "killed", failures[0]
+    if failures:
+        return "error", f"the first failing run is no kill: {failures[0]}"
     return "error", f"test runner exited {code} with no failing run"
 
 
@@ -126,7 +143,7 @@ def run_baseline(test, snapshot, args):
     copy = args.work / "baseline" / test
     copy_tree(snapshot, copy)
     code, output = run_test(copy, test, args, args.work / f"baseline_{test}.log")
-    result, detail = judge(code, output, copy, test)
+    result, detail = judge(code, output, copy, test, args.sim)
     if not args.keep:
         shutil.rmtree(copy, ignore_errors=True)
     return result == "survived", detail
@@ -147,8 +164,8 @@ def run_row(row, snapshot, args, baseline):
     applied, note = apply_fault(copy, row)
     if not applied:
         return "line-gone", note, time.monotonic() - start
-    code, output = run_test(copy, row["test"], args, args.work / f"mutant_{row['id']}.log")
-    result, detail = judge(code, output, copy, row["test"])
+    code, output = run_test(copy, row["test"], args, args.work / f"mutant_{row['id']}.log", fail_fast=True)
+    result, detail = judge(code, output, copy, row["test"], args.sim)
     if note:
         detail = f"{detail}; {note}"
     if result == "killed":
@@ -200,6 +217,8 @@ def main():
     parser.add_argument("--id", action="append", help="run only this row (repeatable)")
     parser.add_argument("-j", "--jobs", type=int, default=2, help="faults run in parallel")
     parser.add_argument("--seed-jobs", type=int, default=1, help="seeds run in parallel per fault")
+    parser.add_argument("--sim", default=mutant_simulator(),
+                        help="simulator that runs the tests (default: the one tools/sim.cfg marks with mutants = yes)")
     parser.add_argument("--build-jobs", type=int, default=1, help="threads per simulator build")
     parser.add_argument("--timeout", type=int, default=1200, help="wall-clock seconds per fault")
     parser.add_argument("--build-dir", default="build/mutants", help="work folder, relative to the repository root")
@@ -222,7 +241,7 @@ def main():
     table_errors = check_waivers(draw.read_table(args.table)[0])
     for error in table_errors:
         print(f"error: {error}")
-    print(f"running {len(rows)} faults with {args.jobs} jobs", flush=True)
+    print(f"running {len(rows)} faults with {args.jobs} jobs on {args.sim}", flush=True)
     start = time.monotonic()
 
     # Snapshot the tree, so that every copy starts from the same sources
