@@ -12,4 +12,22 @@ module tb_main;
       .i_beat(tb.dut.u_fft.o_beat)
   );
 
+  cor_tb_history_watch u_history (
+      .clk(tb.clk),
+      .rst_n(tb.rst_n),
+      .i_awvalid(tb.awvalid),
+      .i_awready(tb.awready),
+      .i_awid(tb.awid),
+      .i_awaddr(tb.awaddr),
+      .i_awlen(tb.awlen),
+      .i_bvalid(tb.bvalid),
+      .i_bready(tb.bready),
+      .i_bid(tb.bid),
+      .i_arvalid(tb.arvalid),
+      .i_arready(tb.arready),
+      .i_arid(tb.arid),
+      .i_araddr(tb.araddr),
+      .i_arlen(tb.arlen)
+  );
+
 endmodule

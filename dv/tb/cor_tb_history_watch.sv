@@ -1,9 +1,25 @@
-// Top-level boxcar history test
+// Record write-back watcher
 
-module tb_top_search_history
+module cor_tb_history_watch
   import cor_pkg::*;
   import cor_tb_pkg::*;
-();
+(
+    input logic clk,
+    input logic rst_n,
+    input logic i_awvalid,
+    input logic i_awready,
+    input logic [AXI_ID_W-1:0] i_awid,
+    input logic [AXI_ADDR_W-1:0] i_awaddr,
+    input logic [AXI_LEN_W-1:0] i_awlen,
+    input logic i_bvalid,
+    input logic i_bready,
+    input logic [AXI_ID_W-1:0] i_bid,
+    input logic i_arvalid,
+    input logic i_arready,
+    input logic [AXI_ID_W-1:0] i_arid,
+    input logic [AXI_ADDR_W-1:0] i_araddr,
+    input logic [AXI_LEN_W-1:0] i_arlen
+);
 
   localparam logic [AXI_ID_W-1:0] RECORD_WRITE_ID = AXI_ID_W'(5);
   localparam logic [AXI_ID_W-1:0] RECORD_READ_ID = AXI_ID_W'(9);
@@ -19,8 +35,7 @@ module tb_top_search_history
     longint unsigned answered;
   } span_t;
 
-  tb_top tb ();
-
+  bit enabled;
   span_t pending[$];
   span_t recent[$];
   longint unsigned now;
@@ -42,26 +57,18 @@ module tb_top_search_history
     return span;
   endfunction
 
-  initial begin
-    now = 0;
-    record_writes = 0;
-    record_reads = 0;
-    waited_reads = 0;
-    violations = 0;
-  end
-
   // Follow record write-backs and prefetches at the memory port
   task automatic watch_port();
     span_t span;
     span_t done;
     now++;
-    if (!tb.rst_n) begin
+    if (!rst_n) begin
       pending.delete();
       recent.delete();
     end else begin
       // Retire responses before checking reads, so that a prefetch in the clock of its
       // response counts as waiting. Responses of one ID return in order.
-      if (tb.bvalid && tb.bready && tb.bid == RECORD_WRITE_ID) begin
+      if (i_bvalid && i_bready && i_bid == RECORD_WRITE_ID) begin
         if (pending.size() == 0) begin
           violations++;
           $error("history: record write response with no record write outstanding");
@@ -72,8 +79,8 @@ module tb_top_search_history
           if (recent.size() > RECENT_WRITES) void'(recent.pop_front());
         end
       end
-      if (tb.arvalid && tb.arready && tb.arid == RECORD_READ_ID) begin
-        span = burst_span(tb.araddr, tb.arlen);
+      if (i_arvalid && i_arready && i_arid == RECORD_READ_ID) begin
+        span = burst_span(i_araddr, i_arlen);
         record_reads++;
         foreach (pending[k]) begin
           if (overlaps(span, pending[k])) begin
@@ -90,31 +97,42 @@ module tb_top_search_history
         end
       end
 
-      if (tb.awvalid && tb.awready && tb.awid == RECORD_WRITE_ID) begin
-        pending.push_back(burst_span(tb.awaddr, tb.awlen));
+      if (i_awvalid && i_awready && i_awid == RECORD_WRITE_ID) begin
+        pending.push_back(burst_span(i_awaddr, i_awlen));
         record_writes++;
       end
     end
   endtask
 
+  // Watch only in tests that ask for it with +history_watch
   initial begin
-    forever begin
-      @(posedge tb.clk);
-      watch_port();
+    enabled = $test$plusargs("history_watch");
+    now = 0;
+    record_writes = 0;
+    record_reads = 0;
+    waited_reads = 0;
+    violations = 0;
+    if (enabled) begin
+      forever begin
+        @(posedge clk);
+        watch_port();
+      end
     end
   end
 
   // Report the counts for the check script
   final begin
     int fd;
-    fd = $fopen({plusarg_outdir(), "/history.txt"}, "w");
-    if (fd != 0) begin
-      $fwrite(fd, "record_writes %0d\nrecord_reads %0d\nwaited_reads %0d\nviolations %0d\n",
-              record_writes, record_reads, waited_reads, violations);
-      $fclose(fd);
+    if (enabled) begin
+      fd = $fopen({plusarg_outdir(), "/history.txt"}, "w");
+      if (fd != 0) begin
+        $fwrite(fd, "record_writes %0d\nrecord_reads %0d\nwaited_reads %0d\nviolations %0d\n",
+                record_writes, record_reads, waited_reads, violations);
+        $fclose(fd);
+      end
+      $display("history: %0d record writes, %0d prefetches, %0d waited for a response, %0d early",
+               record_writes, record_reads, waited_reads, violations);
     end
-    $display("history: %0d record writes, %0d prefetches, %0d waited for a response, %0d early",
-             record_writes, record_reads, waited_reads, violations);
   end
 
 endmodule
