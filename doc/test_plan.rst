@@ -539,44 +539,78 @@ the test runner and of the mutation runner are added to the other targets,
 each counted once. It must finish within 30 minutes on 8 cores and within 120
 minutes on 2 cores. The mutants run without coverage.
 
-The last ``.ci/run`` without coverage and formal proofs took 1,376 seconds on
-8 cores. With coverage the Verilator build of the top testbench is the longest
-step. The figures below come from one ``.ci/run`` on a clean clone with an
-empty ``HOME`` on an 8-core machine that also ran synthesis and two layouts
-for the first 40 minutes, at a load average of 15 to 28, with every build on
-2 threads.
+The test runner gives each build one job slot per compile thread and each run
+one slot, and keeps the total at the job count, so that memory stays within
+the machine. Builds start first, the one with the largest source list first.
+That build gets half the jobs as compile threads (4 of 8), and every other
+build gets 2 (``--build-jobs``). Runs follow, those of the tests with the
+longest time limit and cycle count first. A run that passes its time limit is
+stopped together with every process that it started.
 
-=====================================  ==========================================
-Step                                   Time
-=====================================  ==========================================
-``make lint``                          92 s
-``make elab`` and ``make gen-check``   10 s
-``make test``                          3,430 s, 306 runs
-build of the top testbench             2,593 s, and 2,298 s for the testbench of
-                                       ``top_search_history``
-build of a unit testbench              86 to 544 s
-``make coverage``                      5 s
-``make formal``                        52 s
-``make mutants``                       613 s, 36 rows
-whole ``.ci/run``                      4,202 s
-=====================================  ==========================================
+Every top-level test runs on one Verilator build of ``tb_main``. The
+write-back watcher of ``top_search_history`` sits in ``tb_main`` and watches
+only when a test gives ``+history_watch``, so that test needs no build of its
+own. The other simulator compiles the design at the start of each run, about
+5 seconds for ``tb_main`` on a lightly loaded machine. It can keep a compile
+for later runs, but not for a run that starts from a random state, which every
+test with a ``dut=`` key does, so each run compiles again (see
+``tools/sim.cfg``).
 
-The run missed the 30 minutes on 8 cores, mostly in the top testbench's build,
-which compiles 108 C++ files of 348 MB on 2 threads. More threads per build
-would shorten it, but eight builds of 4 threads each could need more than the
-machine's 24 GB at the start of ``make test``, so this has not been changed.
-No run on 2 cores was made. The builds and runs of ``make test`` added up to 24,998 seconds in the
-run above, about 208 minutes at 2 jobs. Even an idle machine twice as fast
-would need over 100 minutes for ``make test`` alone on 2 cores, so ``.ci/run``
-is not shown to fit the 120 minutes at which CI stops on a 2-core machine.
+``make mutants`` runs each fault's test on the simulator that
+``tools/sim.cfg`` marks for mutants, which needs no separate build, and stops
+the test at its first failing seed. A kill is a failing check script, a
+failure line in the simulator's log or a missing pass line. A refused compile
+counts as no build, and a crash or a time-out as an error.
 
-These steps cut the cost. The testbench and the macro models are left out of
-the coverage build (``dv/tb/cor_cover.vlt``). The runner builds the testbench
-with the most runs first, and tests that share a build wait for it without
-holding a worker, where before every test of the top testbench held a worker
-until its build ended. The mutation runner builds without coverage. Builds get
-an hour in ``make test``, because the top testbench build passed the runner's
-default of 1,200 seconds at this load.
+The figures below were measured piece by piece on the shared 8-core machine,
+with the load average at the time given. The figures before come from the
+last whole ``.ci/run`` on a clean clone with an empty ``HOME``, at a load
+average of 15 to 28 and with every build on 2 threads.
+
+==========================================  =====================  ==========================================
+Step                                        Before                 After
+==========================================  =====================  ==========================================
+Verilator build of ``tb_main`` with         2,593 s on 2 threads   1,642 s on 8 threads at a load of 20 to
+coverage                                                           33, with 1,553 s of processor time and a
+                                                                   peak of 4.2 GB of memory (``make test``
+                                                                   gives it 4 threads on 8 cores)
+Verilator build for ``top_search_history``  2,298 s                none, the test runs on ``tb_main``
+``make mutants``                            613 s with 8 jobs,     436 s with 2 jobs at a load of 17, of
+                                            one Verilator build    which 349 s of runs for the clean
+                                            for each row           baselines and 479 s for the 36 rows
+compile of ``tb_main`` in the other         about 5 s a run        about 5 s a run, unchanged
+simulator
+==========================================  =====================  ==========================================
+
+The build of ``tb_main`` was measured with the build command of ``make test``
+run alone, and the mutants with ``make mutants`` at 2 jobs. Verilator groups
+the C++ into one compile unit for each build thread. The slowest of the 8
+units took about 11 minutes of processor time, because it holds one function
+of about 13,000 lines for each of the four normalizers. The summed memory of
+the 8 threads peaked at 4.2 GB, with 0.95 GB for the largest compiler process. A build on 4 threads
+is estimated from these at under 3 GB, not measured. A run of ``tb_main`` in
+the other simulator takes about 0.6 GB, so 4 runs beside a build of 4 threads
+stay far within the machine's 23 GB.
+
+Verilator's ``-fno-inline`` was tried on ``tb_main``. It cuts the C++ from 86
+MB in 104 files to 59 MB in 653 files and its compile from about 1,550 to
+about 770 seconds of processor time, but the runs of ``top_smoke`` and
+``top_search_queue`` took 53% and 27% more processor time (5.3 against 3.4 s,
+55 against 43 s). The Verilator runs of ``make test`` add up to about as much
+time as its builds, so the option would lose on the runs what it saves on the
+builds, and it is not used.
+
+These are estimates from summed times, not measured runs. The builds and runs
+of the last ``make test`` added up to 24,998 seconds at its load, and without
+the second top-level build to about 22,700 seconds, which is about 2,840
+seconds at 8 jobs. With ``make mutants`` at about 830 seconds of runs, which
+is about 200 seconds at 8 jobs as the clean ``normalize`` test and its rows
+run one after another, and the other targets at about 160 seconds,
+``.ci/run`` is estimated at about 3,200 seconds on 8 cores at that load. It
+still misses the 30 minutes. The same work on 2 cores is estimated at about
+200 minutes, which misses the 120 minutes at which CI stops there, unless an
+idle 2-core machine runs each job at least 1.7 times as fast as the loaded
+8-core machine did. No whole ``make test`` or ``.ci/run`` was made after these changes.
 
 A test can run on some simulators only, through the key ``sims=`` of its
 ``test.cfg`` (for example ``sims=verilator``), which the runner announces at
