@@ -562,19 +562,33 @@ the test at its first failing seed. A kill is a failing check script, a
 failure line in the simulator's log or a missing pass line. A refused compile
 counts as no build, and a crash or a time-out as an error.
 
+Verilator compiles the model's own code at ``-O1`` instead of its default
+``-Os`` (``tools/sim.cfg``). The large evaluation functions of the inlined
+design, such as one of about 13,000 lines for each of the four normalizers,
+compile about five times faster at ``-O1``.
+
 The figures below were measured piece by piece on the shared 8-core machine,
-with the load average at the time given. The figures before come from the
-last whole ``.ci/run`` on a clean clone with an empty ``HOME``, at a load
-average of 15 to 28 and with every build on 2 threads.
+with the load average at the time given. Processor time is given where the
+load made the wall time a poor measure. The figures before come from the last
+whole ``.ci/run`` on a clean clone with an empty ``HOME``, at a load average
+of 15 to 28 and with every build on 2 threads.
 
 ==========================================  =====================  ==========================================
 Step                                        Before                 After
 ==========================================  =====================  ==========================================
-Verilator build of ``tb_main`` with         2,593 s on 2 threads   1,642 s on 8 threads at a load of 20 to
-coverage                                                           33, with 1,553 s of processor time and a
-                                                                   peak of 4.2 GB of memory (``make test``
-                                                                   gives it 4 threads on 8 cores)
+Verilator build of ``tb_main`` with         2,593 s on 2 threads   251 s on 2 threads at a load of 15 to 19,
+coverage                                                           341 s of processor time and 2.1 GB of
+                                                                   memory at most (at ``-Os``: 1,642 s on 8
+                                                                   threads at a load of 20 to 33, 1,553 s
+                                                                   of processor time, 4.2 GB)
+Verilator build of ``tb_dedisp`` with       544 s on 2 threads     72 s on 1 thread at a load of 15, 56 s
+coverage                                                           of processor time (at ``-Os``: 140 s,
+                                                                   123 s of processor time)
 Verilator build for ``top_search_history``  2,298 s                none, the test runs on ``tb_main``
+Verilator run of ``top_search_history``,    54.3 s at ``-Os``      55.2 s, both at a load of 16
+seed 2, processor time
+Verilator run of ``top_search_queue``,      31.3 s at ``-Os``      35.7 s, both at a load of 15
+seed 1, processor time
 ``make mutants``                            613 s with 8 jobs,     436 s with 2 jobs at a load of 17, of
                                             one Verilator build    which 349 s of runs for the clean
                                             for each row           baselines and 479 s for the 36 rows
@@ -582,35 +596,35 @@ compile of ``tb_main`` in the other         about 5 s a run        about 5 s a r
 simulator
 ==========================================  =====================  ==========================================
 
-The build of ``tb_main`` was measured with the build command of ``make test``
-run alone, and the mutants with ``make mutants`` at 2 jobs. Verilator groups
-the C++ into one compile unit for each build thread. The slowest of the 8
-units took about 11 minutes of processor time, because it holds one function
-of about 13,000 lines for each of the four normalizers. The summed memory of
-the 8 threads peaked at 4.2 GB, with 0.95 GB for the largest compiler process. A build on 4 threads
-is estimated from these at under 3 GB, not measured. A run of ``tb_main`` in
-the other simulator takes about 0.6 GB, so 4 runs beside a build of 4 threads
-stay far within the machine's 23 GB.
+The builds were measured with the build command of ``make test`` run alone,
+and the mutants with ``make mutants`` at 2 jobs. A run of ``top_smoke`` and
+three seeds of ``dedisp`` wrote the same coverage data at ``-O1`` as at
+``-Os``, and ``top_smoke`` the same channel output. Verilator groups the C++
+into one compile unit for each build thread, and the summed memory of a build
+of ``tb_main`` on 4 threads at ``-O1`` is estimated at under 3 GB, not
+measured. A run of ``tb_main`` in the other simulator takes about 0.6 GB, so
+4 runs beside a build of 4 threads stay far within the machine's 23 GB.
 
-Verilator's ``-fno-inline`` was tried on ``tb_main``. It cuts the C++ from 86
-MB in 104 files to 59 MB in 653 files and its compile from about 1,550 to
-about 770 seconds of processor time, but the runs of ``top_smoke`` and
-``top_search_queue`` took 53% and 27% more processor time (5.3 against 3.4 s,
-55 against 43 s). The Verilator runs of ``make test`` add up to about as much
-time as its builds, so the option would lose on the runs what it saves on the
-builds, and it is not used.
+Verilator's ``-fno-inline`` was tried on ``tb_main`` at ``-Os``. It cuts the
+C++ from 86 MB in 104 files to 59 MB in 653 files and its compile from about
+1,550 to about 770 seconds of processor time, but the runs of ``top_smoke``
+and ``top_search_queue`` took 53% and 27% more processor time (5.3 against
+3.4 s, 55 against 43 s), so it is not used.
 
 These are estimates from summed times, not measured runs. The builds and runs
-of the last ``make test`` added up to 24,998 seconds at its load, and without
-the second top-level build to about 22,700 seconds, which is about 2,840
-seconds at 8 jobs. With ``make mutants`` at about 830 seconds of runs, which
-is about 200 seconds at 8 jobs as the clean ``normalize`` test and its rows
-run one after another, and the other targets at about 160 seconds,
-``.ci/run`` is estimated at about 3,200 seconds on 8 cores at that load. It
-still misses the 30 minutes. The same work on 2 cores is estimated at about
-200 minutes, which misses the 120 minutes at which CI stops there, unless an
-idle 2-core machine runs each job at least 1.7 times as fast as the loaded
-8-core machine did. No whole ``make test`` or ``.ci/run`` was made after these changes.
+of the last ``make test`` added up to 24,998 seconds at its load. Without the
+second top-level build, with the other builds shortened as the two measured
+above, and with the Verilator runs 5% longer, they come to about 19,200
+seconds, which is about 2,400 seconds at 8 jobs. With ``make mutants`` at
+about 200 seconds at 8 jobs (its clean ``normalize`` test and that test's
+rows run one after another) and the other targets at about 160 seconds,
+``.ci/run`` is estimated at about 2,750 seconds on 8 cores at that load, over
+the 30 minutes. The same work on 2 cores is estimated at about 170 minutes,
+over the 120 minutes at which CI stops there. Both would fit if an idle
+machine ran each job 1.6 times as fast as the loaded one, as it did the run
+of ``top_smoke`` in the other simulator (10 against 16 seconds), but this was
+not measured for the whole suite. No whole ``make test`` or ``.ci/run`` was
+made after these changes.
 
 A test can run on some simulators only, through the key ``sims=`` of its
 ``test.cfg`` (for example ``sims=verilator``), which the runner announces at
