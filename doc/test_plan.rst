@@ -575,44 +575,92 @@ the test runner and of the mutation runner are added to the other targets,
 each counted once. It must finish within 30 minutes on 8 cores and within 120
 minutes on 2 cores. The mutants run without coverage.
 
-The last ``.ci/run`` without coverage and formal proofs took 1,376 seconds on
-8 cores. With coverage the Verilator build of the top testbench is the longest
-step. The figures below come from one ``.ci/run`` on a clean clone with an
-empty ``HOME`` on an 8-core machine that also ran synthesis and two layouts
-for the first 40 minutes, at a load average of 15 to 28, with every build on
-2 threads.
+The test runner gives each build one job slot per compile thread and each run
+one slot, and keeps the total at the job count, so that memory stays within
+the machine. Builds start first, the one with the largest source list first.
+That build gets half the jobs as compile threads (4 of 8), and every other
+build gets 2 (``--build-jobs``). Runs follow, those of the tests with the
+longest time limit and cycle count first. A run that passes its time limit is
+stopped together with every process that it started.
 
-=====================================  ==========================================
-Step                                   Time
-=====================================  ==========================================
-``make lint``                          92 s
-``make elab`` and ``make gen-check``   10 s
-``make test``                          3,430 s, 306 runs
-build of the top testbench             2,593 s, and 2,298 s for the testbench of
-                                       ``top_search_history``
-build of a unit testbench              86 to 544 s
-``make coverage``                      5 s
-``make formal``                        52 s
-``make mutants``                       613 s, 36 rows
-whole ``.ci/run``                      4,202 s
-=====================================  ==========================================
+Every top-level test runs on one Verilator build of ``tb_main``. The
+write-back watcher of ``top_search_history`` sits in ``tb_main`` and watches
+only when a test gives ``+history_watch``, so that test needs no build of its
+own. The other simulator compiles the design at the start of each run, about
+5 seconds for ``tb_main`` on a lightly loaded machine. It can keep a compile
+for later runs, but not for a run that starts from a random state, which every
+test with a ``dut=`` key does, so each run compiles again (see
+``tools/sim.cfg``).
 
-The run missed the 30 minutes on 8 cores, mostly in the top testbench's build,
-which compiles 108 C++ files of 348 MB on 2 threads. More threads per build
-would shorten it, but eight builds of 4 threads each could need more than the
-machine's 24 GB at the start of ``make test``, so this has not been changed.
-No run on 2 cores was made. The builds and runs of ``make test`` added up to 24,998 seconds in the
-run above, about 208 minutes at 2 jobs. Even an idle machine twice as fast
-would need over 100 minutes for ``make test`` alone on 2 cores, so ``.ci/run``
-is not shown to fit the 120 minutes at which CI stops on a 2-core machine.
+``make mutants`` runs each fault's test on the simulator that
+``tools/sim.cfg`` marks for mutants, which needs no separate build, and stops
+the test at its first failing seed. A kill is a failing check script, a
+failure line in the simulator's log or a missing pass line. A refused compile
+counts as no build, and a crash or a time-out as an error.
 
-These steps cut the cost. The testbench and the macro models are left out of
-the coverage build (``dv/tb/cor_cover.vlt``). The runner builds the testbench
-with the most runs first, and tests that share a build wait for it without
-holding a worker, where before every test of the top testbench held a worker
-until its build ended. The mutation runner builds without coverage. Builds get
-an hour in ``make test``, because the top testbench build passed the runner's
-default of 1,200 seconds at this load.
+Verilator compiles the model's own code at ``-O1`` instead of its default
+``-Os`` (``tools/sim.cfg``). The large evaluation functions of the inlined
+design, such as one of about 13,000 lines for each of the four normalizers,
+compile about five times faster at ``-O1``.
+
+The figures below were measured piece by piece on the shared 8-core machine,
+with the load average at the time given. Processor time is given where the
+load made the wall time a poor measure. The figures before come from the last
+whole ``.ci/run`` on a clean clone with an empty ``HOME``, at a load average
+of 15 to 28 and with every build on 2 threads.
+
+==========================================  =====================  ==========================================
+Step                                        Before                 After
+==========================================  =====================  ==========================================
+Verilator build of ``tb_main`` with         2,593 s on 2 threads   251 s on 2 threads at a load of 15 to 19,
+coverage                                                           341 s of processor time and 2.1 GB of
+                                                                   memory at most (at ``-Os``: 1,642 s on 8
+                                                                   threads at a load of 20 to 33, 1,553 s
+                                                                   of processor time, 4.2 GB)
+Verilator build of ``tb_dedisp`` with       544 s on 2 threads     72 s on 1 thread at a load of 15, 56 s
+coverage                                                           of processor time (at ``-Os``: 140 s,
+                                                                   123 s of processor time)
+Verilator build for ``top_search_history``  2,298 s                none, the test runs on ``tb_main``
+Verilator run of ``top_search_history``,    54.3 s at ``-Os``      55.2 s, both at a load of 16
+seed 2, processor time
+Verilator run of ``top_search_queue``,      31.3 s at ``-Os``      35.7 s, both at a load of 15
+seed 1, processor time
+``make mutants``                            613 s with 8 jobs,     436 s with 2 jobs at a load of 17, of
+                                            one Verilator build    which 349 s of runs for the clean
+                                            for each row           baselines and 479 s for the 36 rows
+compile of ``tb_main`` in the other         about 5 s a run        about 5 s a run, unchanged
+simulator
+==========================================  =====================  ==========================================
+
+The builds were measured with the build command of ``make test`` run alone,
+and the mutants with ``make mutants`` at 2 jobs. A run of ``top_smoke`` and
+three seeds of ``dedisp`` wrote the same coverage data at ``-O1`` as at
+``-Os``, and ``top_smoke`` the same channel output. Verilator groups the C++
+into one compile unit for each build thread, and the summed memory of a build
+of ``tb_main`` on 4 threads at ``-O1`` is estimated at under 3 GB, not
+measured. A run of ``tb_main`` in the other simulator takes about 0.6 GB, so
+4 runs beside a build of 4 threads stay far within the machine's 23 GB.
+
+Verilator's ``-fno-inline`` was tried on ``tb_main`` at ``-Os``. It cuts the
+C++ from 86 MB in 104 files to 59 MB in 653 files and its compile from about
+1,550 to about 770 seconds of processor time, but the runs of ``top_smoke``
+and ``top_search_queue`` took 53% and 27% more processor time (5.3 against
+3.4 s, 55 against 43 s), so it is not used.
+
+These are estimates from summed times, not measured runs. The builds and runs
+of the last ``make test`` added up to 24,998 seconds at its load. Without the
+second top-level build, with the other builds shortened as the two measured
+above, and with the Verilator runs 5% longer, they come to about 19,200
+seconds, which is about 2,400 seconds at 8 jobs. With ``make mutants`` at
+about 200 seconds at 8 jobs (its clean ``normalize`` test and that test's
+rows run one after another) and the other targets at about 160 seconds,
+``.ci/run`` is estimated at about 2,750 seconds on 8 cores at that load, over
+the 30 minutes. The same work on 2 cores is estimated at about 170 minutes,
+over the 120 minutes at which CI stops there. Both would fit if an idle
+machine ran each job 1.6 times as fast as the loaded one, as it did the run
+of ``top_smoke`` in the other simulator (10 against 16 seconds), but this was
+not measured for the whole suite. No whole ``make test`` or ``.ci/run`` was
+made after these changes.
 
 A test can run on some simulators only, through the key ``sims=`` of its
 ``test.cfg`` (for example ``sims=verilator``), which the runner announces at
