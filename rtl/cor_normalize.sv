@@ -210,7 +210,7 @@ module cor_normalize
       .i_zero_dm(zero_dm_r),
       .i_running(running),
       .i_restart(ring_restart_r[STATS_STAGES]),
-      .i_base(i_cfg.window.base),
+      .i_window(i_cfg.window),
       .i_oldest_sample(i_oldest_sample),
       .i_fetch_busy(i_fetch_busy),
       .o_wr_req_valid(o_wr_req_valid),
@@ -229,6 +229,10 @@ module cor_normalize
   // Report only samples whose SK windows are closed
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      ring_samples_r <= '0;
+    end else if (i_restart || (ring_restart_r != '0)) begin
+      // Report nothing while the restart travels to the ring writer, which
+      // may still be writing the old stream's last tiles
       ring_samples_r <= '0;
     end else if (sk_enable_r && (closed_samples < written_samples)) begin
       ring_samples_r <= closed_samples;

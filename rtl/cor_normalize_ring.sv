@@ -19,7 +19,7 @@ module cor_normalize_ring
 
     input logic i_running,
     input logic i_restart,
-    input logic [AXI_ADDR_W-1:0] i_base,
+    input cor_window_t i_window,
     input logic [TIME_W-1:0] i_oldest_sample,
     input logic i_fetch_busy,
 
@@ -57,8 +57,15 @@ module cor_normalize_ring
   } writer_state_e;
 
   // Corner turn
-  logic [GROUP_CNT_W-1:0] groups_r;
+  logic [1:0][GROUP_CNT_W-1:0] tile_groups_r;
+  logic [GROUP_CNT_W-1:0] groups;
   logic [1:0] ready_r;
+  logic flip;
+  logic flip_r;
+  logic write_half;
+  logic fill_half_r;
+  logic read_half_r;
+  logic [4:0] turn_time;
   logic tile_done;
   logic [MEAN_DELAY-1:0] done_delay_r;
   logic [MEAN_DELAY-1:0] done_half_r;
@@ -69,6 +76,10 @@ module cor_normalize_ring
   writer_state_e state_r;
   logic faulted_r;
   logic hold_r;
+  logic stopped_r;
+  cor_window_t window_r;
+  logic window_kept;
+  logic flushing;
   logic [TILE_W-1:0] tile_r;
   logic [$clog2(RING_TILES)-1:0] slot_r;
   logic [AXI_ADDR_W-1:0] offset_r;
@@ -113,6 +124,24 @@ module cor_normalize_ring
   logic resp_live;
   logic [TILE_W-1:0] acked_tiles_r;
 
+  // A restarted stream fills first the half after the old stream's last sample,
+  // so that a full tile of the old stream can still be written out behind it
+  assign flip = i_restart ? fill_half_r : flip_r;
+  assign write_half = i_time[4] ^ flip;
+  assign turn_time = {write_half, i_time[3:0]};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flip_r <= 1'b0;
+      fill_half_r <= 1'b0;
+    end else begin
+      flip_r <= flip;
+      if (i_valid && i_eos) begin
+        fill_half_r <= write_half ^ (i_time[3:0] == 4'(BANKS - 1));
+      end
+    end
+  end
+
   // Write samples into the bank of their position in the tile
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     cor_ram_1r1w #(
@@ -121,10 +150,10 @@ module cor_normalize_ring
     ) u_turn (
         .clk(clk),
         .i_wr_en(i_valid && (i_time[3:0] == 4'(bank))),
-        .i_wr_addr({i_time[4], i_group}),
+        .i_wr_addr({write_half, i_group}),
         .i_wr_data(i_sample),
         .i_rd_en(read_issue),
-        .i_rd_addr({tile_r[0], read_beat_r[STATS_ADDR_W-1:0]}),
+        .i_rd_addr({read_half_r, read_beat_r[STATS_ADDR_W-1:0]}),
         .o_rd_data(bank_rd[bank])
     );
   end
@@ -136,10 +165,10 @@ module cor_normalize_ring
       .i_enable(i_zero_dm),
       .i_valid(i_valid),
       .i_sample(i_sample),
-      .i_time(i_time),
+      .i_time(turn_time),
       .i_group(i_group),
       .i_eos(i_eos),
-      .i_read_half(tile_r[0]),
+      .i_read_half(read_half_r),
       .o_mean(mean)
   );
 
@@ -155,46 +184,67 @@ module cor_normalize_ring
   end
 
   always_ff @(posedge clk) begin
-    done_half_r <= {done_half_r[MEAN_DELAY-2:0], i_time[4]};
+    done_half_r <= {done_half_r[MEAN_DELAY-2:0], write_half};
   end
 
+  // Keep each half's beat count, since a restarted stream may bring another C
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      groups_r <= GROUP_CNT_W'(1);
-      ready_r  <= '0;
+      tile_groups_r <= {2{GROUP_CNT_W'(1)}};
+      ready_r <= '0;
     end else begin
-      if (i_valid && i_eos) begin
-        groups_r <= GROUP_CNT_W'(i_group) + GROUP_CNT_W'(1);
+      if (tile_done) begin
+        tile_groups_r[write_half] <= GROUP_CNT_W'(i_group) + GROUP_CNT_W'(1);
       end
-      // A restart drops a tile whose mean lands in the clock it resolves,
-      // because the restarted stream refills that half from its first sample
       for (int half = 0; half < 2; half++) begin
         if (resolve) begin
           ready_r[half] <= 1'b0;
         end else if (done_delay_r[MEAN_DELAY-1] && (done_half_r[MEAN_DELAY-1] == half[0])) begin
           ready_r[half] <= 1'b1;
-        end else if (tile_end && (tile_r[0] == half[0])) begin
+        end else if (tile_end && (read_half_r == half[0])) begin
           ready_r[half] <= 1'b0;
         end
       end
     end
   end
 
+  // Read the halves in turn, the restarted stream from its first half
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_half_r <= 1'b0;
+    end else if (resolve) begin
+      read_half_r <= flip_r;
+    end else if (tile_end) begin
+      read_half_r <= !read_half_r;
+    end
+  end
+
   // Split the tile into bursts of at most 64 beats that stay inside a 4 KB page
-  assign remaining = groups_r - sent_r;
+  assign groups = tile_groups_r[read_half_r];
+  assign remaining = groups - sent_r;
   assign page_left = GROUP_CNT_W'(PAGE_BYTES / BEAT_BYTES) -
       GROUP_CNT_W'(addr_r[BEAT_SHIFT+:PAGE_BEATS_W]);
   assign burst_beats = (remaining < page_left) ? remaining : page_left;
 
+  // A restart of a running stream first writes out the old stream's full
+  // tiles. The old stream has no block left to protect, so they skip the
+  // overrun check, which already follows the restarted stream.
+  assign window_kept = (i_window == window_r);
+  assign flushing = hold_r && i_running && !stopped_r && !faulted_r && window_kept;
   assign overwrite_limit = (TIME_W + 1)'(i_oldest_sample) + (TIME_W + 1)'(RING_SAMPLES);
-  assign start_tile = (state_r == WRITER_IDLE) && ready_r[tile_r[0]] && i_running &&
-      !faulted_r && !hold_r && !i_fetch_busy && (track_level_r + stale_r < (TRACK_W + 1)'(OUTSTANDING_MAX));
-  assign overrun = start_tile && ((TIME_W + 1)'({tile_r, 4'b0}) >= overwrite_limit);
+
+  // A window that moves at a restart takes effect before the restart reaches
+  // the corner turn, so from then on no tile of the old stream is started
+  assign start_tile = (state_r == WRITER_IDLE) && ready_r[read_half_r] && i_running &&
+      !stopped_r && !faulted_r && window_kept && (!hold_r || flushing) && !i_fetch_busy &&
+      (track_level_r + stale_r < (TRACK_W + 1)'(OUTSTANDING_MAX));
+  assign overrun = start_tile && !hold_r && ((TIME_W + 1)'({tile_r, 4'b0}) >= overwrite_limit);
   assign req_take = o_wr_req_valid && i_wr_req_ready;
   assign data_take = o_wr_data_valid && i_wr_data_ready;
   assign burst_end = data_take && (burst_left_r == GROUP_CNT_W'(1));
-  assign tile_end = burst_end && (sent_r + GROUP_CNT_W'(1) == groups_r);
-  assign resolve = hold_r && (state_r == WRITER_IDLE);
+  assign tile_end = burst_end && (sent_r + GROUP_CNT_W'(1) == groups);
+  assign resolve = hold_r && (state_r == WRITER_IDLE) &&
+      !(flushing && (ready_r[read_half_r] || (done_delay_r != '0)));
 
   // Walk tiles, bursts and beats
   always_ff @(posedge clk) begin
@@ -202,6 +252,8 @@ module cor_normalize_ring
       state_r <= WRITER_IDLE;
       faulted_r <= 1'b0;
       hold_r <= 1'b0;
+      stopped_r <= 1'b1;
+      window_r <= '0;
       tile_r <= '0;
       slot_r <= '0;
       offset_r <= '0;
@@ -213,6 +265,18 @@ module cor_normalize_ring
         hold_r <= 1'b1;
       end else if (resolve) begin
         hold_r <= 1'b0;
+      end
+
+      // A stop or fault drops the tiles that the stream leaves behind, and
+      // they stay unwritten until the restart of the next stream resolves
+      if (!i_running) begin
+        stopped_r <= 1'b1;
+      end else if (resolve) begin
+        stopped_r <= 1'b0;
+      end
+
+      if (resolve) begin
+        window_r <= i_window;
       end
 
       if (resolve) begin
@@ -228,7 +292,7 @@ module cor_normalize_ring
         WRITER_IDLE: begin
           if (start_tile && !overrun) begin
             state_r <= WRITER_REQ;
-            addr_r  <= i_base + offset_r;
+            addr_r  <= i_window.base + offset_r;
             sent_r  <= '0;
           end
         end
@@ -248,10 +312,10 @@ module cor_normalize_ring
             state_r  <= WRITER_IDLE;
             tile_r   <= tile_r + TILE_W'(1);
             slot_r   <= slot_r + 1'b1;
-            offset_r <= (slot_r == '1) ? '0 : offset_r + (AXI_ADDR_W'(groups_r) << BEAT_SHIFT);
+            offset_r <= (slot_r == '1) ? '0 : offset_r + (AXI_ADDR_W'(groups) << BEAT_SHIFT);
           end else if (burst_end) begin
-            // A restart abandons the rest of the tile between bursts
-            state_r <= hold_r ? WRITER_IDLE : WRITER_REQ;
+            // A stop or fault abandons the rest of the tile between bursts
+            state_r <= (hold_r && !flushing) ? WRITER_IDLE : WRITER_REQ;
           end
         end
       endcase
@@ -268,7 +332,7 @@ module cor_normalize_ring
   assign o_overrun = overrun;
 
   // Read the tile ahead of the memory manager
-  assign read_issue = read_active_r && !flush_r && (read_beat_r != groups_r) &&
+  assign read_issue = read_active_r && !flush_r && (read_beat_r != groups) &&
       ((fifo_level_r + (PREFETCH_W + 1)'(read_valid_r) + (PREFETCH_W + 1)'(read_valid2_r)) <
       (PREFETCH_W + 1)'(PREFETCH));
 
@@ -285,12 +349,12 @@ module cor_normalize_ring
       if (start_tile && !overrun) begin
         read_active_r <= 1'b1;
         read_beat_r   <= '0;
-      end else if (tile_end || (burst_end && hold_r)) begin
+      end else if (tile_end || (burst_end && hold_r && !flushing)) begin
         read_active_r <= 1'b0;
       end else if (read_issue) begin
         read_beat_r <= read_beat_r + GROUP_CNT_W'(1);
       end
-      flush_r <= burst_end && hold_r && !tile_end;
+      flush_r <= burst_end && hold_r && !flushing && !tile_end;
     end
   end
 
@@ -392,7 +456,8 @@ module cor_normalize_ring
     end
   end
 
-  assign o_ring_samples = {acked_tiles_r, 4'b0};
+  // Report no sample until the restarted stream writes its own
+  assign o_ring_samples = hold_r ? '0 : {acked_tiles_r, 4'b0};
 
 `ifndef SYNTHESIS
   // The burst's data is buffered ahead, so valid never drops inside a burst
@@ -419,7 +484,28 @@ module cor_normalize_ring
   // A tile is never refilled before it has been written out
   a_turn_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
-      i_valid && (i_time[3:0] == 4'd0) && (i_group == '0) |-> !ready_r[i_time[4]]);
+      i_valid && (i_time[3:0] == 4'd0) && (i_group == '0) |-> !ready_r[write_half]);
+
+  // Count the full tiles not yet written in whole
+  logic [2:0] owed_r;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || resolve) begin
+      owed_r <= '0;
+    end else begin
+      owed_r <= owed_r + 3'(tile_done) - 3'(tile_end);
+    end
+  end
+
+  // A restart of a running stream drops no full tile of the old stream
+  a_restart_keeps_tiles :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      resolve && i_running && !stopped_r && !faulted_r && window_kept |->
+      (owed_r == '0) && (ready_r == '0));
+
+  // The old stream's tiles are written before the restarted stream fills one
+  a_restart_order :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_r |-> !tile_done);
 `endif
 
 endmodule
