@@ -25,6 +25,7 @@ SK_FRAC = 12
 CLOSE_SURE = 40
 CLOSE_EARLIEST = 20
 END_CLOCKS = 200
+RESP_DELAY = 40
 RSQRT_TABLE = [math.floor(65536.0 / math.sqrt((i + 0.5) / 64.0) + 0.5) for i in range(64, 256)]
 
 
@@ -37,7 +38,8 @@ def read_stimulus(path):
     """Split the stimulus into streams, each a list of (t, excise, powers, bounds) and its settings.
 
     Lines are numbered from 1 as the testbench counts them, and each stream keeps the line of
-    every sample's last beat and the line at which the next stream starts.
+    every sample's last beat, the line at which the next stream starts, whether fetch busy and
+    the running state hold on its last line, and how many lookups of other instances it makes.
     """
     streams = []
     current = None
@@ -51,12 +53,17 @@ def read_stimulus(path):
         power = f[6:10]
         state, restart, log2, base, busy = f[10:15]
         sk_enable, sk_code, zero_dm, sk_low, sk_high, nt, nf = f[15:22]
+        req_valid, req_inst = f[22:24]
         if restart:
             if current is not None:
                 current["end"] = number
             current = {"log2": log2, "base": base, "sk": sk_enable, "code": sk_code, "zdm": zero_dm,
-                       "nt": nt, "nf": nf, "samples": [], "last_beat": []}
+                       "nt": nt, "nf": nf, "samples": [], "last_beat": [], "others": 0}
             streams.append(current)
+        current["busy_end"] = busy
+        current["running_end"] = state == 1
+        if req_valid and req_inst != INST:
+            current["others"] += 1
         if valid and state == 1:
             if sos:
                 current["samples"].append((sample, excise, [], (sk_low, sk_high)))
@@ -216,7 +223,20 @@ def main():
               f"{nonzero} non-zero and {saturated} saturated samples, k = {stream['log2']}, "
               f"{len(flags)} SK windows of {window} with {flagged} flags, "
               f"zero-DM {'on' if stream['zdm'] else 'off'}")
-        for tile in range(tiles):
+
+        # A last full tile still waiting for its write when the stream ends goes to the ring
+        # behind the restart, unless the instance was stopped or its window moved
+        pending = tiles > 0 and (bool(stream["busy_end"]) or
+                                 stream["end"] - stream["last_beat"][TILE * tiles - 1] < RESP_DELAY)
+        moved = number + 1 < len(streams) and streams[number + 1]["base"] != base
+        kept = tiles - int(pending and (moved or not stream["running_end"]))
+        if pending:
+            fate = ("must reach the ring" if kept == tiles else
+                    "must be dropped, as the window moved" if stream["running_end"] else
+                    "must be dropped, as the instance stopped")
+            print(f"check: stream {number}: tile {tiles - 1} waits for its write at the restart and "
+                  f"{fate}")
+        for tile in range(kept):
             for group in range(channels // 4):
                 addr = base + 16 * channels * (tile % RING_TILES) + BEAT * group
                 value = 0
@@ -242,7 +262,7 @@ def main():
                   f"{cut_flags} of its flags may be counted")
 
         # Samples ready and flag events
-        written = TILE * tiles
+        written = TILE * (tiles - int(pending))
         ready = min(written, window * len(finished)) if stream["sk"] else written
         got_ready, got_events = phases.get(number, (None, None))
         if got_ready != ready or got_events is None or not done_flags <= got_events <= done_flags + cut_flags:
@@ -285,7 +305,7 @@ def main():
             missing = [(w, word) for w in finished[-SK_WINDOWS:] for word in range(words)
                        if stream["sk"] and (w, word) not in covered]
             others = [a for a in answered if a[1] != INST]
-            if missing or len(others) != 3:
+            if missing or len(others) != stream["others"]:
                 wrong += 1
                 print(f"check: stream {number}: {len(missing)} flag words never looked up and "
                       f"{len(others)} lookups of other instances")

@@ -20,10 +20,16 @@ def close_clocks(channels):
     return 9 * channels + LOOKUP_MARGIN
 
 
-# Each stream: channels, samples, k_n, window base, restart clocks with fetch busy,
-# SK enable, N_sk code, zero-DM, N_t, N_f, sample at which the SK bounds narrow,
+# Each stream: channels, samples, k_n, window base, clocks from the restart with fetch
+# busy, SK enable, N_sk code, zero-DM, N_t, N_f, sample at which the SK bounds narrow,
 # clocks per sample, excised samples, clocks before the next restart (None waits for
-# the window test and looks up every closed window) and lookups during the stream
+# the window test and looks up every closed window), lookups during the stream, clocks
+# from the restart to the first sample, fetch busy held from the last sample's first
+# beat to the next restart, and idle clocks with the instance stopped before it.
+# From stream 9 on, each stream but the last restarts while its last full tile waits for
+# its write: held by fetch busy in the first tile half, with another C after the restart,
+# with its mean still being computed, with the instance stopped before the restart and
+# with the window moved at the restart. Only the first two keep the tile.
 STREAMS = [
     dict(channels=16, samples=100, log2=2, base=0x10_0000_0000, busy=0, sk=0, code=0, zdm=0,
          nt=1, nf=1),
@@ -43,6 +49,18 @@ STREAMS = [
          nt=1, nf=2),
     dict(channels=4096, samples=260, log2=2, base=0x90_0000_0000, busy=0, sk=1, code=0, zdm=1,
          nt=1, nf=1, spacing=1024),
+    dict(channels=64, samples=272, log2=2, base=0xA0_0000_0000, busy=0, sk=0, code=0, zdm=1,
+         nt=1, nf=1, hold=True),
+    dict(channels=32, samples=64, log2=2, base=0xA0_0000_0000, busy=600, sk=0, code=0, zdm=1,
+         nt=1, nf=2, lead=20),
+    dict(channels=1024, samples=48, log2=1, base=0xC0_0000_0000, busy=0, sk=0, code=0, zdm=1,
+         nt=1, nf=1, spacing=256, end_wait=0),
+    dict(channels=16, samples=112, log2=2, base=0xC0_0000_0000, busy=0, sk=0, code=0, zdm=0,
+         nt=1, nf=1, hold=True, stop=40),
+    dict(channels=16, samples=96, log2=2, base=0xC0_0000_0000, busy=0, sk=1, code=0, zdm=1,
+         nt=1, nf=1, hold=True),
+    dict(channels=16, samples=40, log2=2, base=0xF0_0000_0000, busy=0, sk=0, code=0, zdm=0,
+         nt=1, nf=1),
 ]
 
 
@@ -72,10 +90,14 @@ def main():
     rng = np.random.default_rng(seed)
     lines = []
 
+    busy_until = 0
+    held = False
+
     def line(stream, bounds, valid=0, sample=0, chan=0, sos=0, eos=0, excise=0, power=(0, 0, 0, 0),
-             restart=0, busy=0, lookup=None, oldest=0):
+             restart=0, lookup=None, oldest=0, state=1):
         request = (1, *lookup) if lookup else (0, 0, 0, 0)
-        fields = [valid, sample, chan, sos, eos, excise, *power, 1, restart, stream["log2"],
+        busy = int(held or len(lines) < busy_until)
+        fields = [valid, sample, chan, sos, eos, excise, *power, state, restart, stream["log2"],
                   stream["base"], busy, stream["sk"], stream["code"], stream["zdm"], *bounds,
                   stream["nt"], stream["nf"], *request, oldest]
         lines.append(" ".join(f"{int(f):x}" for f in fields))
@@ -90,11 +112,12 @@ def main():
               f"zero-DM {'on' if stream['zdm'] else 'off'}, {spacing} clocks per sample")
         power = powers(rng, stream)
         bounds = BOUNDS_WIDE
-        busy = int(stream["busy"] > 0)
         oldest = 0
-        line(stream, bounds, restart=1, busy=busy)
-        for _ in range(max(stream["busy"], 20)):
-            line(stream, bounds, busy=busy)
+        held = False
+        busy_until = len(lines) + (stream["busy"] + 1 if stream["busy"] else 0)
+        line(stream, bounds, restart=1)
+        for _ in range(stream.get("lead", max(stream["busy"], 20))):
+            line(stream, bounds)
 
         # Samples, with lookups of closed windows in the gaps when asked for
         groups = channels // 4
@@ -106,6 +129,8 @@ def main():
             if t % 256 == 0:
                 oldest = 256 * max(0, t // 256 - OLDEST_LAG_BLOCKS)
             excise = int(t in stream.get("excise", []) or rng.random() < 0.06)
+            if stream.get("hold") and t == stream["samples"] - 1:
+                held = True
             for group in range(groups):
                 line(stream, bounds, 1, t, 4 * group, int(group == 0), int(group == groups - 1),
                      excise, power[t, 4 * group:4 * group + 4], oldest=oldest)
@@ -138,6 +163,8 @@ def main():
                 line(stream, bounds, oldest=oldest)
         for _ in range(20):
             line(stream, bounds, oldest=oldest)
+        for _ in range(stream.get("stop", 0)):
+            line(stream, bounds, oldest=oldest, state=0)
     (outdir / "stim.txt").write_text("\n".join(lines) + "\n")
     print(f"gen: {len(lines)} clocks")
 
