@@ -92,6 +92,16 @@ the row enters the corner turn, divides the sum by C with a shift and, for the
 radix-3 sizes, a multiply by 171 / 512 that is exact over the possible range,
 and subtracts the mean as the tile is read out.
 
+The corner turn holds two row tiles of 16 samples in 16 one-read one-write
+banks, one per sample position, and the writer reads a full tile out as C/4
+beats while the next tile fills the other half. Each half keeps its own beat
+count. A restarted stream starts in the half after the old stream's last
+sample, so a full tile of the old stream can still be written out behind the
+restart while the new stream fills the other half. The writer takes the
+restart only once no full tile of the old stream remains, and until then the
+instance reports no ring sample to the engine. A stop, a fault or a restart
+that moves the instance's window drops those tiles instead.
+
 Units
 -----
 

@@ -563,11 +563,17 @@ the stream running.
    and F0 is the first frame start after that. This is the first frame of the
    new mode unless the old stream's sample is still being passed on when that
    frame arrives.
-4. The new stream writes its ring only after every read of the old stream's
-   jobs has completed, which took at most about 110 clocks in the runs
-   measured. Its normalizer starts again at t = 0 as described under
-   Normalizer, its SK windows and boxcar history start from zero, and peaks
-   are suppressed for the warm-up count of blocks.
+4. Every row tile whose 16 samples of the old stream all reached the
+   normalizer before the restart is written to the ring in full, at its
+   old-stream address, once every read of the old stream's jobs has
+   completed. A row tile that the old stream left incomplete is not written,
+   and none is written when the restart changes the instance's window. The
+   new stream writes its ring only after those reads and those tiles, and
+   the reads took at most about 110 clocks in the runs measured. The old
+   stream's tiles go out while the new stream fills its first row tile,
+   which takes 16 of its samples. Its normalizer starts again at t = 0 as
+   described under Normalizer, its SK windows and boxcar history start from
+   zero, and peaks are suppressed for the warm-up count of blocks.
 5. Queued candidates, counters, the pinned span and the token bucket are kept.
 
 Faults
@@ -590,7 +596,8 @@ arrive in the same clock are ranked overrun, then window, then error
 response. The cause is taken from the instance's own transactions, so a fault
 of another instance in that clock never changes it. The stream
 and its pending jobs stop at once, and the job in progress is discarded as at
-a restart, its drained rows marked stale. Transactions already issued complete, and their data is discarded.
+a restart, its drained rows marked stale. Complete row tiles whose ring write
+has not started are dropped, unlike at a restart. Transactions already issued complete, and their data is discarded.
 Queued candidates stay readable, and a pinned span is still dumped. The other
 instances, the channelizer and the ring are not affected.
 
@@ -1533,6 +1540,13 @@ restart, stop or fault while a job of the          the job issues no further rea
 instance runs                                      issued complete, and its results are discarded as
                                                    described under Restart, and a restarted stream
                                                    writes its ring only after those reads
+restart of a running instance while a complete     the tile is written in full at its old-stream
+row tile of the old stream waits for its ring      address before any tile of the new stream, which
+write or is being written                          fills the other half of the corner turn meanwhile.
+                                                   A restart that changes the window drops the
+                                                   tile, or cuts it after its current burst.
+stop or fault while a complete row tile waits      the tile is dropped, and a tile whose write has
+for its ring write                                 started is completed
 fault or stop while a commit of the instance is    applied at once, and the pending commit is then
 pending                                            refused with ``COMMIT_BUSY``
 pop of an empty queue                              ignored, answered OKAY, nothing counted
