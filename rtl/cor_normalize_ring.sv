@@ -67,6 +67,8 @@ module cor_normalize_ring
   logic read_half_r;
   logic [4:0] turn_time;
   logic tile_done;
+  logic overtake;
+  logic overtaken_r;
   logic [MEAN_DELAY-1:0] done_delay_r;
   logic [MEAN_DELAY-1:0] done_half_r;
   logic signed [TILE_SAMPLES-1:0][ZDM_QUOTIENT_W:0] mean;
@@ -175,11 +177,20 @@ module cor_normalize_ring
   // Mark a tile full once the mean of its sixteenth sample is known
   assign tile_done = i_valid && i_eos && (i_time[3:0] == 4'(BANKS - 1));
 
+  // A restarted stream that fills its first tile before the old stream's
+  // tiles have gone out overtakes them, and they are dropped, because its
+  // next sample refills their half
+  assign overtake  = hold_r && tile_done;
+
+  // Drop at a restart only the tiles outside the restarted stream's first half
   always_ff @(posedge clk) begin
-    if (!rst_n || resolve) begin
+    if (!rst_n) begin
       done_delay_r <= '0;
     end else begin
-      done_delay_r <= {done_delay_r[MEAN_DELAY-2:0], tile_done};
+      done_delay_r[0] <= tile_done && !(resolve && (write_half != flip_r));
+      for (int stage = 1; stage < MEAN_DELAY; stage++) begin
+        done_delay_r[stage] <= done_delay_r[stage-1] && !(resolve && (done_half_r[stage-1] != flip_r));
+      end
     end
   end
 
@@ -197,7 +208,7 @@ module cor_normalize_ring
         tile_groups_r[write_half] <= GROUP_CNT_W'(i_group) + GROUP_CNT_W'(1);
       end
       for (int half = 0; half < 2; half++) begin
-        if (resolve) begin
+        if ((resolve || overtake) && (half[0] != flip_r)) begin
           ready_r[half] <= 1'b0;
         end else if (done_delay_r[MEAN_DELAY-1] && (done_half_r[MEAN_DELAY-1] == half[0])) begin
           ready_r[half] <= 1'b1;
@@ -230,7 +241,8 @@ module cor_normalize_ring
   // tiles. The old stream has no block left to protect, so they skip the
   // overrun check, which already follows the restarted stream.
   assign window_kept = (i_window == window_r);
-  assign flushing = hold_r && i_running && !stopped_r && !faulted_r && window_kept;
+  assign flushing = hold_r && i_running && !stopped_r && !faulted_r && window_kept && !overtake &&
+      !overtaken_r;
   assign overwrite_limit = (TIME_W + 1)'(i_oldest_sample) + (TIME_W + 1)'(RING_SAMPLES);
 
   // A window that moves at a restart takes effect before the restart reaches
@@ -253,6 +265,7 @@ module cor_normalize_ring
       faulted_r <= 1'b0;
       hold_r <= 1'b0;
       stopped_r <= 1'b1;
+      overtaken_r <= 1'b0;
       window_r <= '0;
       tile_r <= '0;
       slot_r <= '0;
@@ -273,6 +286,12 @@ module cor_normalize_ring
         stopped_r <= 1'b1;
       end else if (resolve) begin
         stopped_r <= 1'b0;
+      end
+
+      if (resolve) begin
+        overtaken_r <= 1'b0;
+      end else if (overtake) begin
+        overtaken_r <= 1'b1;
       end
 
       if (resolve) begin
@@ -490,22 +509,26 @@ module cor_normalize_ring
   logic [2:0] owed_r;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || resolve) begin
+    if (!rst_n) begin
       owed_r <= '0;
+    end else if (resolve) begin
+      owed_r <= 3'(overtake || overtaken_r);
     end else begin
       owed_r <= owed_r + 3'(tile_done) - 3'(tile_end);
     end
   end
 
   // A restart of a running stream drops no full tile of the old stream
+  // unless the restarted stream overtakes it
   a_restart_keeps_tiles :
   assert property (@(posedge clk) disable iff (!rst_n)
-      resolve && i_running && !stopped_r && !faulted_r && window_kept |->
+      resolve && i_running && !stopped_r && !faulted_r && window_kept && !overtake && !overtaken_r |->
       (owed_r == '0) && (ready_r == '0));
 
-  // The old stream's tiles are written before the restarted stream fills one
-  a_restart_order :
-  assert property (@(posedge clk) disable iff (!rst_n) hold_r |-> !tile_done);
+  // The restarted stream's first tile survives the end of the restart
+  a_restart_new_tile :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      resolve && (overtake || overtaken_r) |=> ready_r[read_half_r] || (done_delay_r != '0));
 `endif
 
 endmodule
