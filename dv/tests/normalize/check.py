@@ -26,6 +26,7 @@ CLOSE_SURE = 40
 CLOSE_EARLIEST = 20
 END_CLOCKS = 200
 RESP_DELAY = 40
+OVERTAKE_MARGIN = 20
 RSQRT_TABLE = [math.floor(65536.0 / math.sqrt((i + 0.5) / 64.0) + 0.5) for i in range(64, 256)]
 
 
@@ -61,6 +62,8 @@ def read_stimulus(path):
                        "nt": nt, "nf": nf, "samples": [], "last_beat": [], "others": 0}
             streams.append(current)
         current["busy_end"] = busy
+        if not busy and "busy_drop" not in current:
+            current["busy_drop"] = number
         current["running_end"] = state == 1
         if req_valid and req_inst != INST:
             current["others"] += 1
@@ -225,15 +228,20 @@ def main():
               f"zero-DM {'on' if stream['zdm'] else 'off'}")
 
         # A last full tile still waiting for its write when the stream ends goes to the ring
-        # behind the restart, unless the instance was stopped or its window moved
+        # behind the restart, unless the instance was stopped, its window moved or the next
+        # stream filled its first tile while fetch busy still held the old one
         pending = tiles > 0 and (bool(stream["busy_end"]) or
                                  stream["end"] - stream["last_beat"][TILE * tiles - 1] < RESP_DELAY)
-        moved = number + 1 < len(streams) and streams[number + 1]["base"] != base
-        kept = tiles - int(pending and (moved or not stream["running_end"]))
+        following = streams[number + 1] if number + 1 < len(streams) else None
+        moved = following is not None and following["base"] != base
+        overtaken = (following is not None and len(following["last_beat"]) >= TILE and
+                     following["last_beat"][TILE - 1] + OVERTAKE_MARGIN < following["busy_drop"])
+        kept = tiles - int(pending and (moved or overtaken or not stream["running_end"]))
         if pending:
             fate = ("must reach the ring" if kept == tiles else
-                    "must be dropped, as the window moved" if stream["running_end"] else
-                    "must be dropped, as the instance stopped")
+                    "must be dropped, as the instance stopped" if not stream["running_end"] else
+                    "must be dropped, as the window moved" if moved else
+                    "must be dropped, as the next stream overtook it")
             print(f"check: stream {number}: tile {tiles - 1} waits for its write at the restart and "
                   f"{fate}")
         for tile in range(kept):

@@ -26,10 +26,11 @@ def close_clocks(channels):
 # the window test and looks up every closed window), lookups during the stream, clocks
 # from the restart to the first sample, fetch busy held from the last sample's first
 # beat to the next restart, and idle clocks with the instance stopped before it.
-# From stream 9 on, each stream but the last restarts while its last full tile waits for
-# its write: held by fetch busy in the first tile half, with another C after the restart,
-# with its mean still being computed, with the instance stopped before the restart and
-# with the window moved at the restart. Only the first two keep the tile.
+# From stream 9 on, streams restart while their last full tile waits for its write: held
+# by fetch busy in the first tile half, with another C after the restart, with its mean
+# still being computed, with the instance stopped before the restart, with the window
+# moved at the restart and held until the next stream has filled its first tile. Only
+# the first two keep the tile.
 STREAMS = [
     dict(channels=16, samples=100, log2=2, base=0x10_0000_0000, busy=0, sk=0, code=0, zdm=0,
          nt=1, nf=1),
@@ -61,6 +62,10 @@ STREAMS = [
          nt=1, nf=1, hold=True),
     dict(channels=16, samples=40, log2=2, base=0xF0_0000_0000, busy=0, sk=0, code=0, zdm=0,
          nt=1, nf=1),
+    dict(channels=1024, samples=32, log2=1, base=0xF0_0000_0000, busy=0, sk=0, code=0, zdm=1,
+         nt=1, nf=1, spacing=256, hold=True),
+    dict(channels=16, samples=64, log2=2, base=0xF0_0000_0000, busy=400, sk=0, code=0, zdm=1,
+         nt=1, nf=1, spacing=16, lead=20),
 ]
 
 
