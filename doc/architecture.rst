@@ -99,8 +99,9 @@ count. A restarted stream starts in the half after the old stream's last
 sample, so a full tile of the old stream can still be written out behind the
 restart while the new stream fills the other half. The writer takes the
 restart only once no full tile of the old stream remains, and until then the
-instance reports no ring sample to the engine. A stop, a fault or a restart
-that moves the instance's window drops those tiles instead.
+instance reports no ring sample to the engine. A stop, a fault, a restart
+that moves the instance's window, or a new stream that fills its first tile
+before they have gone out drops those tiles instead.
 
 Units
 -----

@@ -571,7 +571,10 @@ the stream running.
    new stream writes its ring only after those reads and those tiles, and
    the reads took at most about 110 clocks in the runs measured. The old
    stream's tiles go out while the new stream fills its first row tile,
-   which takes 16 of its samples. Its normalizer starts again at t = 0 as
+   which takes 16 of its samples. If that tile is complete first, the old
+   stream's tiles that remain are dropped, and one being written is cut
+   after its current burst, whose later beats may then hold samples of the
+   new stream. Its normalizer starts again at t = 0 as
    described under Normalizer, its SK windows and boxcar history start from
    zero, and peaks are suppressed for the warm-up count of blocks.
 5. Queued candidates, counters, the pinned span and the token bucket are kept.
@@ -1544,7 +1547,9 @@ restart of a running instance while a complete     the tile is written in full a
 row tile of the old stream waits for its ring      address before any tile of the new stream, which
 write or is being written                          fills the other half of the corner turn meanwhile.
                                                    A restart that changes the window drops the
-                                                   tile, or cuts it after its current burst.
+                                                   tile, or cuts it after its current burst, and
+                                                   so does the new stream's first row tile if it
+                                                   is complete first (see Restart).
 stop or fault while a complete row tile waits      the tile is dropped, and a tile whose write has
 for its ring write                                 started is completed
 fault or stop while a commit of the instance is    applied at once, and the pending commit is then
