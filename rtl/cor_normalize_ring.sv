@@ -246,7 +246,10 @@ module cor_normalize_ring
   assign overwrite_limit = (TIME_W + 1)'(i_oldest_sample) + (TIME_W + 1)'(RING_SAMPLES);
 
   // A window that moves at a restart takes effect before the restart reaches
-  // the corner turn, so from then on no tile of the old stream is started
+  // the corner turn, so from then on no tile of the old stream is started.
+  // A tile starts only while the window is the stream's own, so its address
+  // adds the registered base, which keeps the window's input delay off the
+  // address adder.
   assign start_tile = (state_r == WRITER_IDLE) && ready_r[read_half_r] && i_running &&
       !stopped_r && !faulted_r && window_kept && (!hold_r || flushing) && !i_fetch_busy &&
       (track_level_r + stale_r < (TRACK_W + 1)'(OUTSTANDING_MAX));
@@ -311,7 +314,7 @@ module cor_normalize_ring
         WRITER_IDLE: begin
           if (start_tile && !overrun) begin
             state_r <= WRITER_REQ;
-            addr_r  <= i_window.base + offset_r;
+            addr_r  <= window_r.base + offset_r;
             sent_r  <= '0;
           end
         end
