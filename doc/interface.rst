@@ -715,9 +715,9 @@ stop, fault or restart             passed on if its last beat    dropped
 =================================  ============================  ================
 
 A dropped sample is not counted in ``EXCISED_COUNT``. At the top level a mode
-change also restarts every running instance, and that restart reaches the
-detector a few clocks after the last old-mode frame, so the last old-mode
-sample is cut there as at a restart (see the known issues).
+change also restarts every running instance. The detector holds that restart
+until the last whole old-mode sample has gone out in full, so the restart does
+not cut it (see Restart).
 
 Normalizer
 ~~~~~~~~~~
