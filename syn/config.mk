@@ -2,8 +2,9 @@
 
 SYN_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 PROJECT_DIR := $(abspath $(SYN_DIR)/..)
-MACRO_NAMES := fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_128x64 \
-  fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+RAM_NAMES := fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_128x64
+REGFILE_NAMES := fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+MACRO_NAMES := $(RAM_NAMES) $(REGFILE_NAMES)
 
 # The unit to lay out, cor_top or one of its units, and a name for its build
 # sizes, so that runs at other sizes keep their own folders
@@ -25,7 +26,24 @@ export VERILOG_FILES := $(addprefix $(PROJECT_DIR)/,$(filter-out rtl/asap7/fake%
 export SDC_FILE = $(SYN_DIR)/cor_top.sdc
 
 # Macros
-export ADDITIONAL_LEFS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(macro).lef)
+#
+# The register-file abstracts leave a 0.076 um strip of open M4 between their
+# left-edge pins and their M4 power rails, where the router leaves spacing,
+# end-of-line and short violations. The layout reads copies, written into the
+# build folder, whose M4 obstruction covers the whole body as the fakeram7
+# abstracts' does. An obstruction only takes routing room away. The Liberty
+# models stay the platform's.
+ABSTRACT_DIR = $(abspath $(or $(WORK_HOME),.))/abstracts
+REGFILE_LEFS = $(foreach macro,$(REGFILE_NAMES),$(ABSTRACT_DIR)/$(macro).lef)
+ifneq ($(words $(wildcard $(REGFILE_LEFS))),$(words $(REGFILE_NAMES)))
+  PLATFORM_LEF_DIR := $(or $(FLOW_HOME),$(abspath $(dir $(firstword $(MAKEFILE_LIST)))))/platforms/$(PLATFORM)/lef
+  ABSTRACT_STATUS := $(shell python3 $(SYN_DIR)/widen_obstructions.py $(PLATFORM_LEF_DIR) $(ABSTRACT_DIR) \
+    $(REGFILE_NAMES) >&2; echo $$?)
+  ifneq ($(ABSTRACT_STATUS),0)
+    $(error the register-file abstracts could not be written to $(ABSTRACT_DIR))
+  endif
+endif
+export ADDITIONAL_LEFS = $(foreach macro,$(RAM_NAMES),$(PLATFORM_DIR)/lef/$(macro).lef) $(REGFILE_LEFS)
 export ADDITIONAL_LIBS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
