@@ -7,3 +7,4 @@ PNR_EXE := $(shell command -v laypnr)
 EQUIV := bash tools/equiv.sh
 GATE_SIM := bash tools/gate_sim.sh
 NETLIST_SIM := poppy
+GATE_SMOKE := bash tools/gate_smoke.sh
