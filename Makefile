@@ -113,11 +113,11 @@ pnr-unit:
 
 # Simulate the synthesized netlist of the top (from make synth, or GATE_NETLIST)
 # with the kit's cell models and the macro models, without timing. gate-smoke
-# runs top_smoke on it from the test's own random start (from an unknown start
-# with GATE_FROM_X=1), on seed 1 unless GATE_SEEDS is set and with a longer
-# time-out, because the netlist runs far slower than the RTL. gate-reset
-# checks from an unknown start that every control output is known once reset
-# ends.
+# runs top_smoke on it with every flop started at a random value (from an
+# unknown start with GATE_FROM_X=1), on seed 1 unless GATE_SEEDS is set and
+# with a longer time-out, because the netlist runs far slower than the RTL.
+# gate-reset checks from an unknown start that every control output is known
+# once reset ends.
 GATE_DIR := $(BUILD)/gate
 GATE_NETLIST ?= $(BUILD)/synth/cor_top.v
 GATE_SEEDS ?= 1
@@ -135,12 +135,8 @@ gate-lists: lists
 	@{ cat $(GATE_DIR)/cor_gate.f; grep -v -e '^-f rtl/cor_top.f' -e 'tb_main.sv' dv/tb/cor_tb.f; } > $(GATE_DIR)/cor_tb_gate.f
 
 gate-smoke: gate-lists
-	@mkdir -p $(GATE_DIR)/tests/top_smoke
-	@sed -e 's/^top=.*/top=tb_top/' -e 's#^files=.*#files=$(GATE_DIR)/cor_tb_gate.f#' $(if $(GATE_FROM_X),-e '/^dut=/d') \
-	  -e 's/^seeds=.*/seeds=$(GATE_SEEDS)/' dv/tests/top_smoke/test.cfg > $(GATE_DIR)/tests/top_smoke/test.cfg
-	@echo "timeout=$(GATE_TIMEOUT)" >> $(GATE_DIR)/tests/top_smoke/test.cfg
-	$(PYTHON) dv/run.py -j 1 --build-jobs 2 --tests-dir $(GATE_DIR)/tests --test top_smoke --sim $(NETLIST_SIM) \
-	  --build-dir $(GATE_DIR)/run --known-failures /dev/null
+	$(GATE_SMOKE) $(GATE_DIR)/cor_tb_gate.f tb_top dv/tests/top_smoke $(GATE_DIR)/smoke "$(GATE_SEEDS)" \
+	  $(GATE_TIMEOUT) $(if $(GATE_FROM_X),unknown,random)
 
 gate-reset: gate-lists
 	@{ cat $(GATE_DIR)/cor_gate.f; echo dv/tb/tb_gate_reset.sv; } > $(GATE_DIR)/cor_reset_gate.f
