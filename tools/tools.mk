@@ -6,5 +6,4 @@ UNIT_SYNTH := bash tools/unit_synth.sh
 PNR_EXE := $(shell command -v laypnr)
 EQUIV := bash tools/equiv.sh
 GATE_SIM := bash tools/gate_sim.sh
-NETLIST_SIM := poppy
 GATE_SMOKE := bash tools/gate_smoke.sh
