@@ -80,7 +80,7 @@ for seed in $seeds; do
 
   # Judge the frames and registers against the model
   if ! python3 "$check" "$run" "$seed" > "$run/check.log" 2>&1; then
-    grep -E ': FAIL' "$run/check.log" | head -10
+    grep -E ': FAIL' "$run/check.log" | head -10 || tail -n 1 "$run/check.log"
     echo "gate smoke: FAILED seed $seed, the check failed (see $run/check.log)"
     failed=1
     continue
