@@ -67,9 +67,12 @@ export COR_RESET_TIMED = 1
 # The input delays count from the clock tree of the unit (see cor_top.sdc)
 export COR_LAUNCH_FROM_TREE = 1
 
-# Timing repair margins and the hold repair of port paths after the clock tree
+# Timing repair margins and the hold repair of port paths after the clock tree.
+# The engine's paths from its window macros to the accumulator registers lost
+# up to 22 ps of hold slack between the clock tree repair and the routed
+# extraction, so the engine is repaired to a wider hold margin.
 export SETUP_SLACK_MARGIN ?= 10
-export HOLD_SLACK_MARGIN ?= 10
+export HOLD_SLACK_MARGIN ?= $(if $(filter cor_dedisp,$(UNIT)),40,10)
 export POST_CTS_TCL = $(SYN_DIR)/pnr_hold.tcl
 
 # Stop the detailed router after a bounded number of passes, so that a layout
