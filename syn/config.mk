@@ -64,8 +64,8 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 # from the floorplan on (see cor_top.sdc).
 export COR_RESET_TIMED = 1
 
-# The input delays count from the clock tree of the unit (see cor_top.sdc)
-export COR_LAUNCH_FROM_TREE = 1
+# The port delays count from the clock tree of the unit (see cor_top.sdc)
+export COR_PORTS_FROM_TREE = 1
 
 # Timing repair margins and the hold repair of port paths after the clock tree
 export SETUP_SLACK_MARGIN ?= 10

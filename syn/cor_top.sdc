@@ -12,25 +12,27 @@ set_clock_uncertainty 40 [get_clocks clk]
 
 # Data ports and reset
 #
-# In layout the input delays count from the clock arrival at one register of
-# the unit (the first clock pin by name) rather than from the ideal edge. The
-# registers that launch these inputs in the neighbouring unit sit at the end
-# of a clock tree like this one, so counted from the ideal edge every input
-# bit would get hold buffers for an insertion delay that its launching
-# register also has. Synthesis times an ideal clock, where the two are equal.
+# In layout the input and output delays count from the clock arrival at one
+# register of the unit (the first clock pin by name) rather than from the
+# ideal edge. The registers that launch these inputs and capture these outputs
+# in the neighbouring units sit at the end of a clock tree like this one.
+# Counted from the ideal edge, every input bit would get hold buffers for an
+# insertion delay that its launching register also has, and a path from an
+# input straight to an output would lose that insertion delay from its setup
+# budget. Synthesis times an ideal clock, where the two are equal.
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports clk]]
-set input_reference {}
-if {[info exists ::env(COR_LAUNCH_FROM_TREE)]} {
+set port_reference {}
+if {[info exists ::env(COR_PORTS_FROM_TREE)]} {
   set clock_sinks {}
   foreach sink [all_registers -edge_triggered -clock_pins] {
     lappend clock_sinks [get_full_name $sink]
   }
-  set input_reference [list -reference_pin [get_pins [lindex [lsort $clock_sinks] 0]]]
+  set port_reference [list -reference_pin [get_pins [lindex [lsort $clock_sinks] 0]]]
 }
-set_input_delay -max $input_delay_max -clock clk {*}$input_reference $data_inputs
-set_input_delay -min $input_delay_min -clock clk {*}$input_reference $data_inputs
-set_output_delay -max $output_delay_max -clock clk [all_outputs]
-set_output_delay -min $output_delay_min -clock clk [all_outputs]
+set_input_delay -max $input_delay_max -clock clk {*}$port_reference $data_inputs
+set_input_delay -min $input_delay_min -clock clk {*}$port_reference $data_inputs
+set_output_delay -max $output_delay_max -clock clk {*}$port_reference [all_outputs]
+set_output_delay -min $output_delay_min -clock clk {*}$port_reference [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2 [all_outputs]
 
