@@ -2,8 +2,9 @@
 
 SYN_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 PROJECT_DIR := $(abspath $(SYN_DIR)/..)
-MACRO_NAMES := fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_128x64 \
-  fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+RAM_NAMES := fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_128x64
+REGFILE_NAMES := fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+MACRO_NAMES := $(RAM_NAMES) $(REGFILE_NAMES)
 
 # The unit to lay out, cor_top or one of its units, and a name for its build
 # sizes, so that runs at other sizes keep their own folders
@@ -25,7 +26,24 @@ export VERILOG_FILES := $(addprefix $(PROJECT_DIR)/,$(filter-out rtl/asap7/fake%
 export SDC_FILE = $(SYN_DIR)/cor_top.sdc
 
 # Macros
-export ADDITIONAL_LEFS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(macro).lef)
+#
+# The register-file abstracts leave a 0.076 um strip of open M4 between their
+# left-edge pins and their M4 power rails, where the router leaves spacing,
+# end-of-line and short violations. The layout reads copies, written into the
+# build folder, whose M4 obstruction covers the whole body as the fakeram7
+# abstracts' does. An obstruction only takes routing room away. The Liberty
+# models stay the platform's.
+ABSTRACT_DIR = $(abspath $(or $(WORK_HOME),.))/abstracts
+REGFILE_LEFS = $(foreach macro,$(REGFILE_NAMES),$(ABSTRACT_DIR)/$(macro).lef)
+ifneq ($(words $(wildcard $(REGFILE_LEFS))),$(words $(REGFILE_NAMES)))
+  PLATFORM_LEF_DIR := $(or $(FLOW_HOME),$(abspath $(dir $(firstword $(MAKEFILE_LIST)))))/platforms/$(PLATFORM)/lef
+  ABSTRACT_STATUS := $(shell python3 $(SYN_DIR)/widen_obstructions.py $(PLATFORM_LEF_DIR) $(ABSTRACT_DIR) \
+    $(REGFILE_NAMES) >&2; echo $$?)
+  ifneq ($(ABSTRACT_STATUS),0)
+    $(error the register-file abstracts could not be written to $(ABSTRACT_DIR))
+  endif
+endif
+export ADDITIONAL_LEFS = $(foreach macro,$(RAM_NAMES),$(PLATFORM_DIR)/lef/$(macro).lef) $(REGFILE_LEFS)
 export ADDITIONAL_LIBS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
@@ -46,12 +64,15 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 # from the floorplan on (see cor_top.sdc).
 export COR_RESET_TIMED = 1
 
-# The input delays count from the clock tree of the unit (see cor_top.sdc)
-export COR_LAUNCH_FROM_TREE = 1
+# The port delays count from the clock tree of the unit (see cor_top.sdc)
+export COR_PORTS_FROM_TREE = 1
 
-# Timing repair margins and the hold repair of port paths after the clock tree
+# Timing repair margins and the hold repair of port paths after the clock tree.
+# The engine's paths from its window macros to the accumulator registers lost
+# up to 22 ps of hold slack between the clock tree repair and the routed
+# extraction, so the engine is repaired to a wider hold margin.
 export SETUP_SLACK_MARGIN ?= 10
-export HOLD_SLACK_MARGIN ?= 10
+export HOLD_SLACK_MARGIN ?= $(if $(filter cor_dedisp,$(UNIT)),40,10)
 export POST_CTS_TCL = $(SYN_DIR)/pnr_hold.tcl
 
 # Stop the detailed router after a bounded number of passes, so that a layout
