@@ -22,4 +22,15 @@ module fakeram7_2048x39 (
     end
   end
 
+`ifdef COR_MACRO_RANDOM_START
+  // Start from random contents, as the macro powers up, for netlist runs in
+  // which the arrays would otherwise start unknown
+  initial begin
+    for (int word = 0; word < 2048; word++) begin
+      mem_r[word] = 39'({$urandom, $urandom});
+    end
+    rd_out = 39'({$urandom, $urandom});
+  end
+`endif
+
 endmodule

@@ -22,4 +22,15 @@ module fakeram7_256x256 (
     end
   end
 
+`ifdef COR_MACRO_RANDOM_START
+  // Start from random contents, as the macro powers up, for netlist runs in
+  // which the arrays would otherwise start unknown
+  initial begin
+    for (int word = 0; word < 256; word++) begin
+      mem_r[word] = 256'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
+    end
+    rd_out = 256'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
+  end
+`endif
+
 endmodule

@@ -28,4 +28,15 @@ module fakeregfile_128x64 (
     end
   end
 
+`ifdef COR_MACRO_RANDOM_START
+  // Start from random contents, as the macro powers up, for netlist runs in
+  // which the arrays would otherwise start unknown
+  initial begin
+    for (int word = 0; word < 128; word++) begin
+      mem_r[word] = 64'({$urandom, $urandom});
+    end
+    rdata_out = 64'({$urandom, $urandom});
+  end
+`endif
+
 endmodule

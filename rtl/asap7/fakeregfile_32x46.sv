@@ -28,4 +28,15 @@ module fakeregfile_32x46 (
     end
   end
 
+`ifdef COR_MACRO_RANDOM_START
+  // Start from random contents, as the macro powers up, for netlist runs in
+  // which the arrays would otherwise start unknown
+  initial begin
+    for (int word = 0; word < 32; word++) begin
+      mem_r[word] = 46'({$urandom, $urandom});
+    end
+    rdata_out = 46'({$urandom, $urandom});
+  end
+`endif
+
 endmodule
