@@ -33,9 +33,9 @@ export PYTHONPATH=$PWD/dv:$PWD/dv/model${PYTHONPATH:+:$PYTHONPATH}
 # The test's own start, the trial two-state mode over all of cor_top, had not
 # finished compiling the netlist after 25 minutes at 5.5 GB, where a four-state
 # compile takes about 2 minutes. The macro models' arrays are no sequential
-# tables, so they start unknown.
+# tables, so their models fill them with random words under a define.
 case $start in
-  random) start_args="-initreg random:SEED" ;;
+  random) start_args="-initreg random:SEED -D COR_MACRO_RANDOM_START" ;;
   unknown) start_args="" ;;
   *)
     echo "gate smoke: FAILED, unknown start '$start'"
