@@ -83,6 +83,10 @@ PNR_SIZES_cor_sifter := COR_MAX_CLUSTERS=4 COR_QUEUE_DEPTH=16
 SIZES ?= $(PNR_SIZES_$(UNIT))
 SIZE_NAME ?= $(if $(strip $(SIZES)),reduced,full)
 PNR_CORES ?= 3
+# The equivalence check of the detector's routed netlist leaves the bits of its
+# registered squares open after an hour, so it gets two hours and more threads
+EQUIV_BUDGET_cor_detect := 7200
+EQUIV_THREADS_cor_detect := 5
 PNR_DIR = $(BUILD)/pnr/$(UNIT)_$(SIZE_NAME)
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
   WORK_HOME=$(CURDIR)/$(PNR_DIR) UNIT=$(UNIT) SIZE_NAME=$(SIZE_NAME) NUM_CORES=$(PNR_CORES) \
@@ -106,7 +110,7 @@ pnr-unit:
 	  echo "pnr: FAILED, the flow stopped (see $(PNR_DIR)/flow.log)"; exit 1; }
 	@status=0; \
 	$(PYTHON) syn/pnr_report.py $(PNR_DIR) $(UNIT) $(SIZE_NAME) || status=1; \
-	$(EQUIV) $(UNIT) $(PNR_DIR)/synth $(PNR_DIR)/results/asap7/coriander/$(UNIT)_$(SIZE_NAME)/6_final.v \
+	EQUIV_BUDGET_S=$(or $(EQUIV_BUDGET_$(UNIT)),3600) EQUIV_THREADS=$(or $(EQUIV_THREADS_$(UNIT)),3) $(EQUIV) $(UNIT) $(PNR_DIR)/synth $(PNR_DIR)/results/asap7/coriander/$(UNIT)_$(SIZE_NAME)/6_final.v \
 	  $(PNR_DIR)/equiv || status=1; \
 	if [ $$status -ne 0 ]; then echo "pnr: FAILED for $(UNIT)"; else echo "pnr: passed for $(UNIT)"; fi; \
 	exit $$status
