@@ -70,12 +70,13 @@ Design shortfalls
   charges (1.114 in ``dedisp_charge`` seed 14, a listed known failure). Every
   other seed stays within its charges, and the fetch-bound block of
   ``dedisp`` seed 19 takes 8,605 engine clocks against the 9,828 charged.
-* At a mode change the detector holds the restart until the old stream's last
-  sample has gone out, and the normalizers, engine, boxcar stage and sifter
-  see it up to C/4 + 6 clocks later (1,030 clocks at C = 4,096). The delay
-  table bank has switched by then, so a job of the old stream that is in
-  progress finishes with the new table and its results for that block are
-  wrong. The engine starts no new block of the old stream in that time.
+* A delay data write after a mode change that swaps the delay table waits
+  without a response until every instance that was running has restarted in
+  the engine, because until then those streams still read the old table. The
+  wait is at most C/4 + 8 clocks after the epoch changes (1,032 at C =
+  4,096). The top-level runs saw waits of 2 clocks, and the long case is
+  tested by ``dedisp`` seeds 22 and 23 only, at M = 256 with the mode
+  unchanged. No status bit shows the wait.
 * F0 after a mode change can be a later frame than the first new-mode frame,
   when the old stream's last sample is still being passed on as that frame
   arrives (possible from 4,096 to 768 channels at N_f = 1).
@@ -102,12 +103,24 @@ Design shortfalls
   two clocks. A ring base changed during a reservation while the ring is
   stopped would trip the assertion ``a_split_sum``, although that reservation
   is discarded at the next enable.
-* The normalizer's corner turn takes a restart after the samples that were
-  in its statistics pipeline, and drops a full tile that has not been written
-  to the ring by then. At a mode change this is the old stream's last tile,
-  which holds the last old-mode sample (``top_mode_search``, a listed known
-  failure). The tile belongs to a block in which the old stream ends, which
-  the engine never searches.
+* At a restart the old stream's full tiles in the normalizer's corner turn
+  wait for the old stream's reads before they are written, and they are
+  dropped if the new stream fills its first tile first. The tightest case is
+  a mode change from C = 4,096 (N_f = 1) to M = 256 with N_t = 1, which
+  leaves about 1,024 clocks for 1,024 beats. A tile cut in mid-write can carry
+  new-stream samples in its last burst. Such a tile belongs to a block in
+  which the old stream ends, which the engine never searches, and the new
+  stream writes its own tiles over it. Only an overtake before the write
+  starts is tested (``normalize``).
+* An instance commit is checked at both the M in force and the M of an
+  accepted mode change that has not yet taken effect. With a 768, 1,536 or
+  3,072-channel mode committed before the first sample, an instance commit
+  with N_f 3, 6 or 12 is therefore refused with ``COMMIT_NF`` until
+  ``CHAN_ACTIVE`` shows that mode.
+* A mode commit is refused with ``COMMIT_BUSY`` until the previous one's
+  epoch change, so a second mode commit after reset waits until samples
+  arrive. The rules on held configurations and pending mode changes are
+  tested on the register block's bench (``regs_window_hold``) only.
 * The FFT stores about 1.03 Mbit at M = 4,096 for both polarizations, against
   0.75 Mbit estimated when it was planned. No requirement sets this figure, so
   only the area estimate is exceeded.
