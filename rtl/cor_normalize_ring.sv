@@ -84,7 +84,7 @@ module cor_normalize_ring
   logic flushing;
   logic [TILE_W-1:0] tile_r;
   logic [$clog2(RING_TILES)-1:0] slot_r;
-  logic [AXI_ADDR_W-1:0] offset_r;
+  logic [AXI_ADDR_W-1:0] tile_addr_r;
   logic [AXI_ADDR_W-1:0] addr_r;
   logic [GROUP_CNT_W-1:0] sent_r;
   logic [GROUP_CNT_W-1:0] burst_left_r;
@@ -93,12 +93,13 @@ module cor_normalize_ring
   logic [GROUP_CNT_W-1:0] burst_beats;
   logic start_tile;
   logic overrun;
+  logic overrun_r;
   logic req_take;
   logic data_take;
   logic burst_end;
   logic tile_end;
   logic resolve;
-  logic [TIME_W:0] overwrite_limit;
+  logic signed [TIME_W:0] overwritten_r;
   logic prefetched;
 
   // Prefetch of ring beats
@@ -243,17 +244,18 @@ module cor_normalize_ring
   assign window_kept = (i_window == window_r);
   assign flushing = hold_r && i_running && !stopped_r && !faulted_r && window_kept && !overtake &&
       !overtaken_r;
-  assign overwrite_limit = (TIME_W + 1)'(i_oldest_sample) + (TIME_W + 1)'(RING_SAMPLES);
 
   // A window that moves at a restart takes effect before the restart reaches
   // the corner turn, so from then on no tile of the old stream is started.
-  // A tile starts only while the window is the stream's own, so its address
-  // adds the registered base, which keeps the window's input delay off the
-  // address adder.
   assign start_tile = (state_r == WRITER_IDLE) && ready_r[read_half_r] && i_running &&
       !stopped_r && !faulted_r && window_kept && (!hold_r || flushing) && !i_fetch_busy &&
       (track_level_r + stale_r < (TRACK_W + 1)'(OUTSTANDING_MAX));
-  assign overrun = start_tile && !hold_r && ((TIME_W + 1)'({tile_r, 4'b0}) >= overwrite_limit);
+
+  // Compare the first sample that the tile overwrites with the oldest sample
+  // still needed. The offset by the ring length is held in a register, so the
+  // input goes straight into the comparator.
+  assign overrun = start_tile && !hold_r && !overwritten_r[TIME_W] &&
+      (overwritten_r[TIME_W-1:0] >= i_oldest_sample);
   assign req_take = o_wr_req_valid && i_wr_req_ready;
   assign data_take = o_wr_data_valid && i_wr_data_ready;
   assign burst_end = data_take && (burst_left_r == GROUP_CNT_W'(1));
@@ -271,8 +273,9 @@ module cor_normalize_ring
       overtaken_r <= 1'b0;
       window_r <= '0;
       tile_r <= '0;
+      overwritten_r <= -(TIME_W + 1)'(RING_SAMPLES);
       slot_r <= '0;
-      offset_r <= '0;
+      tile_addr_r <= '0;
       addr_r <= '0;
       sent_r <= '0;
       burst_left_r <= '0;
@@ -301,11 +304,13 @@ module cor_normalize_ring
         window_r <= i_window;
       end
 
+      // Start the restarted stream at tile 0 of its window
       if (resolve) begin
         faulted_r <= 1'b0;
         tile_r <= '0;
+        overwritten_r <= -(TIME_W + 1)'(RING_SAMPLES);
         slot_r <= '0;
-        offset_r <= '0;
+        tile_addr_r <= i_window.base;
       end else if (overrun || i_wr_req_fault) begin
         faulted_r <= 1'b1;
       end
@@ -314,7 +319,7 @@ module cor_normalize_ring
         WRITER_IDLE: begin
           if (start_tile && !overrun) begin
             state_r <= WRITER_REQ;
-            addr_r  <= window_r.base + offset_r;
+            addr_r  <= tile_addr_r;
             sent_r  <= '0;
           end
         end
@@ -330,11 +335,18 @@ module cor_normalize_ring
             sent_r <= sent_r + GROUP_CNT_W'(1);
             addr_r <= addr_r + AXI_ADDR_W'(BEAT_BYTES);
           end
+
+          // Step the next tile's address here, so that no add lies between
+          // the registered window base and the request address
           if (tile_end) begin
-            state_r  <= WRITER_IDLE;
-            tile_r   <= tile_r + TILE_W'(1);
-            slot_r   <= slot_r + 1'b1;
-            offset_r <= (slot_r == '1) ? '0 : offset_r + (AXI_ADDR_W'(groups) << BEAT_SHIFT);
+            state_r <= WRITER_IDLE;
+            tile_r <= tile_r + TILE_W'(1);
+            overwritten_r <= $signed(
+                (TIME_W + 1)'({tile_r + TILE_W'(1), 4'b0})
+            ) - (TIME_W + 1)'(RING_SAMPLES);
+            slot_r <= slot_r + 1'b1;
+            tile_addr_r <= (slot_r == '1) ? window_r.base :
+                tile_addr_r + (AXI_ADDR_W'(groups) << BEAT_SHIFT);
           end else if (burst_end) begin
             // A stop or fault abandons the rest of the tile between bursts
             state_r <= (hold_r && !flushing) ? WRITER_IDLE : WRITER_REQ;
@@ -351,7 +363,17 @@ module cor_normalize_ring
   assign o_wr_req.addr = addr_r;
   assign o_wr_req.len = AXI_LEN_W'(burst_beats - GROUP_CNT_W'(1));
   assign o_wr_req.owner = cor_owner_e'(INST);
-  assign o_overrun = overrun;
+
+  // Report an overrun from a register, one clock after the refused write
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      overrun_r <= 1'b0;
+    end else begin
+      overrun_r <= overrun;
+    end
+  end
+
+  assign o_overrun = overrun_r;
 
   // Read the tile ahead of the memory manager
   assign read_issue = read_active_r && !flush_r && (read_beat_r != groups) &&
@@ -532,6 +554,42 @@ module cor_normalize_ring
   a_restart_new_tile :
   assert property (@(posedge clk) disable iff (!rst_n)
       resolve && (overtake || overtaken_r) |=> ready_r[read_half_r] || (done_delay_r != '0));
+
+  // An overrun is the first write at or past the oldest needed sample plus the ring
+  a_overrun_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_tile && !hold_r |->
+      overrun == ((TIME_W + 1)'({tile_r, 4'b0}) >= (TIME_W + 1)'(i_oldest_sample) +
+      (TIME_W + 1)'(RING_SAMPLES)));
+
+  // The overrun port follows the refused write by one clock
+  a_overrun_port :
+  assert property (@(posedge clk) disable iff (!rst_n) overrun |=> o_overrun);
+
+  a_overrun_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) o_overrun |-> $past(overrun));
+
+  // The overwritten sample keeps pace with the tile
+  a_overwritten :
+  assert property (@(posedge clk) disable iff (!rst_n) overwritten_r == $signed(
+      (TIME_W + 1)'({tile_r, 4'b0})
+  ) - (TIME_W + 1)'(RING_SAMPLES));
+
+  // Track each tile's offset in the window
+  logic [AXI_ADDR_W-1:0] offset_r;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || resolve) begin
+      offset_r <= '0;
+    end else if (tile_end) begin
+      offset_r <= (slot_r == '1) ? '0 : offset_r + (AXI_ADDR_W'(groups) << BEAT_SHIFT);
+    end
+  end
+
+  // A tile starts at its offset from the stream's window base
+  a_tile_addr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_tile |-> (tile_addr_r == window_r.base + offset_r));
 `endif
 
 endmodule
