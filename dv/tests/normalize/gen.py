@@ -30,7 +30,9 @@ def close_clocks(channels):
 # by fetch busy in the first tile half, with another C after the restart, with its mean
 # still being computed, with the instance stopped before the restart, with the window
 # moved at the restart and held until the next stream has filled its first tile. Only
-# the first two keep the tile.
+# the first two keep the tile. The last stream excises its first 12 samples, as a mode
+# change does, and gives channels 4 and 6 fixed powers that differ by one at t = 15 only,
+# so that one reaches t = 2^k with a variance of 0 and the other with a variance of 1.
 STREAMS = [
     dict(channels=16, samples=100, log2=2, base=0x10_0000_0000, busy=0, sk=0, code=0, zdm=0,
          nt=1, nf=1),
@@ -66,6 +68,9 @@ STREAMS = [
          nt=1, nf=1, spacing=256, hold=True),
     dict(channels=16, samples=64, log2=2, base=0xF0_0000_0000, busy=400, sk=0, code=0, zdm=1,
          nt=1, nf=1, spacing=16, lead=20),
+    dict(channels=16, samples=48, log2=4, base=0xD0_0000_0000, busy=0, sk=0, code=0, zdm=0,
+         nt=1, nf=1, excise=list(range(12)), excise_rate=0.0,
+         fixed={4: [0] * 12 + [87, 82, 89, 86, 112], 6: [0] * 12 + [87, 82, 89, 85, 112]}),
 ]
 
 
@@ -86,6 +91,10 @@ def powers(rng, stream):
     power[:, 7] = level[7] * (1 + 0.9 * np.sin(np.arange(samples) * 0.3))
     clipped = rng.random(samples) < 0.02
     power[clipped, rng.integers(0, channels, size=samples)[clipped]] = 2**32 - 1
+
+    # Fixed powers from the first sample on
+    for channel, values in stream.get("fixed", {}).items():
+        power[:len(values), channel] = values
     return np.clip(np.round(power), 0, 2**32 - 1).astype(np.int64)
 
 
@@ -133,7 +142,7 @@ def main():
                 bounds = BOUNDS_NARROW
             if t % 256 == 0:
                 oldest = 256 * max(0, t // 256 - OLDEST_LAG_BLOCKS)
-            excise = int(t in stream.get("excise", []) or rng.random() < 0.06)
+            excise = int(t in stream.get("excise", []) or rng.random() < stream.get("excise_rate", 0.06))
             if stream.get("hold") and t == stream["samples"] - 1:
                 held = True
             for group in range(groups):
