@@ -106,6 +106,15 @@ instance reports no ring sample to the engine. A stop, a fault, a restart
 that moves the instance's window, or a new stream that fills its first tile
 before they have gone out drops those tiles instead.
 
+The writer keeps two values of its next tile in registers and steps them at
+the end of each tile: the tile's start address in the window and the first
+sample that the tile overwrites, which is 16,384 samples before its own first
+sample. A tile's request address is then a register load, and the overrun
+check compares the oldest sample still needed, as the engine reports it,
+directly with a register. The check refuses the write in the clock in which it
+fails, and the overrun reaches the instance's fault logic from a register one
+clock later.
+
 Units
 -----
 
