@@ -315,10 +315,12 @@ module cor_normalize_ring
         faulted_r <= 1'b1;
       end
 
+      // Load the tile's address and count even when it overruns, so that
+      // the oldest-sample input reaches only the few control registers
       unique case (state_r)
         WRITER_IDLE: begin
-          if (start_tile && !overrun) begin
-            state_r <= WRITER_REQ;
+          if (start_tile) begin
+            state_r <= overrun ? WRITER_IDLE : WRITER_REQ;
             addr_r  <= tile_addr_r;
             sent_r  <= '0;
           end
@@ -390,8 +392,8 @@ module cor_normalize_ring
     end else begin
       read_valid_r  <= read_issue;
       read_valid2_r <= read_valid_r && !flush_r;
-      if (start_tile && !overrun) begin
-        read_active_r <= 1'b1;
+      if (start_tile) begin
+        read_active_r <= !overrun;
         read_beat_r   <= '0;
       end else if (tile_end || (burst_end && hold_r && !flushing)) begin
         read_active_r <= 1'b0;
