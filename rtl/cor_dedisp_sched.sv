@@ -87,6 +87,7 @@ module cor_dedisp_sched
   cor_mode_e stream_mode_r[NUM_INST];
   logic [NUM_INST-1:0] stream_bank_r;
   logic [NUM_INST-1:0] ready_r;
+  logic [NUM_INST-1:0] ring_wait_r;
   logic [NUM_INST-1:0] running;
   logic [NUM_INST-1:0] kill;
 
@@ -263,7 +264,7 @@ module cor_dedisp_sched
     end else begin
       for (int i = 0; i < NUM_INST; i++) begin
         ready_r[i] <= desc_valid_r[i] && !reload[i] && running[i] && !kill[i] && prep_r[i] == PREP_IDLE &&
-            (stream_mode_r[i] == i_mode) &&
+            (stream_mode_r[i] == i_mode) && !ring_wait_r[i] &&
             (i_ring_samples[i] > ({next_block_r[i], 8'hFF} + TIME_W'(dmax_r[i])));
         if (i_fault[i]) begin
           fault_hold_r[i] <= 1'b1;
@@ -286,6 +287,24 @@ module cor_dedisp_sched
           next_block_r[i] <= '0;
           job_index_r[i] <= '0;
           dm_next_r[i] <= '0;
+        end
+      end
+    end
+  end
+
+  // Ignore the ring count after a restart until it has started again from
+  // zero. The normalizer restarts its ring some clocks after the engine, once
+  // the old stream's last samples have passed its statistics and its last tile
+  // is written, and until then the count is still the old stream's.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ring_wait_r <= '0;
+    end else begin
+      for (int i = 0; i < NUM_INST; i++) begin
+        if (i_inst_restart[i]) begin
+          ring_wait_r[i] <= 1'b1;
+        end else if (i_ring_samples[i] == '0) begin
+          ring_wait_r[i] <= 1'b0;
         end
       end
     end
@@ -549,6 +568,17 @@ module cor_dedisp_sched
     // Grants go to ready instances only
     a_grant_ready :
     assert property (@(posedge clk) disable iff (!rst_n) grant_onehot[i] |-> ready_r[i]);
+
+    // A job has its stream's channel count, and no block of an instance is
+    // granted between its restart and the restart of its ring count
+    a_grant_stream_mode :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        grant_onehot[i] |-> chans_r[i] == inst_chans(
+        stream_mode_r[i], nf_r[i]
+    ));
+
+    a_grant_ring_restarted :
+    assert property (@(posedge clk) disable iff (!rst_n) grant_onehot[i] |-> !ring_wait_r[i]);
   end
 
   // One fallback choice at most, and one whenever an instance is a candidate

@@ -61,6 +61,11 @@ GRID_SWITCH = {20: (0, 1, 0, 3000, 256), 21: (0, 1, 1, 3000, 256)}
 BANK_SWAP = {22: (0, 3, 10, (1030, 0, 200, 600), "across"),
              23: (2, 2, 5, (0, 3, 1030, 0), "after")}
 
+# Clocks after a restart in which the engine still sees the old stream's ring
+# count, as the normalizer restarts its ring only after its statistics pipeline
+# and the old stream's last tile write
+RING_LAG = {24: 60}
+
 
 def scenario(seed, rng):
     """Instances of each seed: ndm, dm0, step (samples x 2^8), nf, blocks, period, restart.
@@ -157,6 +162,10 @@ def scenario(seed, rng):
             1: inst(1, 20000, 0, 8, 6),
             2: inst(1, 3000, 0, 8, 10, load=8388608),
         }
+    if seed == 24:
+        # Restart while the old stream's ring count covers two blocks and the
+        # new stream's ring fills slowly, with the count restarting late
+        return 256, False, {0: inst(14, 0, 2048, 16, 2, period=40, restart=2)}
     if seed in GRID_SWITCH:
         # A new grid, with smaller delays, becomes active at a block's first grant
         return 256, False, {
@@ -312,6 +321,9 @@ def main():
         np.save(outdir / "delay_new.npy", new_table)
         print(f"gen: delay bank swaps {offset} clocks after instance {index} takes its job {job}, "
               f"restarts " + ", ".join(f"{i} at +{lags[i]}" for i in sorted(instances)))
+    if seed in RING_LAG:
+        (outdir / "ring_lag.txt").write_text(f"{RING_LAG[seed]}\n")
+        print(f"gen: ring counts restart {RING_LAG[seed]} clocks after each restart")
     (outdir / "delay.hex").write_text("\n".join(f"{value:04x}" for value in table) + "\n")
     (outdir / "ring.hex").write_text("\n".join(hex_lines) + "\n")
     (outdir / "sk.hex").write_text("\n".join(sk_lines) + "\n")

@@ -25,6 +25,8 @@ module tb_dedisp;
   logic [UFRAC_W-1:0] delay_wr_data;
   logic delay_hold;
   logic [TIME_W-1:0] ring_samples[NUM_INST];
+  logic [TIME_W-1:0] ring_shown[NUM_INST];
+  logic [TIME_W-1:0] ring_held[NUM_INST];
   logic [TIME_W-1:0] oldest_sample[NUM_INST];
   logic rd_req_valid;
   logic rd_req_ready;
@@ -58,7 +60,7 @@ module tb_dedisp;
       .i_delay_wr_addr(delay_wr_addr),
       .i_delay_wr_data(delay_wr_data),
       .o_delay_hold(delay_hold),
-      .i_ring_samples(ring_samples),
+      .i_ring_samples(ring_shown),
       .o_oldest_sample(oldest_sample),
       .o_rd_req_valid(rd_req_valid),
       .i_rd_req_ready(rd_req_ready),
@@ -125,6 +127,8 @@ module tb_dedisp;
   longint swap_at = -1;
   longint late_first_write = -1;
   int restarts_left;
+  int ring_lag = 0;
+  int lag_left[NUM_INST];
   bit acc_idle;
   bit engine_starved;
   bit drain_wait;
@@ -238,6 +242,16 @@ module tb_dedisp;
       );
       if (fields != 7) $fatal(1, "bad bank swap line");
       $fclose(file);
+    end
+
+    // Clocks after a restart in which the ring count is still the old stream's
+    path = {outdir, "/ring_lag.txt"};
+    file = $fopen(path, "r");
+    if (file != 0) begin
+      fields = $fscanf(file, "%d", ring_lag);
+      if (fields != 1) $fatal(1, "bad ring lag line");
+      $fclose(file);
+      $display("tb_dedisp: ring counts restart %0d clocks after each restart", ring_lag);
     end
   endfunction
 
@@ -474,6 +488,44 @@ module tb_dedisp;
       queued_restart[i] = rst_n && queued_job[i] != 0 && restarted[i] == 0 &&
           dut.u_drain.i_done_valid && int'(dut.u_drain.i_done.job.inst) == i &&
           jobs_queued[i] + 1 == queued_job[i];
+    end
+  end
+
+  // Show the engine the old stream's count for the ring lag after a restart
+  // and then zero for one clock, as the normalizer restarts its ring after the
+  // engine. The grant check below uses the new stream's own count.
+  always_comb begin
+    for (int i = 0; i < NUM_INST; i++) begin
+      if (lag_left[i] > 1) begin
+        ring_shown[i] = ring_held[i];
+      end else if (lag_left[i] == 1) begin
+        ring_shown[i] = '0;
+      end else begin
+        ring_shown[i] = ring_samples[i];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < NUM_INST; i++) begin
+        lag_left[i]  <= 0;
+        ring_held[i] <= '0;
+      end
+    end else begin
+      for (int i = 0; i < NUM_INST; i++) begin
+        if (lag_left[i] > 0) begin
+          lag_left[i] <= lag_left[i] - 1;
+        end
+        // A registered restart reaches the engine in the next clock, a queued one in this
+        if ((cycle == start_at && active[i] != 0) || cycle == restart_at[i]) begin
+          ring_held[i] <= ring_shown[i];
+          lag_left[i]  <= ring_lag + 2;
+        end else if (queued_restart[i]) begin
+          ring_held[i] <= ring_shown[i];
+          lag_left[i]  <= ring_lag + 1;
+        end
+      end
     end
   end
 
