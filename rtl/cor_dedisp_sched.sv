@@ -88,6 +88,7 @@ module cor_dedisp_sched
   logic [NUM_INST-1:0] stream_bank_r;
   logic [NUM_INST-1:0] ready_r;
   logic [NUM_INST-1:0] ring_wait_r;
+  logic [NUM_INST-1:0] state_running_r;
   logic [NUM_INST-1:0] running;
   logic [NUM_INST-1:0] kill;
 
@@ -117,10 +118,23 @@ module cor_dedisp_sched
   // Set when j was granted while i waited eligible
   logic [NUM_INST-1:0][NUM_INST-1:0] since_r;
 
+  // Register the instance states for timing. A stop or an outside fault then
+  // kills the jobs one clock later, as if it had come a clock later, and only
+  // a restart reaches the drain's stale mark in its own clock.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_running_r <= '0;
+    end else begin
+      for (int i = 0; i < NUM_INST; i++) begin
+        state_running_r[i] <= (i_inst_state[i] == INST_RUNNING);
+      end
+    end
+  end
+
   // Kill every job of an instance that restarts, faults or stops
   always_comb begin
     for (int i = 0; i < NUM_INST; i++) begin
-      running[i] = (i_inst_state[i] == INST_RUNNING) && !fault_hold_r[i];
+      running[i] = state_running_r[i] && !fault_hold_r[i];
       kill[i] = i_inst_restart[i] || i_fault[i] || !running[i];
     end
   end
