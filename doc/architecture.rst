@@ -368,9 +368,14 @@ drops the clusters of the block that the restart cut. Each block is searched
 with the settings in force when the engine started it, which the boxcar stage
 and the sifter keep per instance for the blocks started ahead of them. The
 restarted stream writes its ring only after the old stream's reads have
-completed. The engine gives each stream the delay bank that is active when
-the stream starts, and every job reads the delay table from its stream's
-bank. The old streams therefore keep the old table after the mode change
+completed. The normalizer starts its ring count again from zero some clocks
+after the restart, and the engine starts no block of the new stream before
+that, because until then the count is still the old stream's. The engine
+registers the instance states for timing, so it kills the jobs of a stopped
+or faulted instance one clock after the state changes, while a restart kills
+them in its own clock. The engine gives each stream the delay bank that is
+active when the stream starts, and every job reads the delay table from its
+stream's bank. The old streams therefore keep the old table after the mode change
 swaps the banks, until their restarts arrive, and the register block holds
 delay table writes while any live stream reads the shadow bank. A fault in
 one instance stops that instance only.

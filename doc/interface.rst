@@ -863,9 +863,11 @@ and a delay of 4,096 must be handled like any other. The dedispersed series of t
 with s read as 0 where its SK window is flagged. It is exact, so you can check
 it from the ring contents. Block b holds t = 256 b to 256 b + 255. It is ready
 when the ring holds every sample through 256 b + 255 + D_max and the SK windows
-covering them are closed. The engine searches a ready block in
-ceil(N_DM / 64) jobs of consecutive trials, in DM order, and the blocks of one
-instance in order.
+covering them are closed. After a restart only the new stream's samples count,
+so the engine starts no block of the new stream until the normalizer has
+restarted the instance's ring, some clocks after the restart. The engine
+searches a ready block in ceil(N_DM / 64) jobs of consecutive trials, in DM
+order, and the blocks of one instance in order.
 
 The accumulators are split by row parity into single-port halves. Their row
 parity follows a free-running clock phase, so after a window fetch stall the
