@@ -54,6 +54,7 @@ module cor_dedisp
 );
 
   logic [NUM_INST-1:0] kill;
+  logic [NUM_INST-1:0] kill_held;
   logic [NUM_INST-1:0] stream_bank;
   logic [NUM_INST-1:0] shadow_reader;
   logic delay_hold_r;
@@ -113,6 +114,7 @@ module cor_dedisp
       .i_ring_samples(i_ring_samples),
       .i_fault(fault),
       .o_kill(kill),
+      .o_kill_held(kill_held),
       .o_stream_bank(stream_bank),
       .i_job_ready(job_ready),
       .o_job_valid(job_valid),
@@ -235,6 +237,8 @@ module cor_dedisp
       .i_done(done),
       .i_done_stale(done_stale),
       .i_kill(kill),
+      .i_kill_held(kill_held),
+      .i_restart(i_inst_restart),
       .o_bank_release(bank_release),
       .o_rd_en(drain_rd_en),
       .o_rd_bank(drain_rd_bank),
@@ -284,6 +288,10 @@ module cor_dedisp
   end
 
 `ifndef SYNTHESIS
+  // A kill is a restart or a held kill
+  a_kill_parts :
+  assert property (@(posedge clk) disable iff (!rst_n) kill == (kill_held | i_inst_restart));
+
   // Reads go to an instance window, never the ring's
   a_read_owner :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -12,6 +12,9 @@ module cor_dedisp_drain
     input cor_dedisp_done_t i_done,
     input logic i_done_stale,
     input logic [NUM_INST-1:0] i_kill,
+    // The kill in parts, a fault or stop from registers and a restart
+    input logic [NUM_INST-1:0] i_kill_held,
+    input logic [NUM_INST-1:0] i_restart,
     output logic [NUM_ACC_BANKS-1:0] o_bank_release,
 
     // Bank reads
@@ -56,6 +59,7 @@ module cor_dedisp_drain
   logic beat_take;
   logic head_drop;
   logic head_killed;
+  logic [NUM_INST-1:0] head_select_r;
   logic draining_stale_r;
   logic beat_stale;
   logic pop;
@@ -70,8 +74,20 @@ module cor_dedisp_drain
   // A job that started draining before its instance was killed drains to the
   // end, and every beat taken from the kill's clock on is marked stale. The
   // mark comes straight from the kill in that clock, so it can rise while a
-  // beat waits for ready, and it never falls until the job ends.
-  assign beat_stale = draining_stale_r || head_killed;
+  // beat waits for ready, and it never falls until the job ends. For timing
+  // the restart joins the mark apart from the rest of the kill, selected by a
+  // registered copy of the head's instance, which is settled because a beat
+  // comes at least two clocks after the head is read.
+  assign beat_stale = draining_stale_r || ((head_select_r & i_kill_held) != '0) ||
+      ((head_select_r & i_restart) != '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_select_r <= '0;
+    end else begin
+      head_select_r <= NUM_INST'(1) << head.job.inst;
+    end
+  end
 
   // Queue of full banks, at most one per bank
   always_ff @(posedge clk) begin
@@ -214,6 +230,11 @@ module cor_dedisp_drain
       o_drain_valid && !i_drain_ready |=> o_drain_valid && $stable(
       drain_unmarked
   ));
+
+  // The registered instance select names the head of every beat
+  a_head_select :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      o_drain_valid |-> head_select_r == NUM_INST'(1) << head.job.inst);
 
   a_stale_rises_only :
   assert property (@(posedge clk) disable iff (!rst_n)

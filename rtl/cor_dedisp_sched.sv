@@ -17,6 +17,7 @@ module cor_dedisp_sched
     input logic [TIME_W-1:0] i_ring_samples[NUM_INST],
     input logic [NUM_INST-1:0] i_fault,
     output logic [NUM_INST-1:0] o_kill,
+    output logic [NUM_INST-1:0] o_kill_held,
     output logic [NUM_INST-1:0] o_stream_bank,
 
     // Jobs to the fetcher
@@ -140,6 +141,7 @@ module cor_dedisp_sched
   end
 
   assign o_kill = kill;
+  assign o_kill_held = i_fault | ~running;
 
   // Channels of an instance from M and N_f
   function automatic logic [CHAN_CNT_W-1:0] inst_chans(cor_mode_e mode, logic [NF_W-1:0] nf);
