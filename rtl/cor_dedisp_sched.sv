@@ -17,6 +17,7 @@ module cor_dedisp_sched
     input logic [TIME_W-1:0] i_ring_samples[NUM_INST],
     input logic [NUM_INST-1:0] i_fault,
     output logic [NUM_INST-1:0] o_kill,
+    output logic [NUM_INST-1:0] o_kill_held,
     output logic [NUM_INST-1:0] o_stream_bank,
 
     // Jobs to the fetcher
@@ -87,6 +88,8 @@ module cor_dedisp_sched
   cor_mode_e stream_mode_r[NUM_INST];
   logic [NUM_INST-1:0] stream_bank_r;
   logic [NUM_INST-1:0] ready_r;
+  logic [NUM_INST-1:0] ring_wait_r;
+  logic [NUM_INST-1:0] state_running_r;
   logic [NUM_INST-1:0] running;
   logic [NUM_INST-1:0] kill;
 
@@ -116,15 +119,29 @@ module cor_dedisp_sched
   // Set when j was granted while i waited eligible
   logic [NUM_INST-1:0][NUM_INST-1:0] since_r;
 
+  // Register the instance states for timing. A stop or an outside fault then
+  // kills the jobs one clock later, as if it had come a clock later, and only
+  // a restart reaches the drain's stale mark in its own clock.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_running_r <= '0;
+    end else begin
+      for (int i = 0; i < NUM_INST; i++) begin
+        state_running_r[i] <= (i_inst_state[i] == INST_RUNNING);
+      end
+    end
+  end
+
   // Kill every job of an instance that restarts, faults or stops
   always_comb begin
     for (int i = 0; i < NUM_INST; i++) begin
-      running[i] = (i_inst_state[i] == INST_RUNNING) && !fault_hold_r[i];
+      running[i] = state_running_r[i] && !fault_hold_r[i];
       kill[i] = i_inst_restart[i] || i_fault[i] || !running[i];
     end
   end
 
   assign o_kill = kill;
+  assign o_kill_held = i_fault | ~running;
 
   // Channels of an instance from M and N_f
   function automatic logic [CHAN_CNT_W-1:0] inst_chans(cor_mode_e mode, logic [NF_W-1:0] nf);
@@ -263,7 +280,7 @@ module cor_dedisp_sched
     end else begin
       for (int i = 0; i < NUM_INST; i++) begin
         ready_r[i] <= desc_valid_r[i] && !reload[i] && running[i] && !kill[i] && prep_r[i] == PREP_IDLE &&
-            (stream_mode_r[i] == i_mode) &&
+            (stream_mode_r[i] == i_mode) && !ring_wait_r[i] &&
             (i_ring_samples[i] > ({next_block_r[i], 8'hFF} + TIME_W'(dmax_r[i])));
         if (i_fault[i]) begin
           fault_hold_r[i] <= 1'b1;
@@ -286,6 +303,24 @@ module cor_dedisp_sched
           next_block_r[i] <= '0;
           job_index_r[i] <= '0;
           dm_next_r[i] <= '0;
+        end
+      end
+    end
+  end
+
+  // Ignore the ring count after a restart until it has started again from
+  // zero. The normalizer restarts its ring some clocks after the engine, once
+  // the old stream's last samples have passed its statistics and its last tile
+  // is written, and until then the count is still the old stream's.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ring_wait_r <= '0;
+    end else begin
+      for (int i = 0; i < NUM_INST; i++) begin
+        if (i_inst_restart[i]) begin
+          ring_wait_r[i] <= 1'b1;
+        end else if (i_ring_samples[i] == '0) begin
+          ring_wait_r[i] <= 1'b0;
         end
       end
     end
@@ -549,6 +584,17 @@ module cor_dedisp_sched
     // Grants go to ready instances only
     a_grant_ready :
     assert property (@(posedge clk) disable iff (!rst_n) grant_onehot[i] |-> ready_r[i]);
+
+    // A job has its stream's channel count, and no block of an instance is
+    // granted between its restart and the restart of its ring count
+    a_grant_stream_mode :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        grant_onehot[i] |-> chans_r[i] == inst_chans(
+        stream_mode_r[i], nf_r[i]
+    ));
+
+    a_grant_ring_restarted :
+    assert property (@(posedge clk) disable iff (!rst_n) grant_onehot[i] |-> !ring_wait_r[i]);
   end
 
   // One fallback choice at most, and one whenever an instance is a candidate
