@@ -147,11 +147,11 @@ issues.
      - An instance commit, a ring enable and a mode commit are refused when a
        window would overlap another or be too small at the new M
        (``COMMIT_WINDOW_OVERLAP``, ``COMMIT_WINDOW_SIZE``).
-     - ``regs``, ``top_search_admission``. The checks compare against the
-       windows in force, so a change of window or N_f that an accepted
-       commit holds until the instance's next block boundary is not seen by
-       an instance commit, mode commit or ring enable decided meanwhile.
-       ``regs_window_hold`` shows all three and is a known failure.
+     - ``regs``, ``regs_window_hold``, ``top_search_admission``. The checks
+       compare against the windows and N_f both in force and held for a
+       restart, and while a mode change is pending an instance commit is
+       checked at both M. The assertions ``a_windows_apart``,
+       ``a_ring_apart`` and ``a_nf_divides`` state the invariant.
    * - 11
      - After a fetch stall of an odd number of clocks the accumulator resumed
        with its row parity flipped, so a read and a write-back met in one

@@ -132,13 +132,14 @@ Unit tests
      - register header
      - 1
    * - ``regs_window_hold``
-     - The register block's checks while an accepted change of window or
-       N_f waits for the instance's block boundary. A second instance's
-       window overlapping the held window must be refused with
-       ``COMMIT_WINDOW_OVERLAP``, a ring enable inside it must be refused,
-       and a mode commit whose M the held N_f does not divide must be
-       refused with ``COMMIT_NF``. It fails against the current design
-       (``dv/known_failures.txt``).
+     - The register block's checks against every configuration that can be
+       in force. A second instance's window overlapping a window held for a
+       restart is refused with ``COMMIT_WINDOW_OVERLAP``, a ring enable
+       inside it is refused, and a mode commit whose M a held N_f does not
+       divide is refused with ``COMMIT_NF``. While a mode change from 768 to
+       1,024 channels, or back, is pending, an instance commit must suit both
+       M (``COMMIT_NF``, ``COMMIT_WINDOW_SIZE``). A mode commit before the
+       previous one's epoch change is refused with ``COMMIT_BUSY``.
      - review finding 10 (second-review case 3)
      - 1
    * - ``detect``
@@ -155,7 +156,12 @@ Unit tests
        96, flag lookups two clocks after their request, lookups of other
        instances, flag events, readiness held back to closed windows, 66
        windows with lookups during the stream, a restart during a window
-       test, and one window of C = 4,096 at one beat per clock.
+       test, and one window of C = 4,096 at one beat per clock. Restarts
+       while the old stream's last full tile waits for its write: held by the
+       old stream's reads in the first half with another C after the
+       restart, with its mean still being formed, across a stop, across a
+       window move, and overtaken by the next stream's first tile. A stream
+       whose variance is 0 or 1 at the first sample after an excised start.
      - normalizer
      - 1, 2
    * - ``normalize_overrun``
