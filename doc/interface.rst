@@ -649,7 +649,9 @@ Faults
 A fault moves a running instance to faulted and sets ``STATE[6:4]`` to the
 cause (the first one if several arrive) and the fault interrupt. Causes that
 arrive in the same clock are ranked overrun, then window, then error
-response. The cause is taken from the instance's own transactions, so a fault
+response. An overrun reaches the fault register one clock after the normalizer
+refuses the write, so a window or error-response fault of the same instance in
+the clock of the refused write is recorded as the cause instead. The cause is taken from the instance's own transactions, so a fault
 of another instance in that clock never changes it. The stream
 and its pending jobs stop at once, and the job in progress is discarded as at
 a restart, its drained rows marked stale. Complete row tiles whose ring write

@@ -154,6 +154,26 @@ Design shortfalls
   at M = 256 in ``top_iso_config``).
 * A valid or ready output can stay high in the clock in which ``rst_n`` first
   falls, until the first clock edge samples it.
+* An overrun faults the instance one clock after the normalizer refuses the
+  write, so the engine has one more clock in which it can issue reads for that
+  instance, and a window or response fault of the instance in the clock of
+  the refused write is recorded as the cause instead.
+* A stop, or a fault raised outside the engine, kills the engine's jobs for
+  that instance one clock after the instance state changes, because the
+  scheduler registers the state. A beat that the boxcar stage takes in that
+  clock is not marked stale. The restart still marks the beat taken in its own
+  clock, through a path of four cells from the engine's restart input to its
+  drain output.
+* After a restart the engine starts no block of the new stream until the
+  instance's ring count has read zero, which the normalizer reports from the
+  restart until its corner turn takes it. This ordering is argued from the
+  RTL and checked by ``dedisp`` seed 24 with a chosen lag of 60 clocks and by
+  ``top_mode_inflight``, and it is not proved.
+* After a mode change the first 12 samples of a stream are excised, so with
+  k_n = 4 the variance at t = 16 rests on three updates. The first normalized
+  samples of such a stream are then ill-conditioned: one LSB of power, within
+  the FFT's and detector's stated tolerance, can move a sample by up to 127
+  codes, and in the model about 5% of channels saturate at t = 16.
 
 Timing
 ------
