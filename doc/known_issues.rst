@@ -9,57 +9,48 @@ Layout
 ------
 
 ``make pnr`` lays out each unit of ``cor_top`` on its own (see the README for
-the figures). Five of the twelve units pass: ``cor_ingest``, ``cor_mem``,
-``cor_regs``, ``cor_pfb`` and ``cor_sifter`` at reduced sizes. Three miss
-after one to five attempts, and four have not been laid out.
+the figures). @@LAYOUT_SUMMARY@@
 
-* ``cor_requant`` (full size) misses with 8,763 router violations at the M4
-  pins of its register-file macros. Setup and hold are met at global route
-  (+185.8 ps and +10.2 ps at WC), and the routed design cannot be extracted,
-  so there is no sign-off timing. The first attempt also missed setup by
-  -369.3 ps, on input paths padded with hold buffers, which counting the input
-  delays from the unit's clock tree fixed.
-* ``cor_detect`` (full size) misses with 9,729 router violations (6,952 in
-  the best attempt, with a macro halo of 5 um that was not kept), and its
-  routed design cannot be extracted. Setup and hold are met at global route
-  (+184.2 ps and +10.0 ps at WC).
-* ``cor_ring`` (64 segments) misses with 1,629 router violations in its first
-  attempt, at the same macro pins. Setup and hold are met at global route
-  (+59.0 ps and +10.0 ps at WC).
-* The platform's ``fakeregfile_*`` abstracts leave M4 open between their M4
-  signal pins, 0.024 um wide, and their M4 power rails, while the
-  ``fakeram7_*`` abstracts block M4 over the whole body. The router leaves
-  spacing, end-of-line and short violations at those pins, and a routing
-  blockage over the macros, via-in-pin limits on M4 and a larger macro halo
-  did not clear them. Every unit with 1R1W macros is affected (detect,
-  requant, fft, normalize, ring, boxcar, and the sifter at full size). A fix
-  needs other abstracts or other macros behind the RAM wrappers.
-* ``cor_fft`` (291,014 cells), ``cor_dedisp``, ``cor_boxcar`` and
-  ``cor_normalize`` have not been laid out, for lack of time and because the
-  macro pins above would stop them in the same way.
-* The clock tree leaves 138 to 352 ps of skew between the macro clock pins
-  and the flops, which makes most of the remaining hold buffers (about 8,700
-  in ``cor_requant``, 17,900 in ``cor_ring`` and 16,200 in ``cor_sifter``).
-* The input delays of a unit in layout are counted from the clock arrival at
-  its registers, which assumes that the neighbouring unit's launching
-  register sees a clock between this unit's earliest and latest sink. Skew
-  between units at the top level is not modelled.
+@@LAYOUT_MISSES@@* The layout reads copies of the platform's ``fakeregfile_*`` (1R1W)
+  abstracts whose M4 obstruction covers the whole body, as the
+  ``fakeram7_*`` abstracts' does (``syn/widen_obstructions.py`` writes them
+  into the build folder). The platform's abstracts leave a 0.076 um strip of
+  open M4 between their signal pins and their M4 power rails, where the
+  router left thousands of spacing, end-of-line and short violations. An
+  obstruction only takes routing room away, and the Liberty models are the
+  platform's.
+* The ring (64 segments) and the sifter (4 clusters, 16-entry queues) are
+  laid out at reduced sizes, every other unit at full size. The sifter's
+  figures are from an earlier tree whose sifter RTL is the released one, and
+  the same holds for ``cor_ingest``, ``cor_mem``, ``cor_pfb``,
+  ``cor_requant``, ``cor_ring``, ``cor_boxcar`` and ``cor_fft``, whose
+  commits the README gives.
 * The channel count cannot be reduced. Every mode up to 4,096 channels is
   accepted by the registers and the units reset into M = 4,096, so the FFT,
   filter, normalizer, engine and boxcar stage exist only at full size, and
-  ``cor_fft`` stays far past 40,000 cells.
-* A unit's ports get the top's input and output delay values, and the glue
-  in ``cor_top`` between units is timed by no layout run. The four normalizers are laid out as one (``INST = 0``).
+  ``cor_fft`` (291,014 cells), ``cor_boxcar``, ``cor_normalize`` and
+  ``cor_dedisp`` stay past 40,000 cells.
+* The input and output delays of a unit in layout are counted from the clock
+  arrival at its first register, which assumes that the neighbouring unit's
+  registers see a clock within this unit's tree. Skew between units at the
+  top level is not modelled, the glue in ``cor_top`` between units is timed
+  by no layout run, and ``cor_top`` as a whole has not been laid out. The
+  four normalizers are laid out as one (``INST = 0``).
+* The clock tree leaves 138 to 821 ps of spread between the macro clock pins
+  and the flops, which makes most of the hold buffers.
 * The router is limited to 10 passes, so a run that does not converge ends
   with its violation count.
 * The equivalence step proves the routed netlist equal to the RTL with
-  registers matched by name and the reference allowed any power-up state.
-* ``make gate-reset`` passes on the synthesized top. ``make gate-smoke`` has
-  not finished a run, because the netlist build alone takes about 30 minutes.
-  Started from unknown values in every register, the netlist's 12 invalid
-  frames after reset carry unknown data and an unknown ``tuser[15:8]``, and
-  ``PFB_SAT_COUNT`` and ``REQ_SAT_COUNT`` read unknown, because saturation
-  flags computed from the memories' power-up contents are counted.
+  registers free, one way: every power-up of the routed netlist acts as some
+  power-up of the RTL. The detector's check gets two hours and five threads,
+  because with one hour it left 21 bits of its registered squares open.
+* ``make gate-smoke`` starts every flop of the netlist from a random value in
+  four-state simulation and the macro models from random contents (the define
+  ``COR_MACRO_RANDOM_START`` of their simulation models), because the
+  simulator's random start over the whole netlist did not finish compiling in
+  25 minutes. Started from unknown macro contents, the 12 invalid frames after
+  reset carry unknown data, and ``PFB_SAT_COUNT`` and ``REQ_SAT_COUNT`` read
+  unknown, because saturation flags computed from those contents are counted.
 
 Design shortfalls
 -----------------

@@ -36,6 +36,11 @@ set_output_delay -min $output_delay_min -clock clk {*}$port_reference [all_outpu
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2 [all_outputs]
 
+# Limit the fanout of every net. Without it the resizer left a net of 257
+# adder inputs in the normalizer's zero-DM sum unbuffered after placement, at
+# a slew of 4 ns.
+set_max_fanout 32 [current_design]
+
 # Time the reset port from placement on only. Before placement its net has no
 # buffer tree, so its fanout would fail setup by far. The layout steps set
 # COR_RESET_TIMED, which drops this exception, so the routed design times the

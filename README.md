@@ -41,16 +41,18 @@ AXI4-Lite <-> regs      engine <- rings <----- memory manager (AXI4 512b) <--+
   filterbank ring writes.
 - Dedispersion engine with 64 lanes, up to 2,048 DM trials and delays up to
   4,096 samples, shared by four instances under a credit scheduler, with 14
-  window reads in flight.
+  window reads in flight. Each stream keeps the delay table bank it started
+  with, so a mode change that swaps the table never mixes two tables in one
+  block.
 - Boxcar detection of widths 1 to 128 at 16 clocks per DM trial, with history
   records prefetched from memory, a candidate sifter and a 256-entry queue per
   instance.
 - AXI4 memory manager with window checks, AXI4-Lite registers with registered
   ready outputs, admission control and per-instance interrupts.
 
-The layout of seven of the twelve units, one pulse of the search target and
-the CI time on 8 cores are still missed. `doc/known_issues.rst` lists each miss
-with its best figure.
+This is release 1.0. It holds every feature of the requirements, and
+`doc/known_issues.rst` lists each target that it misses with its best figure
+and reason, and each check that is skipped or waived.
 
 ## Documents
 
