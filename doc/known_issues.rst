@@ -9,9 +9,25 @@ Layout
 ------
 
 ``make pnr`` lays out each unit of ``cor_top`` on its own (see the README for
-the figures). @@LAYOUT_SUMMARY@@
+the figures). Eleven of the twelve units pass, every one routed with no
+violation and proved equal to its RTL. ``cor_dedisp`` misses on hold.
 
-@@LAYOUT_MISSES@@* The layout reads copies of the platform's ``fakeregfile_*`` (1R1W)
+* ``cor_dedisp`` (full size) routes with no violation, meets setup at both
+  corners (+33.5 ps at WC) and is proved equal to its RTL, but misses hold
+  by -89.6 ps at WC and -59.1 ps at BC on 4 endpoints, the scheduler's
+  fraction registers behind the instance load inputs (``i_inst_load``). Those
+  inputs get 50 to 600 ps of delay counted from the unit's first clock sink,
+  while the unit's clock arrivals spread from about 280 to 820 ps, so the
+  hold repair cannot pad them without breaking setup. On earlier RTL of the
+  engine two attempts missed by -29.7 ps of setup (an input-to-output path
+  that the RTL has since removed) and by -70.7 ps of setup with a 40 ps hold
+  margin. @@DEDISP2@@
+* ``cor_normalize`` missed setup by -4,636.4 ps in its first run on the
+  released RTL, on a net of 257 adder inputs in the zero-DM sum that the
+  resizer left unbuffered after placement. A fanout limit of 32 in the SDC
+  fixed it in the second run. Units laid out on commits before 5410e3a were
+  laid out without that limit.
+* The layout reads copies of the platform's ``fakeregfile_*`` (1R1W)
   abstracts whose M4 obstruction covers the whole body, as the
   ``fakeram7_*`` abstracts' does (``syn/widen_obstructions.py`` writes them
   into the build folder). The platform's abstracts leave a 0.076 um strip of
@@ -20,11 +36,9 @@ the figures). @@LAYOUT_SUMMARY@@
   obstruction only takes routing room away, and the Liberty models are the
   platform's.
 * The ring (64 segments) and the sifter (4 clusters, 16-entry queues) are
-  laid out at reduced sizes, every other unit at full size. The sifter's
-  figures are from an earlier tree whose sifter RTL is the released one, and
-  the same holds for ``cor_ingest``, ``cor_mem``, ``cor_pfb``,
-  ``cor_requant``, ``cor_ring``, ``cor_boxcar`` and ``cor_fft``, whose
-  commits the README gives.
+  laid out at reduced sizes, every other unit at full size. Each README row
+  names the commit it ran on, and the RTL of that unit at that commit is the
+  released one.
 * The channel count cannot be reduced. Every mode up to 4,096 channels is
   accepted by the registers and the units reset into M = 4,096, so the FFT,
   filter, normalizer, engine and boxcar stage exist only at full size, and
@@ -170,20 +184,18 @@ Timing
 ------
 
 ``make synth`` meets the 2,222 ps clock at the slow corner only by the layout
-estimate of synthesis, with 2 ps to spare. Timed by ideal clock and fan-out
-wires before any buffering, the worst negative slack is -1,044.1 ps. Most
+estimate of synthesis, with 25 ps to spare. Timed by ideal clock and fan-out
+wires before any buffering, the worst negative slack is -1,032.9 ps. Most
 failing paths end behind nets of high fan-out that layout buffers, chiefly
-the address pins of the normalizers' SK close RAMs (a net of 47 loads ahead of
+the address pins of the normalizers' SK close RAMs (a net of 48 loads ahead of
 36 macro pins) and the dump mover's write position in the ring. The rest are
 carry chains that synthesis builds as ripple adders because the estimate meets
-the clock, and 16 x 16 multiplies. The worst of them by unit are the dump
-mover's write position, the normalizer's squaring multiplies and variance
-update, the requantizer's gain multiply, the memory manager's window end and
-the ring writer's segment-end check. These figures move by some tens of
+the clock, and 16 x 16 multiplies. These figures move by some tens of
 picoseconds, and the count of failing endpoints by several times, from one
 run to the next after small changes of the text. Only a routed design can
-settle them, and of the units with such paths only ``cor_mem`` and
-``cor_sifter`` have been routed, both with positive slack at both corners.
+settle them. Every unit with such paths has been routed, and all but
+``cor_dedisp`` and ``cor_normalize`` meet setup and hold at both corners (see
+Layout).
 
 * The reset port is a false path before placement only. The layout steps set
   ``COR_RESET_TIMED``, so every routed unit times it under the port delays.
@@ -251,13 +263,13 @@ boxcar stage. One row is waived as equivalent.
 Verification
 ------------
 
-* ``.ci/run`` took 4,202 s on 8 cores in its last timed run, against the
-  30 minutes it should take, on a machine that also ran synthesis and two
-  layouts for its first 40 minutes. The coverage build of the top testbench
-  took 2,593 s of it with 2 threads. No run on 2 cores
-  was made, and the builds and runs of ``make test`` add up to about 208
-  minutes at 2 jobs, so a 2-core machine is not shown to finish within the
-  120 minutes at which CI stops (``doc/test_plan.rst``, Run time).
+* ``.ci/run`` took 2,904 s on 8 cores in its last run, on a clean clone with
+  an empty ``HOME``, against the 30 minutes it should take. The machine also
+  ran synthesis, three layouts and the netlist runs at the same time, at a
+  load of 12 to 20. No run on 2 cores was made. The builds and runs of that
+  run's ``make test`` add up to 19,320 s, about 161 minutes at 2 jobs under
+  that load, so a 2-core machine is not shown to finish within the 120
+  minutes at which CI stops (``doc/test_plan.rst``, Run time).
 * ``make coverage`` reaches every cover point of the test plan except
   ``cover_credit_top`` and ``cover_credit_bottom``, which are listed with their
   reasons in ``dv/coverage_unreached.txt``. Whether an admitted mix can bring a

@@ -665,8 +665,28 @@ the 30 minutes. The same work on 2 cores is estimated at about 170 minutes,
 over the 120 minutes at which CI stops there. Both would fit if an idle
 machine ran each job 1.6 times as fast as the loaded one, as it did the run
 of ``top_smoke`` in the other simulator (10 against 16 seconds), but this was
-not measured for the whole suite. No whole ``make test`` or ``.ci/run`` was
-made after these changes.
+not measured for the whole suite.
+
+The last whole ``.ci/run``, on a clean clone with an empty ``HOME`` after these
+changes, took 2,904 seconds with 8 jobs and passed (371 passed, 0 failed). The
+machine ran synthesis, three layouts and the netlist runs beside it, at a load
+average of 12 to 20.
+
+=====================================  ==========================================
+Step                                   Time
+=====================================  ==========================================
+``make lint``                          54 s
+``make elab`` and ``make gen-check``   8 s
+``make test``                          2,595 s, 19,320 s of builds and runs
+build of ``tb_main``                   235 s on 4 threads
+``make coverage``                      6 s
+``make formal``                        70 s
+``make mutants``                       171 s, 36 rows
+whole ``.ci/run``                      2,904 s
+=====================================  ==========================================
+
+The 19,320 seconds of builds and runs come to about 161 minutes at 2 jobs
+under that load. No run on 2 cores was made.
 
 A test can run on some simulators only, through the key ``sims=`` of its
 ``test.cfg`` (for example ``sims=verilator``), which the runner announces at

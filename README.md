@@ -107,12 +107,19 @@ there.
 | Fetch-bound block (N_DM = 1, C = 128) | within its admission charge | 8,605 engine clocks against 9,828 charged | `dedisp` seed 19 |
 | Engine time per job run against admission charge | within charge | within charge on 20 of 21 seeds, 1.114 on seed 14 | `dedisp_charge` |
 | Mode change 4,096 to 768 and back | exactly 12 invalid frames | 12, later frames match the model | `top_mode_change` |
+| Delay table across a mode change's bank swap | old-stream rows with the old table, new-stream rows with the new one | 0 wrong of 144 old-stream and 896 new-stream beats | `dedisp` seeds 22, 23 |
+| Mode change while the engine searches an old-stream block | old blocks searched with the old table or stale as specified, new stream matches the model | 3 of 3 placements (job fetching, computing, draining) | `top_mode_inflight` |
+| Last old-mode sample at a mode change | written to the search ring | tiles 8 to 19 of the old stream and every new-stream tile match the model, the last one holding the last old-mode sample | `top_mode_search` |
 | Output FIFO at M = 4,096 with single-clock stalls | no drop | no drop | `top_output_drops` |
 | Formal proofs | the five acceptance properties | 8 proofs and 5 cover tasks pass, every proof unbounded | `make formal` |
-| Line and branch coverage | 90% each, every cover point | 98.4% of lines (3,272 of 3,325), 96.9% of branches (2,309 of 2,383); every cover point but two credit bounds, listed with reasons | `make coverage` |
+| Line and branch coverage | 90% each, every cover point | 98.4% of lines (3,345 of 3,398), 97.0% of branches (2,360 of 2,434); every cover point but two credit bounds, listed with reasons | `make coverage` |
 | Mutants | every one killed, at most two waived | 35 of 36 killed, 1 waived as equivalent (deliberate test bugs, applied to copies) | `make mutants` |
-| CI on 8 cores | 30 minutes | 4,202 s (70 minutes) on a clean clone with an empty HOME, missed; 2 cores not measured | `.ci/run` |
-| Full-design synthesis at the slow corner | one 450 MHz clock (2,222 ps) | 1,055,149 cells, 212,594 registers, 2,842 macros, 990,998 um2; worst slack +2 ps by the layout estimate, -1,044.1 ps before buffering (see `doc/known_issues.rst`) | `make synth` |
+| CI on 8 cores | 30 minutes | 2,904 s (48 minutes) on a clean clone with an empty HOME, on a machine that also ran synthesis, three layouts and the netlist runs at a load of 12 to 20; missed | `.ci/run` |
+| CI on 2 cores | 120 minutes | not measured; the builds and runs of that run's `make test` add up to 19,320 s, about 161 minutes at 2 jobs under its load, so a 2-core machine is not shown to fit | `.ci/run` |
+| Full-design synthesis at the slow corner | one 450 MHz clock (2,222 ps) | 1,059,746 cells, 213,421 registers, 2,842 macros, 991,615 um2; worst slack +25 ps by the layout estimate, -1,032.9 ps before buffering (see `doc/known_issues.rst`) | `make synth` |
+| Layout of every unit at WC and BC, routed netlist equal to its RTL | no violation, no negative slack | @@PNRSUM@@ | `make pnr` |
+| Synthesized top in the simulator, started from random flop and macro contents | `top_smoke` passes | passes in 68 s (seed 1): 17 frames, the 5 valid ones against the model, and the counters | `make gate-smoke` |
+| Synthesized top started from unknown values | every control output known after reset | passes, 65 clocks checked, no unknown control output | `make gate-reset` |
 
 ## Layout
 
@@ -127,23 +134,29 @@ every net is routed, the router reports no violation, setup and hold slack
 are not negative at either corner, every port has a minimum and a maximum
 delay, the reset port is timed and the equivalence check passes.
 
-Each row was measured by `make pnr UNIT=<unit>`. Slacks are in picoseconds,
-from the flow's sign-off reports for a unit that routed and from its global
-route report at the WC corner for a unit that did not.
+Each row was measured by `make pnr UNIT=<unit>` on the commit it names, whose
+RTL of that unit is the released one. Slacks are in picoseconds, from the
+flow's sign-off reports. The layout reads the platform's 1R1W register-file
+abstracts through copies whose M4 obstruction covers the whole body
+(`syn/widen_obstructions.py`), because the platform's abstracts leave open M4
+beside their pins where the router left violations. An obstruction only takes
+routing room away.
 
-| Unit | Sizes | Cells synthesized / routed | Macros | WC setup | WC hold | BC setup | BC hold | Router violations | Equivalence | Result |
-|---|---|---|---|---|---|---|---|---|---|---|
-| `cor_ingest` | full | 2,025 / 4,050 | 0 | +506.7 | +45.0 | +1,340.9 | +7.2 | 0 | equivalent | pass |
-| `cor_mem` | full | 12,603 / 30,950 | 0 | +43.8 | +65.7 | +650.7 | +9.8 | 0 | equivalent | pass |
-| `cor_regs` | full | 32,989 / 50,993 | 0 | +141.8 | +61.0 | +909.9 | +8.9 | 0 | equivalent | pass |
-| `cor_pfb` | full | 102,414 / 147,619 | 396 | +84.1 | +60.7 | +942.4 | +8.5 | 0 | equivalent | pass |
-| `cor_sifter` | 4 clusters, 16-entry queues | 62,575 / 83,134 | 0 | +235.6 | +46.3 | +988.7 | +8.3 | 0 | equivalent | pass |
-| `cor_requant` | full | 17,300 / 57,051 at global route | 112 | +185.8 at global route | +10.2 at global route | not reached | not reached | 8,763 | not reached | miss |
-| `cor_detect` | full | 29,810 / 52,511 at global route | 64 | +184.2 at global route | +10.0 at global route | not reached | not reached | 9,729 | not reached | miss |
-| `cor_ring` | 64 segments | 44,670 / 74,458 at global route | 24 | +59.0 at global route | +10.0 at global route | not reached | not reached | 1,629 | not reached | miss |
-| `cor_fft`, `cor_dedisp`, `cor_boxcar`, `cor_normalize` | full | | | | | | | | | not laid out |
+| Unit | Sizes | Cells synthesized / routed | Macros | WC setup | WC hold | BC setup | BC hold | Router violations | Equivalence | Result | Commit |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| `cor_ingest` | full | 2,025 / 4,050 | 0 | +506.7 | +45.0 | +1,340.9 | +7.2 | 0 | equivalent | pass | earlier tree |
+| `cor_pfb` | full | 102,414 / 147,619 | 396 | +84.1 | +60.7 | +942.4 | +8.5 | 0 | equivalent | pass | earlier tree |
+| `cor_fft` | full | 291,014 / 359,540 | 202 | +151.9 | +22.3 | +879.0 | +0.8 | 0 | equivalent | pass | 46e41dd |
+| `cor_requant` | full | 17,300 / 42,346 | 112 | +195.5 | +50.0 | +909.1 | +5.5 | 0 | equivalent | pass | 86bb5dd |
+| `cor_ring` | 64 segments | 44,670 / 69,395 | 24 | +58.0 | +19.3 | +532.5 | +3.4 | 0 | equivalent | pass | 46e41dd |
+| `cor_mem` | full | 12,603 / 30,950 | 0 | +43.8 | +65.7 | +650.7 | +9.8 | 0 | equivalent | pass | earlier tree |
+| `cor_regs` | full | 35,204 / 43,678 | 0 | +126.1 | +25.8 | +873.8 | +7.9 | 0 | equivalent | pass | 4126b1d |
+| `cor_detect` | full | 29,810 / 44,706 | 64 | +205.7 | +35.3 | +718.2 | +2.7 | 0 | equivalent | pass | ce41e63 |
+| `cor_normalize` | full | | 420 | | | | | | | running | 5410e3a |
+| `cor_dedisp` | full | 82,128 / 166,523 | 280 | +33.5 | -89.6 (4 endpoints) | +558.1 | -59.1 (4 endpoints) | 0 | equivalent | miss | 5dc3cc8 |
+| `cor_boxcar` | full | 116,858 / 160,016 | 20 | +54.6 | +38.2 | +671.3 | +3.9 | 0 | equivalent | pass | 86bb5dd |
+| `cor_sifter` | 4 clusters, 16-entry queues | 62,575 / 83,134 | 0 | +235.6 | +46.3 | +988.7 | +8.3 | 0 | equivalent | pass | earlier tree |
 
-The three units that miss are held by router violations at the M4 pins of the
-platform's 1R1W register-file macros, which no router setting tried has
-cleared (see `doc/known_issues.rst`). `make gate-reset` passes on the
-synthesized top, and `make gate-smoke` has not finished a run.
+The tools behind each step, and the versions used, are listed in
+`tools/README.rst`. `cor_top` itself, whose glue between the units is
+170 cells, is not laid out as a whole.
