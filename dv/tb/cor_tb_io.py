@@ -172,6 +172,17 @@ def read_regs(outdir):
     return values
 
 
+def read_memory(path, beat_bytes):
+    """Memory dump lines 'address data' as a dict of beat address to bytes."""
+    beats = {}
+    with open(path, encoding="ascii") as handle:
+        for line in handle:
+            fields = line.split()
+            if len(fields) == 2:
+                beats[int(fields[0], 16)] = int(fields[1], 16).to_bytes(beat_bytes, "little")
+    return beats
+
+
 def read_fft(path, M):
     """Frames of the FFT probe as a dict of frame number to (2, M) complex values."""
     frames = {}

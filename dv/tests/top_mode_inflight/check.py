@@ -40,16 +40,6 @@ RECORD_BEATS = search.RECORD_BYTES // search.BEAT_BYTES
 HISTORY_VALUES = 128
 
 
-def read_memory(path):
-    beats = {}
-    with open(path, encoding="ascii") as handle:
-        for line in handle:
-            fields = line.split()
-            if len(fields) == 2:
-                beats[int(fields[0], 16)] = int(fields[1], 16).to_bytes(search.BEAT_BYTES, "little")
-    return beats
-
-
 def ring_samples(memory, base, channels, count):
     """Samples s_c(t) for t below count read from a ring dump, with the whole tiles present."""
     tiles = count // search.TILE
@@ -235,7 +225,7 @@ def main():
 
     # Old ring at the epoch against the model
     old_out, _ = stream_samples(old_frames, cfg)
-    memory = read_memory(os.path.join(outdir, "old_ring.txt"))
+    memory = io.read_memory(os.path.join(outdir, "old_ring.txt"), search.BEAT_BYTES)
     ring_out, present = ring_samples(memory, base, gen.OLD_M, old_out.shape[0])
     written = int(np.argmin(present)) if not present.all() else present.shape[0]
     blocks = ready_blocks(cfg, written)
@@ -257,7 +247,8 @@ def main():
         verdict.info(f"model block {block}: {len(peaks)} peaks in trials {sorted({e.dm for e in peaks})}")
     found = iso.parse_tagged(regs, "old", gen.OLD_READS)
     threshold = cfg.snr_thresh / (1 << search.SNR_FRAC_BITS)
-    stored = read_records(read_memory(os.path.join(outdir, "old_records.txt")), base, gen.OLD_M, cfg.ndm)
+    record_beats = io.read_memory(os.path.join(outdir, "old_records.txt"), search.BEAT_BYTES)
+    stored = read_records(record_beats, base, gen.OLD_M, cfg.ndm)
     verdict.info(f"old stream: {len(found)} candidates {[ss.describe(item) for item in found]}")
 
     held = []

@@ -21,17 +21,6 @@ from cor_model import checker  # noqa: E402
 SAMPLE_TOLERANCE = 1
 
 
-def read_ring(path):
-    """Memory dump lines 'address data' as a dict of beat address to 64 bytes."""
-    beats = {}
-    with open(path, encoding="ascii") as handle:
-        for line in handle:
-            fields = line.split()
-            if len(fields) == 2:
-                beats[int(fields[0], 16)] = int(fields[1], 16).to_bytes(search.BEAT_BYTES, "little")
-    return beats
-
-
 def stream_samples(frames, cfg):
     """Normalized samples s_c(t) of one stream's frames, from its F0 on."""
     chan = np.stack([np.zeros((2, frame.M)) if frame.chan18_double is None else frame.chan18_double
@@ -117,7 +106,7 @@ def main():
                  f"{new_out.shape[0]} samples of {new_out.shape[1]} channels")
 
     # The new stream's tiles, then the old tiles that it has not overwritten, the last old one included
-    memory = read_ring(path)
+    memory = io.read_memory(path, search.BEAT_BYTES)
     base = inst.window_base
     new_tiles = new_out.shape[0] // search.TILE
     bad = compare_tiles(verdict, "new stream", memory, base, new_out, range(new_tiles))
