@@ -117,7 +117,7 @@ there.
 | CI on 8 cores | 30 minutes | 2,904 s (48 minutes) on a clean clone with an empty HOME, on a machine that also ran synthesis, three layouts and the netlist runs at a load of 12 to 20; missed | `.ci/run` |
 | CI on 2 cores | 120 minutes | not measured; the builds and runs of that run's `make test` add up to 19,320 s, about 161 minutes at 2 jobs under its load, so a 2-core machine is not shown to fit | `.ci/run` |
 | Full-design synthesis at the slow corner | one 450 MHz clock (2,222 ps) | 1,059,746 cells, 213,421 registers, 2,842 macros, 991,615 um2; worst slack +25 ps by the layout estimate, -1,032.9 ps before buffering (see `doc/known_issues.rst`) | `make synth` |
-| Layout of every unit at WC and BC, routed netlist equal to its RTL | no violation, no negative slack | @@PNRSUM@@ | `make pnr` |
+| Layout of every unit at WC and BC, routed netlist equal to its RTL | no violation, no negative slack | 11 of 12 units pass, routed with no violation and proved equal to their RTL; `cor_dedisp` routes clean and is proved equal but misses hold by -89.6 ps at WC on 4 input paths (see Layout) | `make pnr` |
 | Synthesized top in the simulator, started from random flop and macro contents | `top_smoke` passes | passes in 68 s (seed 1): 17 frames, the 5 valid ones against the model, and the counters | `make gate-smoke` |
 | Synthesized top started from unknown values | every control output known after reset | passes, 65 clocks checked, no unknown control output | `make gate-reset` |
 
@@ -144,18 +144,18 @@ routing room away.
 
 | Unit | Sizes | Cells synthesized / routed | Macros | WC setup | WC hold | BC setup | BC hold | Router violations | Equivalence | Result | Commit |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| `cor_ingest` | full | 2,025 / 4,050 | 0 | +506.7 | +45.0 | +1,340.9 | +7.2 | 0 | equivalent | pass | earlier tree |
+| `cor_ingest` | full | 2,036 / 3,164 | 0 | +483.8 | +15.7 | +1,301.9 | +9.9 | 0 | equivalent | pass | 5410e3a |
 | `cor_pfb` | full | 102,414 / 147,619 | 396 | +84.1 | +60.7 | +942.4 | +8.5 | 0 | equivalent | pass | earlier tree |
 | `cor_fft` | full | 291,014 / 359,540 | 202 | +151.9 | +22.3 | +879.0 | +0.8 | 0 | equivalent | pass | 46e41dd |
 | `cor_requant` | full | 17,300 / 42,346 | 112 | +195.5 | +50.0 | +909.1 | +5.5 | 0 | equivalent | pass | 86bb5dd |
 | `cor_ring` | 64 segments | 44,670 / 69,395 | 24 | +58.0 | +19.3 | +532.5 | +3.4 | 0 | equivalent | pass | 46e41dd |
-| `cor_mem` | full | 12,603 / 30,950 | 0 | +43.8 | +65.7 | +650.7 | +9.8 | 0 | equivalent | pass | earlier tree |
+| `cor_mem` | full | 13,235 / 22,034 | 0 | +273.4 | +29.5 | +657.7 | +8.2 | 0 | equivalent | pass | 5410e3a |
 | `cor_regs` | full | 35,204 / 43,678 | 0 | +126.1 | +25.8 | +873.8 | +7.9 | 0 | equivalent | pass | 4126b1d |
 | `cor_detect` | full | 29,810 / 44,706 | 64 | +205.7 | +35.3 | +718.2 | +2.7 | 0 | equivalent | pass | ce41e63 |
-| `cor_normalize` | full | | 420 | | | | | | | running | 5410e3a |
+| `cor_normalize` | full | 65,980 / 145,353 | 420 | +46.3 | +47.4 | +593.2 | +5.4 | 0 | equivalent | pass | 5410e3a |
 | `cor_dedisp` | full | 82,128 / 166,523 | 280 | +33.5 | -89.6 (4 endpoints) | +558.1 | -59.1 (4 endpoints) | 0 | equivalent | miss | 5dc3cc8 |
 | `cor_boxcar` | full | 116,858 / 160,016 | 20 | +54.6 | +38.2 | +671.3 | +3.9 | 0 | equivalent | pass | 86bb5dd |
-| `cor_sifter` | 4 clusters, 16-entry queues | 62,575 / 83,134 | 0 | +235.6 | +46.3 | +988.7 | +8.3 | 0 | equivalent | pass | earlier tree |
+| `cor_sifter` | 4 clusters, 16-entry queues | 64,102 / 83,342 | 0 | +343.8 | +27.1 | +1,099.0 | +8.7 | 0 | equivalent | pass | 5410e3a |
 
 The tools behind each step, and the versions used, are listed in
 `tools/README.rst`. `cor_top` itself, whose glue between the units is
