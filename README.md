@@ -145,7 +145,7 @@ routing room away.
 | Unit | Sizes | Cells synthesized / routed | Macros | WC setup | WC hold | BC setup | BC hold | Router violations | Equivalence | Result | Commit |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `cor_ingest` | full | 2,036 / 3,164 | 0 | +483.8 | +15.7 | +1,301.9 | +9.9 | 0 | equivalent | pass | 5410e3a |
-| `cor_pfb` | full | 102,414 / 147,619 | 396 | +84.1 | +60.7 | +942.4 | +8.5 | 0 | equivalent | pass | earlier tree |
+| `cor_pfb` | full | 101,041 / 141,834 | 396 | +203.5 | +15.4 | +1,013.4 | +6.8 | 0 | equivalent | pass | 5410e3a |
 | `cor_fft` | full | 291,014 / 359,540 | 202 | +151.9 | +22.3 | +879.0 | +0.8 | 0 | equivalent | pass | 46e41dd |
 | `cor_requant` | full | 17,300 / 42,346 | 112 | +195.5 | +50.0 | +909.1 | +5.5 | 0 | equivalent | pass | 86bb5dd |
 | `cor_ring` | 64 segments | 44,670 / 69,395 | 24 | +58.0 | +19.3 | +532.5 | +3.4 | 0 | equivalent | pass | 46e41dd |
