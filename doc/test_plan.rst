@@ -690,7 +690,9 @@ under that load. No run on 2 cores was made.
 
 A test can run on some simulators only, through the key ``sims=`` of its
 ``test.cfg`` (for example ``sims=verilator``), which the runner announces at
-the start of each run. Only ``top_search_rate_4096`` uses it. With coverage,
+the start of each run. The key takes a simulator's section name in
+``tools/sim.cfg`` or one of its roles, such as ``product`` for the other
+simulator. Only ``top_search_rate_4096`` uses it. With coverage,
 the longest Verilator runs measured so far are those of ``top_search_sk``
 (215 and 218 seconds a seed), ``top_iso_fault`` (137 to 212 seconds),
 ``top_dump_faults`` and ``top_dump_edges`` (153 to 177 seconds), and these

@@ -62,6 +62,19 @@ class Test:
             raise ValueError(f"{cfg_path}: no seeds")
 
 
+def resolve_sims(names, simulators):
+    """Simulators that a test's sims= key names, by section or by a role in tools/sim.cfg."""
+    resolved = []
+    unknown = []
+    for name in names:
+        matches = [sim for sim, entry in simulators.items() if name == sim or name in entry["roles"]]
+        if matches:
+            resolved += [sim for sim in matches if sim not in resolved]
+        else:
+            unknown.append(name)
+    return resolved, unknown
+
+
 def load_simulators(coverage=False):
     if not SIM_CONFIG.is_file():
         raise FileNotFoundError(f"simulator config {SIM_CONFIG.relative_to(ROOT)} is missing")
@@ -86,6 +99,7 @@ def load_simulators(coverage=False):
             "fail": [re.compile(p, re.MULTILINE) for p in section.get("fail", "").split("\n") if p.strip()],
             "status": status[0] if status else "",
             "built": re.compile(status[1], re.MULTILINE) if status else None,
+            "roles": set(section.get("roles", "").split()),
         }
     if not simulators:
         raise ValueError(f"{SIM_CONFIG.relative_to(ROOT)} names no simulator")
@@ -426,7 +440,9 @@ def main():
                 print(f"FAIL  {name}: no {args.tests_dir}/{name}/test.cfg")
                 errors += 1
     for test in list(tests):
-        unknown = [sim for sim in test.sims or [] if sim not in simulators]
+        unknown = []
+        if test.sims:
+            test.sims, unknown = resolve_sims(test.sims, simulators)
         if unknown:
             print(f"FAIL  {test.name}: sims= names unknown simulator {' '.join(unknown)}")
             errors += 1
