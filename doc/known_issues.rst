@@ -21,7 +21,9 @@ violation and proved equal to its RTL. ``cor_dedisp`` misses on hold.
   hold repair cannot pad them without breaking setup. On earlier RTL of the
   engine two attempts missed by -29.7 ps of setup (an input-to-output path
   that the RTL has since removed) and by -70.7 ps of setup with a 40 ps hold
-  margin.
+  margin. A second run on the released RTL under the fanout limit of the SDC
+  met setup (+55.7 ps at WC) but missed hold by -212.6 ps on 1,170 endpoints
+  behind the configuration inputs, so the first run's figures stand.
 * ``cor_normalize`` missed setup by -4,636.4 ps in its first run on the
   released RTL, on a net of 257 adder inputs in the zero-DM sum that the
   resizer left unbuffered after placement. A fanout limit of 32 in the SDC
