@@ -60,15 +60,6 @@ def ring_samples(memory, base, channels, count):
     return out, present
 
 
-def stream_samples(frames, cfg):
-    chan = np.stack([np.zeros((2, frame.M)) if frame.chan18_double is None else frame.chan18_double
-                     for frame in frames])
-    invalid = np.array([bool(frame.flags["invalid"]) or bool(frame.flags["gap"]) for frame in frames])
-    samples, excise = search.integrate(search.stokes_i_int(chan), invalid, cfg.nf, cfg.nt)
-    out, _ = search.normalize(samples, excise, cfg.norm_log2, integer=True)
-    return out, int(excise.sum())
-
-
 def ready_blocks(cfg, tiles_written):
     """Blocks whose samples through 256 b + 255 + D_max lie in whole written tiles."""
     count = 0
@@ -224,7 +215,7 @@ def main():
                   f"old START_FRAME {regs.get('OLD_START_FRAME')}, model {old_frames[0].number}")
 
     # Old ring at the epoch against the model
-    old_out, _ = stream_samples(old_frames, cfg)
+    old_out, _ = ss.normalized_samples(old_frames, cfg)
     memory = io.read_memory(os.path.join(outdir, "old_ring.txt"), search.BEAT_BYTES)
     ring_out, present = ring_samples(memory, base, gen.OLD_M, old_out.shape[0])
     written = int(np.argmin(present)) if not present.all() else present.shape[0]

@@ -21,16 +21,6 @@ from cor_model import checker  # noqa: E402
 SAMPLE_TOLERANCE = 1
 
 
-def stream_samples(frames, cfg):
-    """Normalized samples s_c(t) of one stream's frames, from its F0 on."""
-    chan = np.stack([np.zeros((2, frame.M)) if frame.chan18_double is None else frame.chan18_double
-                     for frame in frames])
-    invalid = np.array([bool(frame.flags["invalid"]) or bool(frame.flags["gap"]) for frame in frames])
-    samples, excise = search.integrate(search.stokes_i_int(chan), invalid, cfg.nf, cfg.nt)
-    out, _ = search.normalize(samples, excise, cfg.norm_log2, integer=True)
-    return out, int(excise.sum())
-
-
 def compare_tiles(verdict, label, memory, base, out, tiles):
     """Compare whole row tiles of a stream with the ring, returning the tiles that differ."""
     channels = out.shape[1]
@@ -97,8 +87,8 @@ def main():
                   f"{new_frames[0].number}")
 
     # Model samples of both streams, every old-mode frame one sample
-    old_out, old_excised = stream_samples(old_frames, cfg)
-    new_out, new_excised = stream_samples(new_frames, cfg)
+    old_out, old_excised = ss.normalized_samples(old_frames, cfg)
+    new_out, new_excised = ss.normalized_samples(new_frames, cfg)
     excised = regs.get(f"inst{gen.INDEX}_EXCISED_COUNT")
     verdict.check(excised == old_excised + new_excised,
                   f"EXCISED_COUNT {excised}, model {old_excised} + {new_excised}")

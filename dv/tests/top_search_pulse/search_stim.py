@@ -479,6 +479,16 @@ def channel_values(frames, start_frame):
     return chan, invalid
 
 
+def normalized_samples(frames, cfg):
+    """Integer normalized samples s_c(t) of one stream's frames, and its excised count."""
+    chan = np.stack([np.zeros((2, frame.M)) if frame.chan18_double is None else frame.chan18_double
+                     for frame in frames])
+    invalid = np.array([bool(frame.flags["invalid"]) or bool(frame.flags["gap"]) for frame in frames])
+    samples, excise = search.integrate(search.stokes_i_int(chan), invalid, cfg.nf, cfg.nt)
+    out, _ = search.normalize(samples, excise, cfg.norm_log2, integer=True)
+    return out, int(excise.sum())
+
+
 def model_excised(frames, start_frame, cfg):
     """Instance samples holding an invalid or gap frame, as EXCISED_COUNT counts them."""
     _, invalid = channel_values(frames, start_frame)
