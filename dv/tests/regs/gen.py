@@ -1022,13 +1022,18 @@ def build(rng):
     return s
 
 
-def main():
+def write_script(build_script):
+    """Write the command script that build_script makes for the seed on the command line."""
     outdir = Path(sys.argv[1])
     seed = int(sys.argv[2])
     outdir.mkdir(parents=True, exist_ok=True)
-    script = build(random.Random(seed))
+    script = build_script(random.Random(seed))
     (outdir / "commands.txt").write_text("\n".join(script.lines) + "\n")
     print(f"wrote {len(script.lines)} commands to {outdir / 'commands.txt'}")
+
+
+def main():
+    write_script(build)
 
 
 if __name__ == "__main__":

@@ -10,8 +10,6 @@ command format and helpers of the register test (dv/tests/regs/gen.py).
 """
 
 import importlib.util
-import random
-import sys
 from pathlib import Path
 
 SPEC = importlib.util.spec_from_file_location("regs_gen", Path(__file__).resolve().parents[1] / "regs" / "gen.py")
@@ -185,12 +183,7 @@ def build(rng):
 
 
 def main():
-    outdir = Path(sys.argv[1])
-    seed = int(sys.argv[2])
-    outdir.mkdir(parents=True, exist_ok=True)
-    script = build(random.Random(seed))
-    (outdir / "commands.txt").write_text("\n".join(script.lines) + "\n")
-    print(f"wrote {len(script.lines)} commands to {outdir / 'commands.txt'}")
+    regs.write_script(build)
 
 
 if __name__ == "__main__":
