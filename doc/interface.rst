@@ -447,6 +447,8 @@ Code  Reason                     Refused when
 8     ``COMMIT_QUOTA``           the pin quota sum exceeds NSEG - 2
 2     ``COMMIT_LOAD``            the load sum exceeds ``LOAD_LIMIT``
 10    ``COMMIT_FETCH``           reserved, never reported
+11    ``COMMIT_PLAN``            a tree instance's plan channel count does not
+                                 suit M (see Tree dedispersion)
 ====  =========================  ===============================================
 
 In these checks M is the channel count that ``CHAN_ACTIVE`` shows, 256 after
@@ -644,6 +646,8 @@ Faults
 2   ``FAULT_AXI_RESP``  a transaction of the instance gets SLVERR or DECERR
 3   ``FAULT_OVERRUN``   the normalizer would overwrite a sample of the oldest
                         block whose window reads have not completed
+4   ``FAULT_PLAN``      a tree instance's plan breaks a rule of Plan faults
+                        (see Tree dedispersion)
 ==  ==================  ==========================================================
 
 A fault moves a running instance to faulted and sets ``STATE[6:4]`` to the
@@ -1126,6 +1130,270 @@ HEAD3   [31:16]  DM extent, largest minus smallest d of its peaks
 The sample t counts from 0 at the stream's frame F0 (``START_FRAME``), and
 refers to the top of the band (u = 0). The head words read 0 while the queue
 is empty.
+
+Tree dedispersion
+~~~~~~~~~~~~~~~~~
+
+An instance can search its blocks with the fast dispersion measure transform
+instead of the direct sums above (Zackay and Ofek, "An accurate and efficient
+algorithm for detection of radio bursts with an unknown dispersion measure,
+for single-dish telescopes and interferometers"). You build a tree plan for
+the instance's channel count, the delay table's curve and the trials you want,
+write it into the instance's memory window, and select tree mode in the
+instance's configuration. The engine then executes the plan once for every
+block of 256 samples. The plan's roots are the trials, and their rows take the
+place of x_d(t) in the boxcar stage, the sifter and the triggers. Tree mode
+takes about log2(C) additions per trial and sample instead of C, so a tree
+instance searches many more trials for the same share of the engine.
+
+Configuration
+'''''''''''''
+
+Tree mode adds these instance registers. They are shadow registers like the
+others and take effect with a commit.
+
+======  ===================  ====  ============================================
+Offset  Name                 Type  Fields
+======  ===================  ====  ============================================
+0xAC    TREE_SAT_COUNT       RO    tree sums saturated to 16 bits
+0xB0    TREE_MODE            RW    [0] tree mode, [28:16] plan channel count
+                                   C_plan (16 to 4,096)
+0xB4    TREE_ENTRIES         RW    [16:0] entry count R
+0xB8    TREE_PLAN            RW    [31:6] plan offset, bytes from the window
+                                   base, 64-byte aligned
+0xBC    TREE_STATE           RW    [31:12] state area offset, bytes from the
+                                   window base, 4 KB aligned
+0xC0    TREE_FAULT           RO    [16:0] entry of the last plan fault,
+                                   [26:24] its rule
+======  ===================  ====  ============================================
+
+A commit that changes any field of ``TREE_MODE``, ``TREE_ENTRIES``,
+``TREE_PLAN`` or ``TREE_STATE`` of a running instance restarts its stream at
+its next block boundary, as a change of N_t does. In tree mode N_DM counts the
+plan's root entries, and DM0 and DMSTEP are not used, so ``COMMIT_DELAY`` and
+``COMMIT_STEP`` are not checked. The commit checks add these rules for a tree
+instance.
+
+* ``COMMIT_RANGE`` when R is below N_DM.
+* ``COMMIT_PLAN`` (code 11) when C_plan differs from M / N_f at the M in force
+  or at the M of a mode change that has been accepted and has not yet taken
+  effect. It is checked after ``COMMIT_NF``.
+* The load in the ``COMMIT_LOAD`` check is the tree load below.
+
+A channelizer mode commit is refused with ``COMMIT_PLAN``, checked after
+``COMMIT_NF``, when a running tree instance, with its active configuration or
+one accepted for its next restart, would get a channel count M / N_f at the new
+M other than its C_plan. To change M under a tree instance, stop the instance,
+commit the mode and start it again with a plan for the new channel count. A
+mode commit that keeps every tree instance's channel count is accepted and
+restarts the instances as usual.
+
+Plan
+''''
+
+A plan is a list of R entries at the window base plus the plan offset, 16
+bytes each, entry i at byte 16 i, little-endian. Every entry forms one row of
+256 samples of the current block from two sources A and B,
+
+   row(t) = A(t) + B(t - shift)   for the block's 256 samples t,
+
+where a source is either a leaf, the normalized samples of one instance
+channel, or a state row that an earlier entry writes. A is the lower-frequency
+half of a tree node and B the higher-frequency half, whose pulse arrives
+earlier, so every row is referenced to the arrival time at the bottom of its
+node and a sum only reads back in time. The last N_DM entries are the root
+entries, entry R - N_DM + d for trial d. A root's row is the trial's
+dedispersed series x_d(t) and goes to the boxcar stage instead of memory.
+
+=========  ==========  ========================================================
+Bits       Field       Meaning
+=========  ==========  ========================================================
+[23:0]     A           source A, see the source layout below
+[47:24]    B           source B
+[59:48]    shift       delay of source B, 0 to 4,095 samples
+[60]       halve       the sum is halved
+[61]       root        the entry is a root entry
+[63:62]                write 0
+[83:64]    row         destination row offset, in row slots of 512 bytes
+[86:84]    ring        destination ring length log2, 0 to 5
+[76:64]    sweep       root entries only, in place of row and ring: the
+                       trial's sweep, 0 to 8,191 samples
+[127:87]               write 0
+=========  ==========  ========================================================
+
+==========  ==========  =======================================================
+Source      Bits        Meaning
+==========  ==========  =======================================================
+kind        [0]         0 leaf, 1 state row
+channel     [13:1]      leaf: instance channel c
+row         [20:1]      state row: row offset, in row slots of 512 bytes
+ring        [23:21]     state row: ring length log2, 0 to 5
+==========  ==========  =======================================================
+
+Bits of a source that its kind does not use must be written 0.
+
+A state row is a ring of L = 2^ring block slots of 512 bytes, each holding the
+row's 256 samples of one block as 16-bit two's complement values, sample
+t mod 256 at byte 2 (t mod 256), little-endian, so a slot is 8 beats. The slot
+of block b of the row with offset r lies at
+
+   window base + state offset + 512 (r + (b mod L)).
+
+Two rows whose slots overlap share them, so give every row its own slots.
+The state area holds every row's slots. It is not cleared at a start, because
+the engine never reads a sample written before the stream's start (see
+Arithmetic). The plan and the state area must lie inside the instance's
+window and outside its filterbank ring and records, and every plan or row
+burst outside the window faults the instance with ``FAULT_WINDOW``. A state
+area takes about 6 MB at C = 256 and N_DM = 1,024, and 25 MB at C = 4,096
+and N_DM = 2,048.
+
+Arithmetic
+''''''''''
+
+For block b the engine executes entries 0 to R - 1 in order, and entry i forms
+for every t from 256 b to 256 b + 255
+
+   sum(t) = A(t) + B(t - shift)
+
+   v(t) = floor((sum(t) + 1) / 2) if halve is set, else sum(t)
+
+   row(t) = sat16(v(t)),
+
+where sat16 clamps to -32,768 to 32,767. Each clamped sample increments
+``TREE_SAT_COUNT`` once. A halved sum of two 16-bit values never clamps. A
+source's value at sample u is
+
+* for a leaf of channel c, s_c(u) sign-extended to 16 bits, 0 where its SK
+  window is flagged (as in Dedispersion), and 0 for u < 0,
+* for a state row, the value that the last entry of this stream that wrote the
+  row's slot for block floor(u / 256) wrote for sample u, and 0 for u < 0.
+
+A read of a sample before the stream's first sample therefore gives 0 for
+leaves and rows alike, and nothing is cleared in memory at a start or restart.
+A non-root entry writes row(t) to its destination row's slot of block b. For
+root entry R - N_DM + d, x_d(t) = row(t), sign-extended to 20 bits, for the
+256 samples of block b, and the boxcar stage proceeds with it as under Boxcar
+and threshold.
+
+A row's value is defined when the plan writes each slot at most once per block
+and an entry reads a row's samples of the current block only after an earlier
+entry of the block has written them. The reference builder's plans keep these
+rules. For a plan that breaks them the values that the instance's rows and
+candidates take are free, and the other instances are not affected.
+
+The reference plan builder halves the sums of the levels at which a sum of
+leaves could outgrow 16 bits, so a root row is x_d(t) scaled by 2^-h with h
+halvings on its path, and the S/N that the boxcar stage gives does not depend
+on that scale except for rounding.
+
+Rows that the plan reads back in time need enough slots. A source row read
+with shift s reaches back to the slot of block b - ceil(s / 256), so its ring
+must hold at least ceil(s / 256) + 1 slots.
+
+Plan faults
+'''''''''''
+
+The engine checks every entry that it reads, in plan order, before the entry
+is executed. The first entry that breaks one of these rules faults the
+instance with cause ``FAULT_PLAN`` (code 4), and ``TREE_FAULT`` records the
+entry's index and the rule. A job that runs too long faults it too.
+
+====  ========================================================================
+Rule  The entry or job faults when
+====  ========================================================================
+1     a leaf source names a channel at or beyond C
+2     source B is a leaf and shift is above 768
+3     source B is a state row and shift is above 256 (L - 1) for its ring
+      length L
+4     a source or the destination of a non-root entry has a ring length log2
+      above 5
+5     the root bit is set in an entry before R - N_DM, or clear in an entry
+      from R - N_DM on
+6     a job runs for four times its nominal charge (see Sharing the engine),
+      with ``TREE_FAULT[16:0]`` the job's first entry
+====  ========================================================================
+
+An entry that breaks several rules reports the lowest one. Entries before
+the faulting one may have been executed and written, and no row of the
+faulting entry or of a later one is written. The fault acts as any other
+fault (see Faults).
+
+Sharing the engine
+''''''''''''''''''
+
+A tree block is ready when the ring holds every sample through 256 b + 255
+and the SK windows covering them are closed, with no wait for a delay. A leaf
+read reaches back at most 768 samples, so for a tree instance the engine
+reports 256 b - 768 as the oldest sample it still needs of block b.
+
+A tree block is split into jobs of consecutive entries. A job starting at
+entry s ends after the first of these: its 256th entry, its 64th root entry,
+or entry R - 1. A job's roots therefore fit one accumulator bank and reach the
+boxcar stage as at most 64 consecutive trials, as a direct job's do. An
+instance's jobs run in order, and a block's last job ends before its next
+block's first job starts.
+
+The job's nominal charge, in engine clocks, is
+
+   N = K_row x (non-root entries) + K_root x (root entries) + K_block for the
+   block's first job only,
+
+with K_row = 24, K_root = 56 and K_block = 4,096. The scheduler grants tree
+jobs as it does direct jobs, and charges N to the instance's credit at the
+grant. A tree job ends in the clock in which its last entry's sums have been
+formed. If it took E clocks from its grant to its end, the credit pays
+E - N more at that clock when E exceeds N, so a plan that runs slower than its
+charge costs only its own instance's credit. A job still running at E = 4 N
+is stopped in that clock and faults its instance with rule 6. The longest
+tree job is then 4 x (64 K_root + 192 K_row + K_block), 49,152 clocks.
+
+The engine keeps within the nominal charge of every job of a plan that the
+reference builder writes, at 100 clocks of memory latency.
+
+Admission charges a tree instance
+
+   load = ceil(2^20 x ((R - N_DM) K_row + N_DM K_root + K_block) / (4 N_t M))
+
+against the same ``LOAD_LIMIT``. A block of the instance lasts 64 N_t M
+clocks and the engine spends (R - N_DM) K_row + N_DM K_root + K_block clocks
+on it, which gives the factor 2^24 / 64 = 2^20 / 4. For example C = 1,024,
+N_DM = 2,048, R = 21,493 and N_t = 4 at M = 4,096 give a load of 9,367,424,
+about 56% of the engine. The tree load depends on M, so the mode commit rules
+above keep a tree instance's load unchanged.
+
+Candidates and triggers
+'''''''''''''''''''''''
+
+A root row is referenced to the bottom of the band. The boxcar stage subtracts
+the trial's sweep from a peak's time, so a candidate's sample t refers to the
+top of the band in both modes. In the trigger span the sweep takes the place of ceil(B(d) / 2^8), so
+E = F(t) + (sweep + 1) N_t + post.
+
+Trial d of a tree instance stays in warm-up for W + ceil(sweep_d / 256) blocks
+instead of W. In those blocks it makes no peak and seeds its statistics again
+(the rule for block n < max(W, 1) under Boxcar and threshold applies to every
+n < max(W, 1) + ceil(sweep_d / 256)). Every row searched after the warm-up is
+then a full sum, and a peak's time less its sweep is never negative.
+
+Restart, stop and fault
+'''''''''''''''''''''''
+
+A restart, a stop or a fault of a tree instance drops its pending entries.
+Reads and writes that the engine has issued for it complete, and their data
+and responses are discarded. The engine starts no job of the instance's new
+stream until every row write of its old stream has been answered, so a
+write of the old stream never lands after a write of the new stream. The
+other instances are not affected.
+
+Memory traffic
+''''''''''''''
+
+Per entry, a state row source takes 8 read beats, or 9 when its shift is not a
+multiple of 256, a leaf source is read through the window fetch, the entry
+itself a quarter of a beat, and the row write 8 beats. A root entry also
+reads and writes its trial's 5-beat boxcar record. While tree jobs run, the
+dump reader gets less read bandwidth.
 
 Triggers, pins and dumps
 ------------------------

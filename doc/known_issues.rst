@@ -5,6 +5,16 @@ Each entry gives an issue and its reason. The tests that fail in the current
 tree are listed, with their reasons, in ``dv/known_failures.txt``, which the
 test run reads.
 
+Features not yet built
+----------------------
+
+* The tree dedispersion mode is specified in the interface (Tree
+  dedispersion), with its plan entry and configuration types in
+  ``rtl/cor_tree_pkg.sv``, the fault cause ``FAULT_PLAN`` and the commit
+  result ``COMMIT_PLAN``. The engine, the register block and the units after
+  the engine do not implement it yet. The tree registers of that section are
+  not in the register map, and every instance searches in direct mode.
+
 Layout
 ------
 

@@ -1,4 +1,5 @@
 rtl/cor_dedisp_pkg.sv
+rtl/cor_tree_pkg.sv
 rtl/cor_dedisp_window.sv
 rtl/cor_dedisp_delay.sv
 rtl/cor_dedisp_beat.sv

@@ -327,7 +327,8 @@ package cor_pkg;
     FAULT_NONE = 3'd0,
     FAULT_WINDOW = 3'd1,
     FAULT_AXI_RESP = 3'd2,
-    FAULT_OVERRUN = 3'd3
+    FAULT_OVERRUN = 3'd3,
+    FAULT_PLAN = 3'd4
   } cor_fault_e;
 
   // Commit results
@@ -342,7 +343,8 @@ package cor_pkg;
     COMMIT_WINDOW_OVERLAP = 4'd7,
     COMMIT_QUOTA = 4'd8,
     COMMIT_BUSY = 4'd9,
-    COMMIT_FETCH = 4'd10
+    COMMIT_FETCH = 4'd10,
+    COMMIT_PLAN = 4'd11
   } cor_commit_e;
 
   // Per-instance search configuration

@@ -294,6 +294,7 @@
 #define COR_FAULT_WINDOW 1u
 #define COR_FAULT_AXI_RESP 2u
 #define COR_FAULT_OVERRUN 3u
+#define COR_FAULT_PLAN 4u
 
 /* Commit results */
 #define COR_COMMIT_OK 0u
@@ -307,6 +308,7 @@
 #define COR_COMMIT_QUOTA 8u
 #define COR_COMMIT_BUSY 9u
 #define COR_COMMIT_FETCH 10u
+#define COR_COMMIT_PLAN 11u
 
 /* Trigger refusal reasons */
 #define COR_TRIG_OK 0u

@@ -1,0 +1,74 @@
+// Tree dedispersion types
+
+package cor_tree_pkg;
+  import cor_pkg::*;
+
+  // Plan sizes
+  localparam int ENTRY_BITS = 128;
+  localparam int ENTRY_BYTES = ENTRY_BITS / 8;
+  localparam int ENTRIES_PER_BEAT = AXI_DATA_W / ENTRY_BITS;
+  localparam int ENTRY_IDX_W = 17;
+  localparam int PLAN_CHAN_W = 13;
+  localparam int ROW_OFFSET_W = 20;
+  localparam int RING_LOG2_W = 3;
+  localparam int RING_LOG2_MAX = 5;
+  localparam int SHIFT_W = 12;
+  localparam int SWEEP_W = 13;
+  localparam int LEAF_SHIFT_MAX = 768;
+  localparam int TREE_SAMPLE_W = 16;
+  localparam int TREE_ROW_SAMPLES = 256;
+  localparam int ROW_SLOT_BYTES = TREE_ROW_SAMPLES * TREE_SAMPLE_W / 8;
+  localparam int ROW_SLOT_BEATS = ROW_SLOT_BYTES * 8 / AXI_DATA_W;
+  localparam int JOB_ENTRIES_MAX = 256;
+  localparam int JOB_ROOTS_MAX = 64;
+  localparam int PLAN_OFFSET_LSB = 6;
+  localparam int STATE_OFFSET_LSB = 12;
+  localparam int OFFSET_W = 32;
+
+  // Nominal charges in engine clocks
+  localparam int K_ROW = 24;
+  localparam int K_ROOT = 56;
+  localparam int K_BLOCK = 4096;
+  localparam int TIME_LIMIT_FACTOR = 4;
+
+  // Source of an entry, leaf channel or state row
+  typedef struct packed {
+    logic [RING_LOG2_W-1:0] ring;
+    logic [ROW_OFFSET_W-1:0] index;
+    logic is_row;
+  } cor_tree_src_t;
+
+  // Plan entry as stored in memory, bit 0 first
+  typedef struct packed {
+    logic [ENTRY_BITS-88:0] reserved_hi;
+    logic [RING_LOG2_W-1:0] dest_ring;
+    logic [ROW_OFFSET_W-1:0] dest_row;
+    logic [1:0] reserved_lo;
+    logic root;
+    logic halve;
+    logic [SHIFT_W-1:0] shift;
+    cor_tree_src_t src_b;
+    cor_tree_src_t src_a;
+  } cor_tree_entry_t;
+
+  // Plan fault rules, in the order they are checked
+  typedef enum logic [2:0] {
+    PLAN_OK = 3'd0,
+    PLAN_LEAF_CHAN = 3'd1,
+    PLAN_LEAF_SHIFT = 3'd2,
+    PLAN_ROW_SHIFT = 3'd3,
+    PLAN_RING = 3'd4,
+    PLAN_ROOT = 3'd5,
+    PLAN_TIME = 3'd6
+  } cor_plan_rule_e;
+
+  // Tree configuration of an instance
+  typedef struct packed {
+    logic tree;
+    logic [PLAN_CHAN_W-1:0] chans;
+    logic [ENTRY_IDX_W-1:0] entries;
+    logic [OFFSET_W-1:PLAN_OFFSET_LSB] plan_offset;
+    logic [OFFSET_W-1:STATE_OFFSET_LSB] state_offset;
+  } cor_tree_cfg_t;
+
+endpackage
