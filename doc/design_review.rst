@@ -191,3 +191,88 @@ issues.
        stream, and ``top_iso_mode`` that no fetch of the old mode follows a
        mode change's restart. No top-level test checks that the ring is not
        written before those reads end.
+
+Tree dedispersion mode
+----------------------
+
+The tree dedispersion mode was reviewed in the same way before any of its RTL
+was written. The fixes below are in the specification (Tree dedispersion in
+the interface). The mode is not built yet, so no test covers these rows, and
+each row names the test that it needs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Status and test
+   * - T1
+     - At C = 1,024 and N_DM = 2,048 (R = 21,493), a job of 256 consecutive
+       entries held 256 root entries, while an accumulator bank holds 64
+       trials and drains only after its job ends. Later trials overwrote
+       earlier ones or stalled the engine for every instance.
+     - high
+     - A tree job ends at its 256th entry or at its 64th root entry,
+       whichever comes first.
+     - Specified. Needs a top-level tree run at C = 1,024 and N_DM = 2,048 in
+       which every trial's row reaches the boxcar stage once, with its own
+       trial number, against the model.
+   * - T2
+     - After a start, rows of the largest trials reach back before the stream
+       and hold partial sums for several blocks. Statistics seeded from them
+       underestimated sigma by 1.5 to 2.3 times, so noise made false
+       candidates, and a peak early in block 2 reported a negative time.
+     - high
+     - Trial d stays in warm-up for the warm-up count plus ceil(sweep_d /
+       256) blocks, makes no peak and seeds its statistics in each of them.
+     - Specified. Needs noise-only runs of a tree instance after a start, a
+       restart and a mode change, with no candidate in the first blocks, and a
+       pulse in the first searched block of the largest trial found with a
+       time that is not negative.
+   * - T3
+     - At M = 256 a legal plan that chains every entry on the row the
+       previous entry wrote takes about 220 clocks per entry against the 24
+       charged. Its instance keeps a positive credit and a direct instance
+       beside it gets one job per 56,000 clocks and overruns its ring.
+     - high
+     - A tree job pays its nominal charge at the grant and every clock beyond
+       it at its end, and a job that runs for four times its nominal charge
+       is stopped and faults its instance with the plan cause.
+     - Specified. Needs that pair at the top level, with the direct instance
+       losing nothing, and a unit test of the late payment and of the
+       four-times limit.
+   * - T4
+     - Each root reads and writes a 5-beat record, and two outstanding record
+       reads give about one record per 52 clocks at 100 clocks of latency.
+       Rows need about 4.5 writes outstanding. A tree instance at C = 64 and
+       N_DM = 1,024 then used about 90% of the engine against 78% admitted.
+     - medium
+     - Roots are charged K_root = 56 clocks, and the caps of the engine's
+       write client and the record prefetch let rows and roots keep their
+       charged pace at 100 clocks of latency without touching the ring
+       writer's share.
+     - Specified. Needs a charge test in tree mode on reference plans with
+       four filterbank writers and dumps running, and a top-level run at the
+       admission limit with that instance beside direct instances.
+   * - T5
+     - A plan naming a row past the end of the window had its burst refused,
+       no write response came, and the row stayed in the table of
+       unacknowledged writes. After a restart with a larger window, a read of
+       that row waited forever and every instance overran.
+     - medium
+     - The memory manager answers a refused burst to its client as refused,
+       and the executor drops an instance's table entries at its fault, stop
+       or restart.
+     - Specified. Needs a plan with a row outside the window, then a restart
+       with a corrected window while the other instances run.
+   * - T6
+     - Leaf reads reach back before the block by the largest leaf shift, which
+       the oldest-sample report did not include.
+     - low
+     - The engine reports 256 b - 768 as the oldest sample of a tree block,
+       leaf samples before the stream's start read as 0, and a leaf shift
+       above 768 is a plan fault.
+     - Specified. Needs a plan at the leaf-shift limit and one beyond it.
