@@ -316,6 +316,18 @@ fetcher keeps up to 14 reads of 8 beats in flight, which covers the 100 clocks
 of memory latency with the 8 beats of each read and the request pipeline, so a
 fetch-bound job is limited by the data bus.
 
+Each half of the window buffer (``cor_dedisp_window``) holds 32 channels of
+one channel block and 1,024 samples of each. It is built of 8 banks of 4
+lanes, one single-port RAM of 64 words of 16 samples (128 bits) each. Sample
+u of channel c of the block lies in the tile T = floor(u / 16), in the unit
+T mod 64, so a half keeps the last 64 tiles that were written into it. The
+unit's low 3 bits choose the bank, the word address is 8 floor((c mod 32) / 4)
++ floor((T mod 64) / 8), the lane is c mod 4, and the sample is byte u mod 16
+of the word, bits 8 (u mod 16) to 8 (u mod 16) + 7. A fetched beat of 4
+adjacent channels is written into its 4 lanes at once. A read gives one word
+from each bank for one lane, in the clock after the read, so 64 consecutive
+samples of one channel come from 5 consecutive units in one read.
+
 Voltage ring and dumps
 ----------------------
 
