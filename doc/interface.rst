@@ -1310,7 +1310,7 @@ Rule  The entry or job faults when
       above 5
 5     the root bit is set in an entry before R - N_DM, or clear in an entry
       from R - N_DM on
-6     a job runs for four times its nominal charge (see Sharing the engine),
+6     a job runs for 4 max(N, K_block) clocks (see Sharing the engine),
       with ``TREE_FAULT[16:0]`` the job's first entry
 ====  ========================================================================
 
@@ -1344,12 +1344,16 @@ jobs as it does direct jobs, and charges N to the instance's credit at the
 grant. A tree job ends in the clock in which its last entry's sums have been
 formed. If it took E clocks from its grant to its end, the credit pays
 E - N more at that clock when E exceeds N, so a plan that runs slower than its
-charge costs only its own instance's credit. A job still running at E = 4 N
-is stopped in that clock and faults its instance with rule 6. The longest
-tree job is then 4 x (64 K_root + 192 K_row + K_block), 49,152 clocks.
+charge costs only its own instance's credit. A job still running at
+E = 4 max(N, K_block) is stopped in that clock and faults its instance with
+rule 6. The floor of 4 K_block = 16,384 clocks covers the memory round trips
+that even a job of one root entry needs. The longest tree job is then
+4 x (64 K_root + 192 K_row + K_block), 49,152 clocks.
 
-The engine keeps within the nominal charge of every job of a plan that the
-reference builder writes, at 100 clocks of memory latency.
+A single job can take longer than its nominal charge, because its first sums
+wait for memory. The engine keeps within the nominal charge of every block, the
+sum over its jobs, of a plan that the reference builder writes, at 100 clocks
+of memory latency.
 
 Admission charges a tree instance
 
@@ -1380,8 +1384,10 @@ Restart, stop and fault
 '''''''''''''''''''''''
 
 A restart, a stop or a fault of a tree instance drops its pending entries.
-Reads and writes that the engine has issued for it complete, and their data
-and responses are discarded. The engine starts no job of the instance's new
+The engine issues no read or write burst of the instance after that clock.
+Bursts that it issued before complete, and their data and responses are
+discarded. Root rows of the instance that reach the boxcar stage after that
+clock are stale, as in direct mode (see Restart). The engine starts no job of the instance's new
 stream until every row write of its old stream has been answered, so a
 write of the old stream never lands after a write of the new stream. The
 other instances are not affected.
