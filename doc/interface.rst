@@ -436,6 +436,8 @@ Code  Reason                     Refused when
 3     ``COMMIT_DELAY``           DM0 + (N_DM - 1) DMSTEP is 4,096 x 2^8 or more
 4     ``COMMIT_STEP``            DMSTEP is above 8 x 2^8 (a step of 8 samples)
 5     ``COMMIT_NF``              N_f does not divide M
+11    ``COMMIT_PLAN``            a tree instance's plan channel count does not
+                                 suit M (see Tree dedispersion)
 6     ``COMMIT_WINDOW_SIZE``     the window base is not a multiple of 4 KB, the
                                  window passes the end of the 40-bit address
                                  space, or its size is below
@@ -447,8 +449,6 @@ Code  Reason                     Refused when
 8     ``COMMIT_QUOTA``           the pin quota sum exceeds NSEG - 2
 2     ``COMMIT_LOAD``            the load sum exceeds ``LOAD_LIMIT``
 10    ``COMMIT_FETCH``           reserved, never reported
-11    ``COMMIT_PLAN``            a tree instance's plan channel count does not
-                                 suit M (see Tree dedispersion)
 ====  =========================  ===============================================
 
 In these checks M is the channel count that ``CHAN_ACTIVE`` shows, 256 after
@@ -526,6 +526,10 @@ Code  Reason                     Refused when
 5     ``COMMIT_NF``              the N_f of a running instance, active or
                                  accepted for its next restart, does not divide
                                  the new M
+11    ``COMMIT_PLAN``            a running tree instance, active or accepted
+                                 for its next restart, would get a channel
+                                 count other than its plan's (see Tree
+                                 dedispersion)
 6     ``COMMIT_WINDOW_SIZE``     the window of a running instance, active or
                                  accepted for its next restart, is below
                                  (M / N_f) x 16,384 + N_DM x 320 bytes at the
@@ -665,8 +669,10 @@ instances, the channelizer and the ring are not affected.
 
 Sample t is stored in ring tile row floor(t / 16) mod 1,024, so an overrun is
 raised when the normalizer is about to write sample t with
-t >= 256 b + 16,384, where b is the oldest block of the stream whose window
-reads have not completed.
+t >= o + 16,384, where o is the oldest sample that the engine still needs:
+o = 256 b, where b is the oldest block of the stream whose window reads have
+not completed, and for a tree instance o = 256 b - 768 (see Tree
+dedispersion).
 
 Search arithmetic
 -----------------
@@ -1155,7 +1161,8 @@ others and take effect with a commit.
 ======  ===================  ====  ============================================
 Offset  Name                 Type  Fields
 ======  ===================  ====  ============================================
-0xAC    TREE_SAT_COUNT       RO    tree sums saturated to 16 bits
+0xAC    TREE_SAT_COUNT       RO    tree samples saturated to 16 bits, a
+                                   counter like the others
 0xB0    TREE_MODE            RW    [0] tree mode, [28:16] plan channel count
                                    C_plan (16 to 4,096)
 0xB4    TREE_ENTRIES         RW    [16:0] entry count R
@@ -1169,7 +1176,8 @@ Offset  Name                 Type  Fields
 
 A commit that changes any field of ``TREE_MODE``, ``TREE_ENTRIES``,
 ``TREE_PLAN`` or ``TREE_STATE`` of a running instance restarts its stream at
-its next block boundary, as a change of N_t does. In tree mode N_DM counts the
+its next block boundary, as a change of N_t does, and so does a change of N_DM
+while the instance is in tree mode, because N_DM places the root entries. In tree mode N_DM counts the
 plan's root entries, and DM0 and DMSTEP are not used, so ``COMMIT_DELAY`` and
 ``COMMIT_STEP`` are not checked. The commit checks add these rules for a tree
 instance.
@@ -1217,7 +1225,8 @@ Bits       Field       Meaning
 [83:64]    row         destination row offset, in row slots of 512 bytes
 [86:84]    ring        destination ring length log2, 0 to 5
 [76:64]    sweep       root entries only, in place of row and ring: the
-                       trial's sweep, 0 to 8,191 samples
+                       trial's sweep, 0 to 8,191 samples, with bits [86:77]
+                       written 0
 [127:87]               write 0
 =========  ==========  ========================================================
 
@@ -1239,14 +1248,14 @@ of block b of the row with offset r lies at
 
    window base + state offset + 512 (r + (b mod L)).
 
-Two rows whose slots overlap share them, so give every row its own slots.
+No two rows may share a slot, so give every row its own slots.
 The state area holds every row's slots. It is not cleared at a start, because
 the engine never reads a sample written before the stream's start (see
 Arithmetic). The plan and the state area must lie inside the instance's
 window and outside its filterbank ring and records, and every plan or row
-burst outside the window faults the instance with ``FAULT_WINDOW``. A state
-area takes about 6 MB at C = 256 and N_DM = 1,024, and 25 MB at C = 4,096
-and N_DM = 2,048.
+burst outside the window faults the instance with ``FAULT_WINDOW``. With
+the reference builder's plans a state area takes about 4.7 MB at C = 256 and
+N_DM = 1,024, and 18.7 MB at C = 4,096 and N_DM = 2,048.
 
 Arithmetic
 ''''''''''
@@ -1276,9 +1285,9 @@ root entry R - N_DM + d, x_d(t) = row(t), sign-extended to 20 bits, for the
 256 samples of block b, and the boxcar stage proceeds with it as under Boxcar
 and threshold.
 
-A row's value is defined when the plan writes each slot at most once per block
-and an entry reads a row's samples of the current block only after an earlier
-entry of the block has written them. The reference builder's plans keep these
+A row's value is defined when no two rows share a slot, the plan writes each
+slot at most once per block, and an entry reads a row's samples of the current
+block only after an earlier entry of the block has written them. The reference builder's plans keep these
 rules. For a plan that breaks them the values that the instance's rows and
 candidates take are free, and the other instances are not affected.
 
@@ -1306,15 +1315,17 @@ Rule  The entry or job faults when
 2     source B is a leaf and shift is above 768
 3     source B is a state row and shift is above 256 (L - 1) for its ring
       length L
-4     a source or the destination of a non-root entry has a ring length log2
-      above 5
+4     a state row source, or the destination of a non-root entry, has a ring
+      length log2 above 5
 5     the root bit is set in an entry before R - N_DM, or clear in an entry
       from R - N_DM on
 6     a job runs for 4 max(N, K_block) clocks (see Sharing the engine),
       with ``TREE_FAULT[16:0]`` the job's first entry
 ====  ========================================================================
 
-An entry that breaks several rules reports the lowest one. Entries before
+An entry that breaks several rules reports the lowest one. Bits that the
+format says to write 0 are not checked, and neither are the ring bits of a
+leaf source. Entries before
 the faulting one may have been executed and written, and no row of the
 faulting entry or of a later one is written. The fault acts as any other
 fault (see Faults).
@@ -1341,12 +1352,14 @@ The job's nominal charge, in engine clocks, is
 
 with K_row = 24, K_root = 56 and K_block = 4,096. The scheduler grants tree
 jobs as it does direct jobs, and charges N to the instance's credit at the
-grant. A tree job ends in the clock in which its last entry's sums have been
-formed. If it took E clocks from its grant to its end, the credit pays
+grant. A tree job starts at its grant or at the end of the job before it,
+whichever is later, and ends in the clock in which its last entry's sums have
+been formed. If it took E clocks from its start to its end, the credit pays
 E - N more at that clock when E exceeds N, so a plan that runs slower than its
-charge costs only its own instance's credit. A job still running at
-E = 4 max(N, K_block) is stopped in that clock and faults its instance with
-rule 6. The floor of 4 K_block = 16,384 clocks covers the memory round trips
+charge costs only its own instance's credit. A job that has not ended when E
+reaches 4 max(N, K_block) is stopped in that clock and faults its instance
+with rule 6. The next job may be decided before a tree job ends, and it is
+granted by the rules of Scheduler. The floor of 4 K_block = 16,384 clocks covers the memory round trips
 that even a job of one root entry needs. The longest tree job is then
 4 x (64 K_root + 192 K_row + K_block), 49,152 clocks.
 
@@ -1369,7 +1382,9 @@ above keep a tree instance's load unchanged.
 Candidates and triggers
 '''''''''''''''''''''''
 
-A root row is referenced to the bottom of the band. The boxcar stage subtracts
+A root row is referenced to the plan's bottom channel, and the sweep is that
+channel's delay behind channel 0 in samples, Delta(d, C - 1) for the trial's
+dispersion. The reference builder writes it so. The boxcar stage subtracts
 the trial's sweep from a peak's time, so a candidate's sample t refers to the
 top of the band in both modes. In the trigger span the sweep takes the place of ceil(B(d) / 2^8), so
 E = F(t) + (sweep + 1) N_t + post.
