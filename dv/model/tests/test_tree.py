@@ -9,7 +9,8 @@ from common import Checks
 
 from cor_model import search, search_pulse, search_sched, tree, tree_exec, tree_plan
 
-# Reference sizes of the plan, with the entry counts it gives
+# Reference sizes, with the entry count of a full table that holds every
+# delay between the band edges of every node, (log2 C - 1)(N_DM - 1) + C - 2 + N_DM
 REFERENCE = ((256, 1024, 8439), (1024, 2048, 21493), (4096, 2048, 28659))
 TARGET_SNR = 10.0
 MAX_LOSS = 0.05
@@ -335,8 +336,9 @@ def test_builder(checks):
         started = time.time()
         plan = tree_plan.plan_for(tree_plan.band_table(channels), 1, ndm)
         took = time.time() - started
-        print(f"[tree] C {channels} N_DM {ndm}: {plan.count} entries per block against {plan_count} in the plan "
-              f"({plan.count - plan_count:+d}), {plan.count - ndm} rows by level {plan.level_entries}, "
+        print(f"[tree] C {channels} N_DM {ndm}: {plan.count} entries per block against {plan_count} in a full "
+              f"table of band-edge delays ({plan.count - plan_count:+d}), {plan.count - ndm} rows by level "
+              f"{plan.level_entries}, "
               f"state area {plan.state_bytes} bytes ({plan.state_bytes / 2 ** 20:.1f} MB), "
               f"plan {plan.count * 16} bytes, h = {plan.halvings}, built in {took:.1f} s", flush=True)
         label = f"C {channels} N_DM {ndm}"
@@ -353,8 +355,9 @@ def test_builder(checks):
         low, high = row_bounds(plan)
         checks.check(f"{label}: halving keeps every row within 16 bits", low >= -32768 and high <= 32767,
                      f"worst range {low} to {high}")
-        checks.check(f"{label}: fewer entries than the plan's count, which measures delays between band edges",
-                     ndm < plan.count <= plan_count)
+        full = (channels.bit_length() - 2) * (ndm - 1) + channels - 2 + ndm
+        checks.check(f"{label}: fewer entries than a full table of band-edge delays",
+                     full == plan_count and ndm < plan.count <= plan_count)
         slots_end = max(entry.row + (1 << entry.ring) for entry in plan.entries if not entry.root)
         checks.check(f"{label}: state area holds every slot", slots_end == plan.state_slots)
         sweeps = plan.root_sweeps()
@@ -457,7 +460,7 @@ def test_warmup(checks, rng):
 
 
 def test_jobs(checks):
-    cases = [(19477, 2048, "the builder's R"), (21493, 2048, "the plan's R")]
+    cases = [(19477, 2048, "the builder's R"), (21493, 2048, "R 21,493")]
     for entries, ndm, label in cases:
         jobs = tree.split_jobs(entries, ndm)
         seen = []
@@ -467,22 +470,21 @@ def test_jobs(checks):
             contiguous &= job.first == position and job.count > 0
             position += job.count
             seen.extend(job.trials(entries, ndm))
-        trials = [index - (entries - ndm) for index in range(entries - ndm, entries)]
-        checks.check(f"T1 case with {label}: jobs cover every entry once in order", contiguous and position == entries)
-        checks.check(f"T1 case with {label}: every trial once with its own number", seen == trials
-                     and seen == list(range(ndm)))
+        label = f"C 1,024, N_DM 2,048 with {label}"
+        checks.check(f"{label}: jobs cover every entry once in order", contiguous and position == entries)
+        checks.check(f"{label}: the jobs' roots are every trial once, in order", seen == list(range(ndm)))
         largest = max(job.count for job in jobs)
         roots = max(job.roots for job in jobs)
-        checks.check(f"T1 case with {label}: no job over 256 entries or 64 roots", largest <= 256 and roots <= 64,
+        checks.check(f"{label}: no job over 256 entries or 64 roots", largest <= 256 and roots <= 64,
                      f"{len(jobs)} jobs, largest {largest} entries and {roots} roots")
         ends = all(job.count == 256 or job.roots == 64 or job.first + job.count == entries for job in jobs)
-        checks.check(f"T1 case with {label}: each job ends at 256 entries, 64 roots or R - 1", ends)
+        checks.check(f"{label}: each job ends at 256 entries, 64 roots or R - 1", ends)
         total = sum(job.nominal for job in jobs)
-        checks.check(f"T1 case with {label}: nominal charges add up to the block's clocks",
+        checks.check(f"{label}: nominal charges add up to the block's clocks",
                      total == tree.block_clocks(entries, ndm) and jobs[0].first_of_block
                      and not any(job.first_of_block for job in jobs[1:]))
 
-    # Check the spec's failing job of the T1 case
+    # Check the job that holds the first root entries at R 21,493
     jobs = tree.split_jobs(21493, 2048)
     boundary = [job for job in jobs if job.first <= 19456 < job.first + job.count][0]
     checks.check("the job holding entry 19,456 has at most 64 roots", boundary.roots <= 64,
