@@ -42,7 +42,7 @@ Unit tests
        per-sample loop, the reference builder's plans (entry counts and state
        area sizes printed, halving, a dispersed pulse found in the float and
        integer runs), the job split of the C = 1,024, N_DM = 2,048 case, the
-       tree load, and the late payment and four-times limit of tree jobs in
+       tree load, and the late payment and the time limit of tree jobs in
        the scheduler.
      - reference model, review finding 3
      - 1

@@ -313,12 +313,13 @@ def tree_job_end(item, block, job, grant_tick, start, result):
 
     The job pays its nominal charge at the grant, and E - N more at its end
     when it took E > N clocks from the grant. A job still running at
-    E = 4 N is stopped then and faults its instance, which leaves the
-    schedule. The engine decides the next job the job's lead before its end.
+    E = 4 max(N, K_block) is stopped then and faults its instance, which
+    leaves the schedule. The engine decides the next job the job's lead
+    before its end.
     """
     nominal = item.jobs[job].nominal * TICKS
     end = start + item.execution_ticks(block, job)
-    limit = grant_tick + tree.TIME_LIMIT_FACTOR * nominal
+    limit = grant_tick + item.jobs[job].limit * TICKS
     faulted = end >= limit
     if faulted:
         end = limit

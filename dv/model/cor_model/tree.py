@@ -251,8 +251,8 @@ class Job:
 
     @property
     def limit(self):
-        """Clocks from the grant at which the job is stopped with rule 6."""
-        return TIME_LIMIT_FACTOR * self.nominal
+        """Clocks from the grant at which the job is stopped with rule 6, 4 max(N, K_block)."""
+        return TIME_LIMIT_FACTOR * max(self.nominal, K_BLOCK)
 
     def trials(self, entries, ndm):
         """Trials of the job's root entries, in order."""

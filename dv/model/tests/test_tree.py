@@ -567,16 +567,31 @@ def test_scheduler(checks):
     first = result.tree_jobs[0]
     later = [grant for grant in result.grants if grant[0] == 0 and grant[2] > first.grant]
     checks.check("a job at five times its charge is stopped at 4 N and faults with rule 6",
-                 len(result.faults) == 1 and result.faults[0][3] == tree.RULE_TIME
-                 and first.faulted and first.end == first.grant + 4 * first.job.nominal and not later,
+                 len(result.faults) == 1 and result.faults[0][3] == tree.RULE_TIME and first.job.nominal == 10240
+                 and first.faulted and first.end == first.grant + 40960 and not later,
                  f"fault {result.faults}, job {first.job.nominal} clocks granted at {first.grant}")
     fast_blocks = sum(1 for record in result.blocks if record.inst == 1)
     checks.check("the direct instance runs on after the fault", fast_blocks >= 55
                  and not result.overruns and result.worst_wait(1) <= 2.5, f"{fast_blocks} blocks")
-    edge = [search_sched.Stream(slow, 0, True, search_sched.TreeJobs(entries, lambda b, j: 4 * j.nominal - 200))]
+    edge = [search_sched.Stream(slow, 0, True, search_sched.TreeJobs(entries, lambda b, j: j.limit - 400))]
     result = search_sched.simulate(edge, M, 2 * 64 * slow.nt * M)
-    checks.check("a job that ends just before 4 N does not fault", not result.faults
-                 and all(record.elapsed < 4 * record.job.nominal for record in result.tree_jobs))
+    checks.check("a job that ends just before its limit does not fault", not result.faults
+                 and all(record.elapsed < record.job.limit for record in result.tree_jobs))
+
+    # Give a small job the floor of 4 K_block
+    roots = search.SearchConfig(ndm=128, nf=1, nt=4, nsk=256)
+    for clocks, faults in ((4 * 3584 + 1000, False), (16500, True)):
+        def timing(block, job, clocks=clocks):
+            return job.nominal if job.first_of_block else clocks
+
+        streams = [search_sched.Stream(roots, 0, True, search_sched.TreeJobs(128, timing))]
+        result = search_sched.simulate(streams, M, 3 * 64 * roots.nt * M)
+        second = result.tree_jobs[1]
+        stopped = second.faulted and second.end == second.grant + 16384
+        checks.check(f"a 64-root job of {second.job.nominal} clocks that runs {clocks} clocks "
+                     f"{'faults at 16,384' if faults else 'does not fault'}",
+                     second.job.nominal == 3584 and (stopped if faults else not result.faults),
+                     f"E {second.elapsed}")
 
 
 def main():
