@@ -30,4 +30,14 @@ module tb_main;
       .i_arlen(tb.arlen)
   );
 
+  // The sifter's event buffer is internal, so its level is read by reference
+  cor_tb_level_watch #(
+      .NAME("sifter_event"),
+      .DEPTH(cor_sifter_pkg::EVENT_FIFO_DEPTH)
+  ) u_event_watch (
+      .clk(tb.clk),
+      .rst_n(tb.rst_n),
+      .i_level(32'(tb.dut.u_sifter.event_level))
+  );
+
 endmodule
