@@ -9,4 +9,5 @@ dv/tb/tb_top.sv
 dv/tb/cor_tb_fft_probe.sv
 dv/tb/cor_tb_history_watch.sv
 dv/tb/cor_tb_level_watch.sv
+dv/tb/cor_tb_dump_watch.sv
 dv/tb/tb_main.sv

@@ -30,6 +30,24 @@ module tb_main;
       .i_arlen(tb.arlen)
   );
 
+  cor_tb_dump_watch u_dump_watch (
+      .clk(tb.clk),
+      .rst_n(tb.rst_n),
+      .i_tvalid(tb.dump_tvalid),
+      .i_tready(tb.dump_tready),
+      .i_tlast(tb.dump_tlast),
+      .i_theader(tb.dump_tuser[0]),
+      .i_tid(tb.dump_tid),
+      .i_arvalid(tb.arvalid),
+      .i_arready(tb.arready),
+      .i_arid(tb.arid),
+      .i_arlen(tb.arlen),
+      .i_rvalid(tb.rvalid),
+      .i_rready(tb.rready),
+      .i_rid(tb.rid),
+      .i_rlast(tb.rlast)
+  );
+
   // The sifter's event buffer is internal, so its level is read by reference
   cor_tb_level_watch #(
       .NAME("sifter_event"),

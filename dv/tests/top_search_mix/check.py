@@ -1,0 +1,243 @@
+#!/usr/bin/env python3
+"""Mixed search test: drops, faults, block rate, candidates and dumps against the model."""
+
+import os
+import sys
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, HERE)
+sys.path.insert(0, os.path.join(HERE, "..", "top_search_pulse"))
+sys.path.insert(0, os.path.join(HERE, "..", "top_dump_span"))
+
+import gen  # noqa: E402
+import dump_stim as ds  # noqa: E402
+import iso_stim as iso  # noqa: E402
+import search_stim as ss  # noqa: E402
+from search_stim import io, search  # noqa: E402
+from cor_model import trigger  # noqa: E402
+
+IRQ_FRAME_DROP = 1 << 3
+IRQ_RING_FAULT = 1 << 4
+IRQ_RING_DROP = 1 << 7
+
+
+def read_pairs(path):
+    """Lines 'name value' of a harness file, as a dict of ints."""
+    values = {}
+    with open(path, encoding="ascii") as handle:
+        for line in handle:
+            fields = line.split()
+            if len(fields) == 2:
+                values[fields[0]] = int(fields[1])
+    return values
+
+
+def check_globals(verdict, regs, outdir, model, frames):
+    """No dropped frame at the output or in the ring, and the whole stream against the model."""
+    for name in ("RING_DROP_COUNT", "FRAME_DROP_COUNT"):
+        verdict.check(regs.get(name) == 0, f"{name} {regs.get(name)}")
+    status = regs.get("RING_STATUS", 0)
+    verdict.check(status & 0x7 == 1, f"RING_STATUS {status:#x}, running with no fault")
+    irq = regs.get("IRQ_STATUS", 0)
+    verdict.check(irq & (IRQ_FRAME_DROP | IRQ_RING_FAULT | IRQ_RING_DROP) == 0,
+                  f"no drop or ring fault interrupt (IRQ_STATUS {irq:#x})")
+    verdict.check(regs.get("FRAME_COUNT") == frames,
+                  f"FRAME_COUNT {regs.get('FRAME_COUNT')}, expected {frames}")
+    verdict.check(regs.get("chan_frames") == frames,
+                  f"{regs.get('chan_frames')} frames on the channel stream, expected {frames}")
+    for point in range(len(gen.CHECKPOINTS)):
+        drops = regs.get(f"point{point}_RING_DROP_COUNT")
+        verdict.check(drops == 0, f"checkpoint {point}: RING_DROP_COUNT {drops}")
+    iso.check_channel_stream(verdict, outdir, model)
+
+
+def check_block_rate(verdict, regs, insts, frames):
+    """BLOCK_COUNT at every checkpoint and at the end of the input against the blocks ready.
+
+    A block must be counted once its readiness lies the instance's allowed clocks in the
+    past, and no block may be counted before its last sample has entered.
+    """
+    allowed, waits, _ = gen.allowed_clocks(insts, frames)
+    points = [f"point{point}" for point in range(len(gen.CHECKPOINTS))] + ["end"]
+    for index, inst in enumerate(insts):
+        cfg = inst.cfg
+        start = regs.get(f"inst{index}_START_FRAME", 0)
+        blocks = ss.expected_blocks(frames, cfg, start)
+        lower = gen.ready_beats(cfg, start, blocks + 4)
+        upper = gen.ready_beats(cfg, start, blocks + 4, tile=False)
+        worst = 0
+        for point in points:
+            clock = regs.get(f"{point}_clock")
+            beats = regs.get(f"{point}_beats")
+            count = regs.get(f"{point}_inst{index}")
+            if None in (clock, beats, count):
+                verdict.check(False, f"instance {index} {point}: block count read missing")
+                continue
+
+            # Clock at which a beat entered, from the beat count at the mark
+            def entered(beat):
+                return clock - (beats - beat)
+
+            least = sum(1 for beat in lower if entered(beat) + allowed[index] <= clock)
+            most = sum(1 for beat in upper if entered(beat) <= clock + gen.READ_CLOCKS)
+            verdict.check(least <= count <= most,
+                          f"instance {index} at {point} (clock {clock}): BLOCK_COUNT {count}, "
+                          f"expected {least} to {most}")
+            if count < len(lower) and entered(lower[count]) <= clock:
+                worst = max(worst, clock - entered(lower[count]))
+        verdict.info(f"instance {index}: oldest uncounted ready block waited {worst} clocks at "
+                     f"a checkpoint, {allowed[index]} allowed (scheduler model's longest wait "
+                     f"{waits[index]:.0f})")
+        count = regs.get(f"inst{index}_BLOCK_COUNT")
+        verdict.check(count == blocks, f"instance {index}: final BLOCK_COUNT {count}, "
+                      f"expected {blocks}")
+
+
+def check_instances(verdict, regs, insts, table, model, chosen):
+    """State, drops and candidates of every instance against the model."""
+    for index, inst in enumerate(insts):
+        cfg = inst.cfg
+        prefix = f"inst{index}_"
+        state = regs.get(prefix + "STATE", 0)
+        verdict.check(state & (ss.STATE_MASK | ss.FAULT_MASK) == ss.STATE_RUNNING,
+                      f"instance {index}: running with no fault cause (STATE {state:#x})")
+        for counter in ("QUEUE_DROP_COUNT", "QUOTA_DROP_COUNT"):
+            verdict.check(regs.get(prefix + counter) == 0,
+                          f"instance {index}: {counter} {regs.get(prefix + counter)}")
+        start = regs.get(prefix + "START_FRAME", 0)
+        blocks = ss.expected_blocks(gen.FRAMES, cfg, start)
+        _, _, result, _ = ss.model_search(model, start, cfg, table, integer=True, blocks=blocks)
+        found, _ = ss.parse_candidates(regs, index, min(len(result.queued) + 8,
+                                                        search.QUEUE_DEPTH))
+        found = [item for item in found if any(item.words)]
+        threshold = cfg.snr_thresh / (1 << search.SNR_FRAC_BITS)
+        ss.match_sets(verdict, f"instance {index}", found, result.queued, threshold)
+
+        # Pulses of the one-trial instance found at their sample
+        if index != gen.DUMP_INDEX:
+            continue
+        for _, pulse in [item for item in chosen if item[0] == index]:
+            sample = ss.pulse_sample(pulse, cfg, start)
+            if sample // search.BLOCK >= blocks:
+                continue
+            hits = [item for item in found if abs(item.sample - sample) <= 1 << item.width_log2]
+            verdict.check(bool(hits), f"instance {index}: pulse ending at sample {sample} found "
+                          f"({[ss.describe(item) for item in hits]})")
+
+
+def check_dumps(verdict, regs, outdir, insts, model):
+    """Every span of the dumping instance against the model's walk and the channel stream."""
+    inst = insts[gen.DUMP_INDEX]
+    cfg = inst.cfg
+    prefix = f"inst{gen.DUMP_INDEX}_"
+    start = regs.get(prefix + "START_FRAME", 0)
+    packets = ds.read_packets(verdict, outdir)
+    groups = ds.group_packets(packets)
+    model_slots = trigger.slot_stream(ds.model_ring_frames(model), gen.SEG_LOG2)
+    stream, problems = ds.stream_ring_frames(outdir)
+    verdict.extend(problems)
+    exact_slots = trigger.slot_stream(stream, gen.SEG_LOG2)
+
+    found, _ = ss.parse_candidates(regs, gen.DUMP_INDEX, search.QUEUE_DEPTH)
+    over = [item for item in found if any(item.words)
+            and int(round(item.snr * (1 << search.SNR_FRAC_BITS))) >= cfg.dump_thresh]
+    spans = {}
+    for item in over:
+        first, end, count = search.trigger_span(item, cfg, start, inst.dump_pre, inst.dump_post,
+                                                gen.M, gen.SEG_LOG2)
+        spans[(first, end)] = (item, count)
+    verdict.check(len(groups) >= 1, f"{len(groups)} spans dumped from {len(over)} candidates at "
+                  f"the dump threshold")
+    sent = 0
+    for key in sorted(groups):
+        got = groups[key]
+        label = f"span {key[1]} of instance {key[0]}"
+        verdict.check(key[0] == gen.DUMP_INDEX, f"{label}: sent by the dumping instance")
+        first, end = got[0].first, got[0].end
+        match = spans.get((first, end))
+        verdict.check(match is not None, f"{label}: frames {first} to {end} are the span of a "
+                      f"queued candidate at the dump threshold")
+        if match is None:
+            continue
+        verdict.check(match[1] <= inst.pin_quota, f"{label}: {match[1]} segments within the "
+                      f"quota of {inst.pin_quota}")
+        walk = ds.check_span(verdict, label, got, first, end, gen.DUMP_INDEX, key[1], model_slots,
+                             exact_slots, inst.pin_quota, lost=())
+        verdict.check(not walk.cut, f"{label}: not cut at the quota")
+        sent += len(got)
+    verdict.check(regs.get(prefix + "DUMP_COUNT") == sent,
+                  f"DUMP_COUNT {regs.get(prefix + 'DUMP_COUNT')}, {sent} packets received")
+    refused = regs.get(prefix + "TRIG_REFUSED_COUNT")
+    verdict.check(refused == len(over) - len(groups),
+                  f"TRIG_REFUSED_COUNT {refused}, {len(over)} requests and {len(groups)} spans")
+
+
+def report_dumps(verdict, outdir):
+    """Dump stream bandwidth and dump reads while the window fetch takes its share."""
+    path = os.path.join(outdir, "dump_watch.txt")
+    if not os.path.exists(path):
+        verdict.check(False, "dump_watch.txt is missing")
+        return
+    packets = []
+    reads = []
+    peak = None
+    with open(path, encoding="ascii") as handle:
+        for line in handle:
+            fields = line.split()
+            if fields[0] == "packet":
+                packets.append([int(field) for field in fields[1:]])
+            elif fields[0] == "read":
+                reads.append((int(fields[1]), int(fields[2])))
+            elif fields[0] == "dump_reads_peak":
+                peak = int(fields[1])
+    if not packets:
+        verdict.check(False, "no dump packet logged")
+        return
+    beats = sum(item[3] for item in packets)
+    busy = sum(item[2] - item[1] + 1 for item in packets)
+    fetch = sum(item[4] for item in packets)
+    dumped = sum(item[5] for item in packets)
+    total = sum(item[6] for item in packets)
+    first = packets[0][1]
+    last = packets[-1][2]
+    lengths = sorted({length for _, length in reads})
+    verdict.info(f"dump stream: {len(packets)} packets, {beats} beats in {busy} clocks inside "
+                 f"packets, {64.0 * beats / busy:.1f} bytes a clock ({beats / busy:.3f} beats), "
+                 f"{64.0 * beats / (last - first + 1):.1f} bytes a clock from the first header to "
+                 f"the last beat ({last - first + 1} clocks)")
+    verdict.info(f"dump reads: {len(reads)} bursts of {lengths} beats, "
+                 f"{sum(length for _, length in reads)} beats, peak {peak} outstanding")
+    verdict.info(f"read beats inside packets: {fetch} window fetch ({fetch / busy:.3f} a clock), "
+                 f"{dumped} dump ({dumped / busy:.3f} a clock), {total} in all "
+                 f"({total / busy:.3f} a clock)")
+    verdict.check(peak is not None and peak <= 2, f"dump reads outstanding peak {peak}, cap 2")
+
+
+def main():
+    outdir, seed = sys.argv[1], int(sys.argv[2])
+    verdict = io.Verdict("top_search_mix")
+    ds.require_files(verdict, outdir, ["regs_out.txt", "chan.txt", "dump_stream.txt",
+                                       "sifter_event_peak.txt"])
+    insts, config, table, chosen, frames, model, _ = gen.model_run(seed)
+    regs = io.read_regs(outdir)
+    if regs.get("final_clock") is None:
+        verdict.check(False, "the script did not reach its end")
+        verdict.finish()
+    verdict.info(f"run of {regs.get('final_clock')} clocks")
+
+    check_globals(verdict, regs, outdir, model, frames)
+    check_block_rate(verdict, regs, insts, frames)
+    check_instances(verdict, regs, insts, table, model, chosen)
+    check_dumps(verdict, regs, outdir, insts, model)
+    report_dumps(verdict, outdir)
+
+    level = read_pairs(os.path.join(outdir, "sifter_event_peak.txt"))
+    verdict.info(f"sifter event buffer peak level {level.get('sifter_event_peak')} of "
+                 f"{level.get('sifter_event_depth')}")
+    verdict.check(level.get("sifter_event_peak", 99) < level.get("sifter_event_depth", 0),
+                  "sifter event buffer never full")
+    verdict.finish()
+
+
+if __name__ == "__main__":
+    main()
