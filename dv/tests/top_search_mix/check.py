@@ -5,11 +5,13 @@ import os
 import sys
 
 HERE = os.path.dirname(os.path.abspath(__file__))
-sys.path.insert(0, HERE)
 sys.path.insert(0, os.path.join(HERE, "..", "top_search_pulse"))
-sys.path.insert(0, os.path.join(HERE, "..", "top_dump_span"))
+sys.path.insert(0, HERE)
 
-import gen  # noqa: E402
+import gen  # noqa: E402  before dump_stim, whose folder holds another gen
+
+sys.path.insert(1, os.path.join(HERE, "..", "top_dump_span"))
+
 import dump_stim as ds  # noqa: E402
 import iso_stim as iso  # noqa: E402
 import search_stim as ss  # noqa: E402
