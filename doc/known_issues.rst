@@ -90,8 +90,17 @@ Design shortfalls
 * While the fetcher holds 14 reads, the record prefetch and the dump reader
   share the other 2. The prefetch keeps 8 records in flight but only 2 reads
   outstanding, so at 100 clocks of latency one that has fallen behind catches
-  up at about one record per 52 clocks. The dump bandwidth has not been
-  measured again at the top level since the fetcher's share grew.
+  up at about one record per 52 clocks. No read has priority, so a dump
+  takes read bandwidth that the search needs. In ``top_search_mix`` seed 2
+  (a fetch-heavy mix at 99.68% of the load limit, a pinned span of 39
+  segments of 64 KB, ``tready`` high) the dump streams 40.8 to 42.2 bytes a
+  clock (0.64 to 0.66 beats) in 624 reads of 4 KB with at most 2
+  outstanding, the window fetch gets 0.32 beats a clock against about 0.7
+  that this load needs, and the read data channel runs at 0.98 beats a clock.
+  The fetch-heavy instances then fall behind the block rate by up to 46,040
+  clocks (2.8 block periods) and catch up after the dump, with no sample
+  dropped. This is a listed known failure. With a light fetch (seed 1) the
+  dump streams 46.0 to 46.7 bytes a clock.
 * The boxcar stage takes a trial in 16 clocks while its record prefetch keeps
   up. At a job switch that the prefetch did not predict (a block of more than
   64 trials split by another instance's job, or a restart) the drain waits
@@ -102,7 +111,10 @@ Design shortfalls
   does not reach next is dropped and read again.
 * A peak takes three sifter clocks, and with the closing of the cluster it
   opens at most four, which matches the boxcar stage's pace with no margin.
-  An assertion guards the event buffer, and no test has measured its worst
+  An assertion guards the event buffer. The harness watches its level
+  (``cor_tb_level_watch``), and its worst level was 1 of 32 entries in
+  ``top_iso_flood`` (seeds 1 and 2, with one instance at 100 times its quota)
+  and in ``top_search_mix`` (seeds 1 and 2). No run has measured a higher
   level.
 * A read that waits in the control port's slot returns the register values of
   the clock in which it is answered, not of its handshake.
