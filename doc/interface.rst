@@ -436,6 +436,8 @@ Code  Reason                     Refused when
 3     ``COMMIT_DELAY``           DM0 + (N_DM - 1) DMSTEP is 4,096 x 2^8 or more
 4     ``COMMIT_STEP``            DMSTEP is above 8 x 2^8 (a step of 8 samples)
 5     ``COMMIT_NF``              N_f does not divide M
+11    ``COMMIT_PLAN``            a tree instance's plan channel count does not
+                                 suit M (see Tree dedispersion)
 6     ``COMMIT_WINDOW_SIZE``     the window base is not a multiple of 4 KB, the
                                  window passes the end of the 40-bit address
                                  space, or its size is below
@@ -447,8 +449,6 @@ Code  Reason                     Refused when
 8     ``COMMIT_QUOTA``           the pin quota sum exceeds NSEG - 2
 2     ``COMMIT_LOAD``            the load sum exceeds ``LOAD_LIMIT``
 10    ``COMMIT_FETCH``           reserved, never reported
-11    ``COMMIT_PLAN``            a tree instance's plan channel count does not
-                                 suit M (see Tree dedispersion)
 ====  =========================  ===============================================
 
 In these checks M is the channel count that ``CHAN_ACTIVE`` shows, 256 after
@@ -526,6 +526,8 @@ Code  Reason                     Refused when
 5     ``COMMIT_NF``              the N_f of a running instance, active or
                                  accepted for its next restart, does not divide
                                  the new M
+11    ``COMMIT_PLAN``            a running tree instance would get another
+                                 channel count (see Tree dedispersion)
 6     ``COMMIT_WINDOW_SIZE``     the window of a running instance, active or
                                  accepted for its next restart, is below
                                  (M / N_f) x 16,384 + N_DM x 320 bytes at the
@@ -653,7 +655,8 @@ Faults
 A fault moves a running instance to faulted and sets ``STATE[6:4]`` to the
 cause (the first one if several arrive) and the fault interrupt. Causes that
 arrive in the same clock are ranked overrun, then window, then error
-response. An overrun reaches the fault register one clock after the normalizer
+response, then plan, and ``TREE_FAULT`` changes only when the plan cause is
+recorded. An overrun reaches the fault register one clock after the normalizer
 refuses the write, so a window or error-response fault of the same instance in
 the clock of the refused write is recorded as the cause instead. The cause is taken from the instance's own transactions, so a fault
 of another instance in that clock never changes it. The stream
@@ -1149,23 +1152,11 @@ instance searches many more trials for the same share of the engine.
 Configuration
 '''''''''''''
 
-Tree mode adds these instance registers. They are shadow registers like the
-others and take effect with a commit.
-
-======  ===================  ====  ============================================
-Offset  Name                 Type  Fields
-======  ===================  ====  ============================================
-0xAC    TREE_SAT_COUNT       RO    tree sums saturated to 16 bits
-0xB0    TREE_MODE            RW    [0] tree mode, [28:16] plan channel count
-                                   C_plan (16 to 4,096)
-0xB4    TREE_ENTRIES         RW    [16:0] entry count R
-0xB8    TREE_PLAN            RW    [31:6] plan offset, bytes from the window
-                                   base, 64-byte aligned
-0xBC    TREE_STATE           RW    [31:12] state area offset, bytes from the
-                                   window base, 4 KB aligned
-0xC0    TREE_FAULT           RO    [16:0] entry of the last plan fault,
-                                   [26:24] its rule
-======  ===================  ====  ============================================
+Tree mode adds the instance registers ``TREE_SAT_COUNT``, ``TREE_MODE``,
+``TREE_ENTRIES``, ``TREE_PLAN``, ``TREE_STATE`` and ``TREE_FAULT`` at offsets
+0xAC to 0xC0, listed with their fields under Register map. ``TREE_MODE``,
+``TREE_ENTRIES``, ``TREE_PLAN`` and ``TREE_STATE`` are shadow registers like
+the others and take effect with a commit.
 
 A commit that changes any field of ``TREE_MODE``, ``TREE_ENTRIES``,
 ``TREE_PLAN`` or ``TREE_STATE`` of a running instance restarts its stream at
@@ -1883,13 +1874,23 @@ Offset  Name                 Type  Fields
                                    [4] commit refused, [5] dump done
 0xA4    IRQ_ENABLE           RW    same bits
 0xA8    SK_FLAG_COUNT        RO    channel windows flagged by spectral kurtosis
+0xAC    TREE_SAT_COUNT       RO    tree sums saturated to 16 bits
+0xB0    TREE_MODE            RW    [0] tree mode, [28:16] plan channel count
+                                   C_plan (16 to 4,096)
+0xB4    TREE_ENTRIES         RW    [16:0] entry count R
+0xB8    TREE_PLAN            RW    [31:6] plan offset, bytes from the window
+                                   base, 64-byte aligned
+0xBC    TREE_STATE           RW    [31:12] state area offset, bytes from the
+                                   window base, 4 KB aligned
+0xC0    TREE_FAULT           RO    [16:0] entry of the last plan fault,
+                                   [26:24] its rule
 ======  ===================  ====  ============================================
 
 The four candidate words are laid out as given under Candidate queue.
 ``TRIG_STATUS`` and ``TOKEN_LEVEL`` show the state of the clock before the
 read, and the reason in ``TRIG_STATUS[2:0]`` stays until the next refused
-request. ``DUMP_COUNT`` and ``SK_FLAG_COUNT`` saturate like the global
-counters.
+request. ``DUMP_COUNT``, ``SK_FLAG_COUNT`` and ``TREE_SAT_COUNT`` saturate like the
+global counters.
 
 A status bit is set by its event and stays set until software writes 1 to it.
 

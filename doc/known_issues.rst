@@ -9,11 +9,12 @@ Features not yet built
 ----------------------
 
 * The tree dedispersion mode is specified in the interface (Tree
-  dedispersion), with its plan entry and configuration types in
+  dedispersion), with its plan entry types in
   ``rtl/cor_tree_pkg.sv``, the fault cause ``FAULT_PLAN`` and the commit
-  result ``COMMIT_PLAN``. The engine, the register block and the units after
-  the engine do not implement it yet. The tree registers of that section are
-  not in the register map, and every instance searches in direct mode.
+  result ``COMMIT_PLAN``. The engine and the units after it do not implement
+  it yet, so the register block of ``cor_top`` is built with ``TREE_ENABLE``
+  at 0 and refuses every commit with ``TREE_MODE[0]`` set with
+  ``COMMIT_RANGE``, and every instance searches in direct mode.
 
 Layout
 ------

@@ -3,7 +3,11 @@
 module cor_regs
   import cor_pkg::*;
   import cor_regs_pkg::*;
-(
+  import cor_tree_pkg::*;
+#(
+    // Accept tree mode commits, which a build without the tree executor refuses
+    parameter bit TREE_ENABLE = 1'b0
+) (
     input logic clk,
     input logic rst_n,
 
@@ -78,6 +82,9 @@ module cor_regs
     output logic [NUM_INST-1:0] o_inst_restart,
     input logic [NUM_INST-1:0] i_inst_fault,
     input cor_fault_e i_inst_fault_cause[NUM_INST],
+    input logic [NUM_INST-1:0] i_inst_plan_fault,
+    input cor_plan_rule_e i_inst_plan_rule[NUM_INST],
+    input logic [ENTRY_IDX_W-1:0] i_inst_plan_entry[NUM_INST],
     input logic [SEG_CNT_W-1:0] i_inst_pinned[NUM_INST],
     output logic [LOAD_W-1:0] o_inst_load[NUM_INST],
 
@@ -101,6 +108,7 @@ module cor_regs
     input logic [NUM_INST-1:0] i_dump_event,
     input logic [NUM_INST-1:0] i_dump_done_event,
     input logic [NUM_INST-1:0] i_sk_flag_event,
+    input logic [SAT_INC_W-1:0] i_tree_sat_count[NUM_INST],
 
     // Interrupts
     output logic [NUM_INST-1:0] o_irq_inst,
@@ -328,6 +336,9 @@ module cor_regs
         .o_restart(o_inst_restart[k]),
         .i_fault(i_inst_fault[k]),
         .i_fault_cause(i_inst_fault_cause[k]),
+        .i_plan_fault(i_inst_plan_fault[k]),
+        .i_plan_rule(i_inst_plan_rule[k]),
+        .i_plan_entry(i_inst_plan_entry[k]),
         .i_epoch_change(epoch_change),
         .i_start_frame(i_start_frame[k]),
         .i_ring_samples(i_ring_samples[k]),
@@ -347,6 +358,7 @@ module cor_regs
         .i_dump_event(i_dump_event[k]),
         .i_dump_done_event(i_dump_done_event[k]),
         .i_sk_flag_event(i_sk_flag_event[k]),
+        .i_tree_sat_count(i_tree_sat_count[k]),
         .o_irq(o_irq_inst[k])
     );
   end
@@ -367,7 +379,9 @@ module cor_regs
     end
   end
 
-  cor_regs_admit u_admit (
+  cor_regs_admit #(
+      .TREE_ENABLE(TREE_ENABLE)
+  ) u_admit (
       .clk(clk),
       .rst_n(rst_n),
       .i_push_valid(push_valid),

@@ -3,6 +3,7 @@
 module cor_regs_admit
   import cor_pkg::*;
 #(
+    parameter bit TREE_ENABLE = 1'b0,
     localparam int REQ_ID_W = 3,
     localparam int REQ_CHAN = NUM_INST,
     localparam int REQ_RING = NUM_INST + 1
@@ -123,6 +124,12 @@ module cor_regs_admit
     endcase
   endfunction
 
+  // Whether a tree configuration's plan was built for another channel count than M / N_f
+  function automatic logic plan_differs(cor_mode_e mode, logic [NF_W-1:0] nf, logic tree,
+                                        logic [PLAN_CHAN_W-1:0] chans);
+    return tree && (inst_channels(mode, nf) != CHAN_CNT_W'(chans));
+  endfunction
+
   // Window bytes for the ring (16,384 bytes per channel) and the 320-byte records
   function automatic logic [NEED_W-1:0] window_need(logic [CHAN_CNT_W-1:0] channels,
                                                     logic [NDM_W-1:0] ndm);
@@ -149,9 +156,11 @@ module cor_regs_admit
   logic [1:0] sk_code_r;
   cor_window_t window_r;
   logic [SEG_CNT_W-1:0] quota_r;
+  cor_tree_cfg_t tree_r;
 
   // Intermediate results
   logic range_bad_r;
+  logic plan_bad_r;
   logic step_bad_r;
   logic delay_bad_r;
   logic nf_bad_r;
@@ -186,6 +195,7 @@ module cor_regs_admit
 
   // Channel and ring checks
   logic [NUM_INST-1:0] chan_nf_bad_r;
+  logic [NUM_INST-1:0] chan_plan_bad_r;
   logic [NEED_W-1:0] chan_need_r[NUM_INST];
   logic [NEED_W-1:0] chan_held_need_r[NUM_INST];
   logic ring_range_bad_r;
@@ -210,6 +220,8 @@ module cor_regs_admit
   logic [LOAD_NUM_W-1:0] load_num;
   logic [LOAD_NUM_W-1:0] load_quot;
   logic [NFNT_W-1:0] load_rem;
+  logic [LOAD_NUM_W-1:0] tree_num;
+  logic [NFNT_W-1:0] tree_den;
 
   // Combinational helpers
   logic [QUOTA_SUM_W-1:0] quota_sum;
@@ -311,6 +323,20 @@ module cor_regs_admit
       .o_rem(jobs_rem)
   );
 
+  // Tree load terms from the captured request, settled long before the divide
+  cor_regs_admit_tree #(
+      .NUM_W(LOAD_NUM_W),
+      .DEN_W(NFNT_W)
+  ) u_tree (
+      .clk(clk),
+      .i_entries(tree_r.entries),
+      .i_ndm(ndm_r),
+      .i_nt(nt_r),
+      .i_mode(i_chan_mode),
+      .o_num(tree_num),
+      .o_den(tree_den)
+  );
+
   cor_regs_divider #(
       .NUM_W(LOAD_NUM_W),
       .DEN_W(NFNT_W)
@@ -318,8 +344,8 @@ module cor_regs_admit
       .clk(clk),
       .rst_n(rst_n),
       .i_start(load_start),
-      .i_num(load_num),
-      .i_den(nfnt_r),
+      .i_num(tree_r.tree ? tree_num : load_num),
+      .i_den(tree_r.tree ? tree_den : nfnt_r),
       .o_busy(load_busy),
       .o_quot(load_quot),
       .o_rem(load_rem)
@@ -382,12 +408,14 @@ module cor_regs_admit
           result_load_r <= load_r[AXIL_DATA_W-1:0];
           if (range_bad_r) begin
             result_r <= COMMIT_RANGE;
-          end else if (delay_bad_r) begin
+          end else if (delay_bad_r && !tree_r.tree) begin
             result_r <= COMMIT_DELAY;
-          end else if (step_bad_r) begin
+          end else if (step_bad_r && !tree_r.tree) begin
             result_r <= COMMIT_STEP;
           end else if (nf_bad_r) begin
             result_r <= COMMIT_NF;
+          end else if (plan_bad_r) begin
+            result_r <= COMMIT_PLAN;
           end else if (size_bad_r) begin
             result_r <= COMMIT_WINDOW_SIZE;
           end else if (overlap_bad_r) begin
@@ -408,6 +436,8 @@ module cor_regs_admit
           accept_r <= 1'b0;
           if (|chan_nf_bad_r) begin
             result_r <= COMMIT_NF;
+          end else if (|chan_plan_bad_r) begin
+            result_r <= COMMIT_PLAN;
           end else if (chan_size_bad) begin
             result_r <= COMMIT_WINDOW_SIZE;
           end else begin
@@ -452,13 +482,22 @@ module cor_regs_admit
         sk_code_r <= i_inst_shadow[sel_r].sk_code;
         window_r <= i_inst_shadow[sel_r].window;
         quota_r <= i_inst_shadow[sel_r].pin_quota;
+        tree_r <= i_inst_shadow[sel_r].tree;
         end_low_r <= (END_LOW_W + 1)'(i_inst_shadow[sel_r].window.base[END_LOW_W-1:0]) +
             (END_LOW_W + 1)'(i_inst_shadow[sel_r].window.size[END_LOW_W-1:0]);
       end
       ST_I_PREP: begin
+        // Refuse tree mode in a build without the tree executor, and a plan
+        // with fewer entries than roots
         range_bad_r <= (ndm_r == '0) || (ndm_r > NDM_W'(MAX_DM)) || (nt_r == '0) ||
             (nt_r > NT_W'(MAX_NT)) || (nf_r == '0) || (nf_r > NF_W'(MAX_NF)) ||
-            (sk_code_r == 2'd3);
+            (sk_code_r == 2'd3) ||
+            (tree_r.tree && (!TREE_ENABLE || (tree_r.entries < ENTRY_IDX_W'(ndm_r))));
+        plan_bad_r <= plan_differs(
+            i_chan_mode, nf_r, tree_r.tree, tree_r.chans
+        ) || plan_differs(
+            i_chan_active_mode, nf_r, tree_r.tree, tree_r.chans
+        );
         step_bad_r <= step_r > STEP_LIMIT;
         prod_r <= PROD_W'(ndm_r - 1'b1) * PROD_W'(step_r);
         nfnt_r <= NFNT_W'(nf_r) * NFNT_W'(nt_r);
@@ -533,6 +572,14 @@ module cor_regs_admit
           chan_held_need_r[k] <= window_need(
               inst_channels(i_chan_new_mode, i_inst_held[k].nf), i_inst_held[k].ndm
           );
+          chan_plan_bad_r[k] <= (i_inst_state[k] == INST_RUNNING) && (plan_differs(
+              i_chan_new_mode, i_inst_cfg[k].nf, i_inst_cfg[k].tree.tree, i_inst_cfg[k].tree.chans
+          ) || plan_differs(
+              i_chan_new_mode,
+              i_inst_held[k].nf,
+              i_inst_held[k].tree.tree,
+              i_inst_held[k].tree.chans
+          ));
         end
       end
       ST_R_SIZE: begin
@@ -589,6 +636,21 @@ module cor_regs_admit
   assert property (@(posedge clk) disable iff (!rst_n)
       state_r inside {ST_I_PARTS, ST_I_TOTAL} |-> !jobs_busy && !load_busy);
 
+  // The tree load terms see one request and one M from capture to the divide,
+  // because mode commits are decided by this block one at a time
+  a_tree_inputs_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_r inside {ST_I_BOUNDS, ST_I_DELAY, ST_I_TILES, ST_I_JOBS, ST_I_PARTS, ST_I_MERGE,
+      ST_I_SUM, ST_I_DIVIDE} |-> $stable(
+      {tree_r, ndm_r, nt_r, i_chan_mode}
+  ));
+
+  // A tree instance is accepted only in a build with the tree executor, with
+  // at least as many entries as roots
+  a_tree_accept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (|inst_done_r) && accept_r |-> !tree_r.tree || (TREE_ENABLE && (tree_r.entries >= ENTRY_IDX_W'(ndm_r))));
+
   // Whether two windows share a byte
   function automatic logic windows_meet(cor_window_t a, cor_window_t b);
     return (END_W'(a.base) < END_W'(a.base) + END_W'(a.size)) &&
@@ -602,12 +664,16 @@ module cor_regs_admit
   logic windows_clash;
   logic ring_clash;
   logic nf_clash;
+  logic plan_clash;
+  cor_inst_cfg_t live_cfg[2*NUM_INST];
 
   // Collect every window that can be in force, the active and the held one of each instance
   always_comb begin
     for (int k = 0; k < NUM_INST; k++) begin
       live_window[k] = i_inst_cfg[k].window;
       live_window[NUM_INST+k] = i_inst_held[k].window;
+      live_cfg[k] = i_inst_cfg[k];
+      live_cfg[NUM_INST+k] = i_inst_held[k];
       live[k] = i_inst_state[k] != INST_IDLE;
       live[NUM_INST+k] = i_inst_state[k] != INST_IDLE;
     end
@@ -628,6 +694,16 @@ module cor_regs_admit
       end
       if (i_ring_enabled && live[a] && windows_meet(i_ring_window, live_window[a])) begin
         ring_clash = 1'b1;
+      end
+    end
+    plan_clash = 1'b0;
+    for (int c = 0; c < 2 * NUM_INST; c++) begin
+      if ((i_inst_state[c%NUM_INST] == INST_RUNNING) && (plan_differs(
+              i_chan_mode, live_cfg[c].nf, live_cfg[c].tree.tree, live_cfg[c].tree.chans
+          ) || plan_differs(
+              i_chan_active_mode, live_cfg[c].nf, live_cfg[c].tree.tree, live_cfg[c].tree.chans
+          ))) begin
+        plan_clash = 1'b1;
       end
     end
     for (int k = 0; k < NUM_INST; k++) begin
@@ -656,6 +732,11 @@ module cor_regs_admit
   // Every N_f that can be in force divides every M that can be in force with it
   a_nf_divides :
   assert property (@(posedge clk) disable iff (!rst_n) !nf_clash);
+
+  // Every tree configuration that can be in force has its plan's channel
+  // count at every M that can be in force with it
+  a_plan_channels :
+  assert property (@(posedge clk) disable iff (!rst_n) !plan_clash);
 `endif
 
 endmodule

@@ -3,6 +3,7 @@
 module cor_regs_inst
   import cor_pkg::*;
   import cor_regs_pkg::*;
+  import cor_tree_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -30,6 +31,9 @@ module cor_regs_inst
     output logic o_restart,
     input logic i_fault,
     input cor_fault_e i_fault_cause,
+    input logic i_plan_fault,
+    input cor_plan_rule_e i_plan_rule,
+    input logic [ENTRY_IDX_W-1:0] i_plan_entry,
     input logic i_epoch_change,
     input logic [FRAME_W-1:0] i_start_frame,
     input logic [TIME_W-1:0] i_ring_samples,
@@ -53,6 +57,7 @@ module cor_regs_inst
     input logic i_dump_event,
     input logic i_dump_done_event,
     input logic i_sk_flag_event,
+    input logic [SAT_INC_W-1:0] i_tree_sat_count,
     output logic o_irq
 );
 
@@ -107,6 +112,10 @@ module cor_regs_inst
   logic [COUNT_W-1:0] block_count;
   logic [COUNT_W-1:0] dump_count;
   logic [COUNT_W-1:0] sk_flag_count;
+  logic [COUNT_W-1:0] tree_sat_count;
+  logic plan_fault_taken;
+  cor_plan_rule_e plan_rule_r;
+  logic [ENTRY_IDX_W-1:0] plan_entry_r;
   cor_trig_refuse_e trig_reason_r;
   logic span_busy_r;
   logic [SEG_CNT_W-1:0] pinned_r;
@@ -120,7 +129,7 @@ module cor_regs_inst
   assign clear_cmd = cmd_write && (i_wr_data[2:0] == (3'b001 << CMD_CLEAR));
   assign busy_refuse = commit_cmd && (req_r || (state_r == INST_FAULTED));
   assign commit_take = commit_cmd && !busy_refuse;
-  assign fault_taken = i_fault && (state_r == INST_RUNNING);
+  assign fault_taken = (i_fault || i_plan_fault) && (state_r == INST_RUNNING);
   assign stop_taken = stop_cmd && (state_r == INST_RUNNING);
   assign clear_taken = clear_cmd && (state_r == INST_FAULTED);
 
@@ -132,9 +141,10 @@ module cor_regs_inst
   assign accept = i_commit_done && i_commit_accept && !late_busy;
   assign refuse = (i_commit_done && !accept) || busy_refuse;
 
-  // Restart a running stream only for a new integration, SK window or memory window
+  // Restart a running stream only for a new integration, SK window, memory window or tree plan
   assign restart_change = (pend_cfg_r.nt != target_r.nt) || (pend_cfg_r.nf != target_r.nf) ||
-      (pend_cfg_r.sk_code != target_r.sk_code) || (pend_cfg_r.window != target_r.window);
+      (pend_cfg_r.sk_code != target_r.sk_code) || (pend_cfg_r.window != target_r.window) ||
+      (pend_cfg_r.tree != target_r.tree);
   assign start_now = accept && (state_r != INST_RUNNING);
   assign defer_start = accept && (state_r == INST_RUNNING) && restart_change;
 
@@ -145,7 +155,7 @@ module cor_regs_inst
       !stop_taken && (BLOCK_NUM_W'(i_ring_samples[TIME_W-1:BLOCK_LOG2]) >=
       (defer_r ? defer_block_r : next_block));
 
-  // Keep the old stream's integration, SK window and memory window until its restart
+  // Keep the old stream's integration, SK window, memory window and tree plan until its restart
   always_comb begin
     target_cfg = accept ? pend_cfg_r : target_r;
     if ((defer_start || defer_r) && !defer_end && !mode_restart && !fault_taken && !stop_taken) begin
@@ -153,6 +163,7 @@ module cor_regs_inst
       target_cfg.nf = cfg_r.nf;
       target_cfg.sk_code = cfg_r.sk_code;
       target_cfg.window = cfg_r.window;
+      target_cfg.tree = cfg_r.tree;
     end
   end
 
@@ -204,6 +215,16 @@ module cor_regs_inst
           shadow_r.dump_pre  <= i_wr_data[DUMP_SPAN_PRE_LSB+:DUMP_SPAN_PRE_W];
           shadow_r.dump_post <= i_wr_data[DUMP_SPAN_POST_LSB+:DUMP_SPAN_POST_W];
         end
+        INST_TREE_MODE: begin
+          shadow_r.tree.tree  <= i_wr_data[TREE_MODE_ENABLE_LSB];
+          shadow_r.tree.chans <= i_wr_data[TREE_MODE_CHANS_LSB+:TREE_MODE_CHANS_W];
+        end
+        INST_TREE_ENTRIES:
+        shadow_r.tree.entries <= i_wr_data[TREE_ENTRIES_COUNT_LSB+:TREE_ENTRIES_COUNT_W];
+        INST_TREE_PLAN:
+        shadow_r.tree.plan_offset <= i_wr_data[TREE_PLAN_OFFSET_LSB+:TREE_PLAN_OFFSET_W];
+        INST_TREE_STATE:
+        shadow_r.tree.state_offset <= i_wr_data[TREE_STATE_OFFSET_LSB+:TREE_STATE_OFFSET_W];
         default: ;
       endcase
     end
@@ -276,10 +297,24 @@ module cor_regs_inst
       end
 
       if (fault_taken) begin
-        cause_r <= i_fault_cause;
+        cause_r <= i_fault ? i_fault_cause : FAULT_PLAN;
       end else if (clear_taken) begin
         cause_r <= FAULT_NONE;
       end
+    end
+  end
+
+  // Record the entry and rule of a plan fault that faults the instance. A
+  // memory fault in the same clock is ranked first and leaves the record as it was.
+  assign plan_fault_taken = fault_taken && !i_fault;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      plan_rule_r  <= PLAN_OK;
+      plan_entry_r <= '0;
+    end else if (plan_fault_taken) begin
+      plan_rule_r  <= i_plan_rule;
+      plan_entry_r <= i_plan_entry;
     end
   end
 
@@ -391,6 +426,16 @@ module cor_regs_inst
       .o_count(sk_flag_count)
   );
 
+  cor_regs_counter #(
+      .COUNT_W(COUNT_W),
+      .INC_W  (SAT_INC_W)
+  ) u_tree_sat_count (
+      .clk(clk),
+      .rst_n(rst_n),
+      .i_inc(i_tree_sat_count),
+      .o_count(tree_sat_count)
+  );
+
   // Set interrupt status. A new event wins over a clear in the same clock.
   always_comb begin
     irq_set = '0;
@@ -498,6 +543,21 @@ module cor_regs_inst
       end
       INST_TOKEN_LEVEL: o_rd_data[TOKEN_LEVEL_VALUE_LSB+:TOKEN_LEVEL_VALUE_W] = token_level_r;
       INST_SK_FLAG_COUNT: o_rd_data = sk_flag_count;
+      INST_TREE_SAT_COUNT: o_rd_data = tree_sat_count;
+      INST_TREE_MODE: begin
+        o_rd_data[TREE_MODE_ENABLE_LSB] = shadow_r.tree.tree;
+        o_rd_data[TREE_MODE_CHANS_LSB+:TREE_MODE_CHANS_W] = shadow_r.tree.chans;
+      end
+      INST_TREE_ENTRIES:
+      o_rd_data[TREE_ENTRIES_COUNT_LSB+:TREE_ENTRIES_COUNT_W] = shadow_r.tree.entries;
+      INST_TREE_PLAN:
+      o_rd_data[TREE_PLAN_OFFSET_LSB+:TREE_PLAN_OFFSET_W] = shadow_r.tree.plan_offset;
+      INST_TREE_STATE:
+      o_rd_data[TREE_STATE_OFFSET_LSB+:TREE_STATE_OFFSET_W] = shadow_r.tree.state_offset;
+      INST_TREE_FAULT: begin
+        o_rd_data[TREE_FAULT_ENTRY_LSB+:TREE_FAULT_ENTRY_W] = plan_entry_r;
+        o_rd_data[TREE_FAULT_RULE_LSB+:TREE_FAULT_RULE_W]   = plan_rule_r;
+      end
       INST_IRQ_STATUS: o_rd_data[INST_IRQ_W-1:0] = irq_status_r;
       INST_IRQ_ENABLE: o_rd_data[INST_IRQ_W-1:0] = irq_enable_r;
       default: ;
@@ -537,15 +597,15 @@ module cor_regs_inst
   assert property (@(posedge clk) disable iff (!rst_n) (state_r == INST_RUNNING) && $past(
       state_r == INST_RUNNING
   ) && !o_restart |-> $stable(
-      {cfg_r.nt, cfg_r.nf, cfg_r.sk_code, cfg_r.window}
+      {cfg_r.nt, cfg_r.nf, cfg_r.sk_code, cfg_r.window, cfg_r.tree}
   ));
 
   // The held configuration differs from the one in force only while a restart waits
   a_held_deferred :
   assert property (@(posedge clk) disable iff (!rst_n) !defer_r |-> {
-      cfg_r.nt, cfg_r.nf, cfg_r.sk_code, cfg_r.window
+      cfg_r.nt, cfg_r.nf, cfg_r.sk_code, cfg_r.window, cfg_r.tree
   } == {
-      target_r.nt, target_r.nf, target_r.sk_code, target_r.window
+      target_r.nt, target_r.nf, target_r.sk_code, target_r.window, target_r.tree
   });
 
   // A deferred restart leaves nothing behind once the stream restarts
@@ -568,6 +628,27 @@ module cor_regs_inst
   // A pop leaves only for a queue that showed a candidate
   a_pop_nonempty :
   assert property (@(posedge clk) disable iff (!rst_n) o_cand_pop |-> $past(cand_level_r) != '0);
+
+  // A plan fault is recorded only as the cause of the fault it raises
+  a_plan_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      plan_fault_taken |=> (cause_r == FAULT_PLAN) && (plan_rule_r == $past(
+      i_plan_rule
+  )) && (plan_entry_r == $past(
+      i_plan_entry
+  )));
+
+  // The plan cause never wins over a memory fault of the same clock
+  a_plan_rank :
+  assert property (@(posedge clk) disable iff (!rst_n) fault_taken && i_fault |=> (cause_r == $past(
+      i_fault_cause
+  )) && $stable(
+      {plan_rule_r, plan_entry_r}
+  ));
+
+  // A plan fault names a rule
+  a_plan_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) i_plan_fault |-> i_plan_rule != PLAN_OK);
 
   // Known state encoding
   a_state_legal :

@@ -94,6 +94,12 @@ package cor_regs_pkg;
   localparam logic [7:0] INST_IRQ_STATUS = 8'hA0;
   localparam logic [7:0] INST_IRQ_ENABLE = 8'hA4;
   localparam logic [7:0] INST_SK_FLAG_COUNT = 8'hA8;
+  localparam logic [7:0] INST_TREE_SAT_COUNT = 8'hAC;
+  localparam logic [7:0] INST_TREE_MODE = 8'hB0;
+  localparam logic [7:0] INST_TREE_ENTRIES = 8'hB4;
+  localparam logic [7:0] INST_TREE_PLAN = 8'hB8;
+  localparam logic [7:0] INST_TREE_STATE = 8'hBC;
+  localparam logic [7:0] INST_TREE_FAULT = 8'hC0;
 
   // Register values
   localparam logic [31:0] ID_VALUE = 32'h4346_5242;
@@ -286,5 +292,19 @@ package cor_regs_pkg;
   localparam int TRIG_STATUS_PINNED_W = 11;
   localparam int TOKEN_LEVEL_VALUE_LSB = 0;
   localparam int TOKEN_LEVEL_VALUE_W = 11;
+  localparam int TREE_MODE_ENABLE_LSB = 0;
+  localparam int TREE_MODE_ENABLE_W = 1;
+  localparam int TREE_MODE_CHANS_LSB = 16;
+  localparam int TREE_MODE_CHANS_W = 13;
+  localparam int TREE_ENTRIES_COUNT_LSB = 0;
+  localparam int TREE_ENTRIES_COUNT_W = 17;
+  localparam int TREE_PLAN_OFFSET_LSB = 6;
+  localparam int TREE_PLAN_OFFSET_W = 26;
+  localparam int TREE_STATE_OFFSET_LSB = 12;
+  localparam int TREE_STATE_OFFSET_W = 20;
+  localparam int TREE_FAULT_ENTRY_LSB = 0;
+  localparam int TREE_FAULT_ENTRY_W = 17;
+  localparam int TREE_FAULT_RULE_LSB = 24;
+  localparam int TREE_FAULT_RULE_W = 3;
 
 endpackage

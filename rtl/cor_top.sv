@@ -2,6 +2,7 @@
 
 module cor_top
   import cor_pkg::*;
+  import cor_tree_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -168,6 +169,10 @@ module cor_top
   logic [NUM_INST-1:0] search_restart;
   logic [NUM_INST-1:0] inst_fault;
   cor_fault_e inst_fault_cause[NUM_INST];
+  logic [NUM_INST-1:0] plan_fault;
+  cor_plan_rule_e plan_rule[NUM_INST];
+  logic [ENTRY_IDX_W-1:0] plan_entry[NUM_INST];
+  logic [SAT_INC_W-1:0] tree_sat_count[NUM_INST];
   logic [SEG_CNT_W-1:0] inst_pinned[NUM_INST];
   logic [LOAD_W-1:0] inst_load[NUM_INST];
 
@@ -242,8 +247,10 @@ module cor_top
   /* verilator lint_off UNUSEDSIGNAL */
   cor_fault_e owner_fault_cause[NUM_OWNERS];
   /* verilator lint_on UNUSEDSIGNAL */
-  // Control registers
-  cor_regs u_regs (
+  // Control registers, refusing tree mode until the engine executes plans
+  cor_regs #(
+      .TREE_ENABLE(1'b0)
+  ) u_regs (
       .clk                 (clk),
       .rst_n               (rst_n),
       .i_s_axil_awvalid    (i_s_axil_awvalid),
@@ -306,6 +313,9 @@ module cor_top
       .o_inst_restart      (inst_restart),
       .i_inst_fault        (inst_fault),
       .i_inst_fault_cause  (inst_fault_cause),
+      .i_inst_plan_fault   (plan_fault),
+      .i_inst_plan_rule    (plan_rule),
+      .i_inst_plan_entry   (plan_entry),
       .i_inst_pinned       (inst_pinned),
       .o_inst_load         (inst_load),
       .i_cand_level        (cand_level),
@@ -325,6 +335,7 @@ module cor_top
       .i_dump_event        (dump_event),
       .i_dump_done_event   (dump_done_event),
       .i_sk_flag_event     (sk_flag_event),
+      .i_tree_sat_count    (tree_sat_count),
       .o_irq_inst          (o_irq_inst),
       .o_irq_global        (o_irq_global)
   );
@@ -702,6 +713,12 @@ module cor_top
     assign window_en[inst] = (inst_state[inst] != INST_IDLE);
     assign inst_fault[inst] = owner_fault[inst] || overrun[inst];
     assign inst_fault_cause[inst] = overrun[inst] ? FAULT_OVERRUN : owner_fault_cause[inst];
+
+    // The engine raises no plan fault and no tree saturation until it executes plans
+    assign plan_fault[inst] = 1'b0;
+    assign plan_rule[inst] = PLAN_OK;
+    assign plan_entry[inst] = '0;
+    assign tree_sat_count[inst] = '0;
   end
   assign window[OWNER_RING_IDX] = ring_window;
   assign window_en[OWNER_RING_IDX] = ring_enable || ring_running;

@@ -7,8 +7,6 @@ package cor_tree_pkg;
   localparam int ENTRY_BITS = 128;
   localparam int ENTRY_BYTES = ENTRY_BITS / 8;
   localparam int ENTRIES_PER_BEAT = AXI_DATA_W / ENTRY_BITS;
-  localparam int ENTRY_IDX_W = 17;
-  localparam int PLAN_CHAN_W = 13;
   localparam int ROW_OFFSET_W = 20;
   localparam int RING_LOG2_W = 3;
   localparam int RING_LOG2_MAX = 5;
@@ -21,9 +19,9 @@ package cor_tree_pkg;
   localparam int ROW_SLOT_BEATS = ROW_SLOT_BYTES * 8 / AXI_DATA_W;
   localparam int JOB_ENTRIES_MAX = 256;
   localparam int JOB_ROOTS_MAX = 64;
-  localparam int PLAN_OFFSET_LSB = 6;
-  localparam int STATE_OFFSET_LSB = 12;
-  localparam int OFFSET_W = 32;
+
+  // Saturated sums an instance reports per clock, at most one per lane
+  localparam int SAT_INC_W = $clog2(NUM_LANES + 1);
 
   // Nominal charges in engine clocks
   localparam int K_ROW = 24;
@@ -62,13 +60,7 @@ package cor_tree_pkg;
     PLAN_TIME = 3'd6
   } cor_plan_rule_e;
 
-  // Tree configuration of an instance
-  typedef struct packed {
-    logic tree;
-    logic [PLAN_CHAN_W-1:0] chans;
-    logic [ENTRY_IDX_W-1:0] entries;
-    logic [OFFSET_W-1:PLAN_OFFSET_LSB] plan_offset;
-    logic [OFFSET_W-1:STATE_OFFSET_LSB] state_offset;
-  } cor_tree_cfg_t;
+  // The tree configuration of an instance, cor_tree_cfg_t, is in cor_pkg, because the
+  // instance configuration carries it
 
 endpackage
