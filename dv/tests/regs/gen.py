@@ -8,7 +8,9 @@ Writes OUTDIR/commands.txt, one command per line as four hex fields:
   S id value -         drive a testbench input (1 fault, 2 pinned, 3 mode-change delay, 4 ring running,
                        5 start frame, 6 epoch step, 7 trigger refusal, 8 span held, 9 token level,
                        10 dump done, 11 ring samples, 12 clocks from mode change done to epoch change,
-                       13 clocks of the engine's delay hold after an epoch change)
+                       13 clocks of the engine's delay hold after an epoch change, 14 plan fault with
+                       a memory fault cause in the same clock, 15 tree saturations per clock for a
+                       number of clocks)
   X id index expect    compare a port of the unit
   H addr data -        write that must be held until the mode change takes effect
   G addr data -        gain or delay write that must be held from the mode change done until the epoch changes
@@ -51,6 +53,7 @@ EXCISED_COUNT, QUOTA_DROP_COUNT, QUEUE_DROP_COUNT = 0x80, 0x84, 0x88
 TRIG_REFUSED_COUNT, BLOCK_COUNT, DUMP_COUNT = 0x8C, 0x90, 0x94
 TRIG_STATUS, TOKEN_LEVEL = 0x98, 0x9C
 INST_IRQ_STATUS, INST_IRQ_ENABLE, SK_FLAG_COUNT = 0xA0, 0xA4, 0xA8
+TREE_SAT_COUNT, TREE_MODE, TREE_ENTRIES, TREE_PLAN, TREE_STATE, TREE_FAULT = 0xAC, 0xB0, 0xB4, 0xB8, 0xBC, 0xC0
 IRQ_DUMP_DONE = 5
 
 # Writable bits of each RW register
@@ -64,10 +67,13 @@ INST_RW = {
     SK_HIGH: 0xFFFF, THRESH: 0xFFFFFFFF, BOXCAR: 0xF1F, SIFT: 0xFF03FFFF,
     WIN_BASE_LO: 0xFFFFFFFF, WIN_BASE_HI: 0xFF, WIN_SIZE_LO: 0xFFFFFFFF, WIN_SIZE_HI: 0xFF,
     PIN_QUOTA: 0x7FF, TOKEN: 0x07FFFFFF, DUMP_SPAN: 0xFFFFFFFF, INST_IRQ_ENABLE: 0x3F,
+    TREE_MODE: 0x1FFF0001, TREE_ENTRIES: 0x1FFFF, TREE_PLAN: 0xFFFFFFC0, TREE_STATE: 0xFFFFF000,
 }
 
 # Commit results
 OK, RANGE, LOADR, DELAY, STEP, NF, WSIZE, OVERLAP, QUOTA, BUSY = 0, 1, 2, 3, 4, 5, 6, 7, 8, 9
+PLAN = 11
+FAULT_WINDOW, FAULT_AXI_RESP, FAULT_OVERRUN, FAULT_PLAN = 1, 2, 3, 4
 IDLE, RUNNING, FAULTED = 0, 1, 2
 CHANNELS = [256, 512, 768, 1024, 1536, 2048, 3072, 4096]
 LOAD_LIMIT = 15099494  # floor(14.4 x 2^20)
@@ -82,6 +88,11 @@ OBS_DELAY_COUNT, OBS_DELAY_ADDR, OBS_DELAY_DATA = 13, 14, 15
 OBS_STATE, OBS_NDM, OBS_NT, OBS_NF, OBS_WIN_BASE, OBS_QUOTA = 16, 17, 18, 19, 20, 21
 OBS_RING_BASE, OBS_RING_SIZE, OBS_NSEG, OBS_SEG_LOG2, OBS_CHAN_MODE, OBS_LOAD = 22, 23, 24, 25, 26, 27
 OBS_POPS, OBS_EPOCH_RESTARTS = 28, 29
+OBS_TREE, OBS_TREE_CHANS, OBS_TREE_ENTRIES, OBS_TREE_PLAN, OBS_TREE_STATE, OBS_NARROW_TREE_FULL = 30, 31, 32, 33, 34, 35
+
+# Nominal tree charges of the specification, in engine clocks
+K_ROW, K_ROOT, K_BLOCK = 24, 56, 4096
+TREE_KEYS = ("tree", "chans", "entries", "plan", "state")
 
 
 def random_candidate(rng):
@@ -132,6 +143,12 @@ def admitted_load(ndm, dm0, step, nt, nf):
     return ceil_div(2**13 * work, nf * nt)
 
 
+def tree_load(entries, ndm, nt, channels):
+    """Load of a tree instance, written from the formula of Sharing the engine."""
+    clocks = (entries - ndm) * K_ROW + ndm * K_ROOT + K_BLOCK
+    return ceil_div(2**20 * clocks, 4 * nt * channels)
+
+
 def overlap(base_a, size_a, base_b, size_b):
     return size_a > 0 and size_b > 0 and base_a < base_b + size_b and base_b < base_a + size_a
 
@@ -139,7 +156,8 @@ def overlap(base_a, size_a, base_b, size_b):
 class Model:
     """Register state the test predicts."""
 
-    def __init__(self):
+    def __init__(self, tree_enable=True):
+        self.tree_enable = tree_enable
         self.reset()
 
     def reset(self):
@@ -150,6 +168,8 @@ class Model:
         self.load = [0] * 4
         self.result = [OK] * 4
         self.cause = [0] * 4
+        self.tree_fault = [0] * 4
+        self.tree_sat = [0] * 4
         self.pinned = [0] * 4
         self.inst_irq = [0] * 4
         self.restarts = [0] * 4
@@ -164,7 +184,8 @@ class Model:
 
     @staticmethod
     def empty_cfg():
-        return dict(ndm=0, dm0=0, step=0, nt=0, nf=0, sk=0, base=0, size=0, quota=0)
+        return dict(ndm=0, dm0=0, step=0, nt=0, nf=0, sk=0, base=0, size=0, quota=0, tree=0, chans=0, entries=0,
+                    plan=0, state=0)
 
     def configs(self, k):
         """Configurations of instance k that can be in force, the held one while its restart waits."""
@@ -190,16 +211,21 @@ class Model:
         cfg = self.shadow[i]
         if self.state[i] == FAULTED:
             return BUSY, None
+        tree = cfg["tree"]
         if not (1 <= cfg["ndm"] <= 2048 and 1 <= cfg["nt"] <= 256 and 1 <= cfg["nf"] <= 16 and cfg["sk"] <= 2):
             return RANGE, None
-        if cfg["dm0"] + (cfg["ndm"] - 1) * cfg["step"] >= 4096 * 256:
+        if tree and (not self.tree_enable or cfg["entries"] < cfg["ndm"]):
+            return RANGE, None
+        if not tree and cfg["dm0"] + (cfg["ndm"] - 1) * cfg["step"] >= 4096 * 256:
             return DELAY, None
-        if cfg["step"] > 8 * 256:
+        if not tree and cfg["step"] > 8 * 256:
             return STEP, None
         # Both the M in force and the M of a pending mode change
         counts = {CHANNELS[self.mode], CHANNELS[self.active_mode]}
         if any(channels % cfg["nf"] for channels in counts):
             return NF, None
+        if tree and any(channels // cfg["nf"] != cfg["chans"] for channels in counts):
+            return PLAN, None
         need = max(channels // cfg["nf"] * 16384 + cfg["ndm"] * 320 for channels in counts)
         if cfg["base"] % 4096 or cfg["base"] + cfg["size"] > 2**40 or cfg["size"] < need:
             return WSIZE, None
@@ -211,7 +237,11 @@ class Model:
             return OVERLAP, None
         if self.quota_sum(i, cfg["quota"]) > max(self.ring["nseg"] - 2, 0):
             return QUOTA, None
-        load = admitted_load(cfg["ndm"], cfg["dm0"], cfg["step"], cfg["nt"], cfg["nf"])
+        if tree:
+            # The plan check leaves one M
+            load = tree_load(cfg["entries"], cfg["ndm"], cfg["nt"], CHANNELS[self.mode])
+        else:
+            load = admitted_load(cfg["ndm"], cfg["dm0"], cfg["step"], cfg["nt"], cfg["nf"])
         others = sum(self.load[k] for k in range(4) if k != i and self.state[k] == RUNNING)
         if others + load > LOAD_LIMIT:
             return LOADR, load
@@ -222,6 +252,8 @@ class Model:
         running = [cfg for k in range(4) if self.state[k] == RUNNING for cfg in self.configs(k)]
         if any(channels % cfg["nf"] for cfg in running):
             return NF
+        if any(cfg["tree"] and channels // cfg["nf"] != cfg["chans"] for cfg in running):
+            return PLAN
         if any(cfg["size"] < channels // cfg["nf"] * 16384 + cfg["ndm"] * 320 for cfg in running):
             return WSIZE
         return OK
@@ -273,8 +305,10 @@ class Script:
     def inst(self, i, offset):
         return INST_BASE + INST_STRIDE * i + offset
 
-    def program(self, i, ndm=1, dm0=0, step=0, nt=1, nf=1, sk=0, base=0, size=0, quota=0):
-        cfg = dict(ndm=ndm, dm0=dm0, step=step, nt=nt, nf=nf, sk=sk, base=base, size=size, quota=quota)
+    def program(self, i, ndm=1, dm0=0, step=0, nt=1, nf=1, sk=0, base=0, size=0, quota=0, tree=0, chans=0,
+                entries=0, plan=0, state=0):
+        cfg = dict(ndm=ndm, dm0=dm0, step=step, nt=nt, nf=nf, sk=sk, base=base, size=size, quota=quota, tree=tree,
+                   chans=chans, entries=entries, plan=plan, state=state)
         self.write(self.inst(i, NDM), ndm)
         self.write(self.inst(i, DM0), dm0)
         self.write(self.inst(i, DMSTEP), step)
@@ -285,7 +319,12 @@ class Script:
         self.write(self.inst(i, WIN_SIZE_LO), size & ALL)
         self.write(self.inst(i, WIN_SIZE_HI), size >> 32)
         self.write(self.inst(i, PIN_QUOTA), quota)
-        masks = dict(ndm=0xFFF, dm0=0xFFFFF, step=0xFFF, nt=0x1FF, nf=0x1F, sk=3, base=2**40 - 1, size=2**40 - 1, quota=0x7FF)
+        self.write(self.inst(i, TREE_MODE), tree | (chans << 16))
+        self.write(self.inst(i, TREE_ENTRIES), entries)
+        self.write(self.inst(i, TREE_PLAN), plan)
+        self.write(self.inst(i, TREE_STATE), state)
+        masks = dict(ndm=0xFFF, dm0=0xFFFFF, step=0xFFF, nt=0x1FF, nf=0x1F, sk=3, base=2**40 - 1, size=2**40 - 1, quota=0x7FF,
+                     tree=1, chans=0x1FFF, entries=0x1FFFF, plan=0xFFFFFFC0, state=0xFFFFF000)
         self.model.shadow[i] = {key: value & masks[key] for key, value in cfg.items()}
 
     def state_word(self, i):
@@ -309,7 +348,7 @@ class Script:
         if result == OK:
             # A running stream restarts only for new integration, SK window or window fields
             previous = m.active[i]
-            restart_keys = ("nt", "nf", "sk", "base", "size")
+            restart_keys = ("nt", "nf", "sk", "base", "size") + TREE_KEYS
             if m.state[i] != RUNNING or any(previous.get(key) != m.shadow[i][key] for key in restart_keys):
                 m.restarts[i] += 1
             m.active[i] = dict(m.shadow[i])
@@ -332,6 +371,46 @@ class Script:
             self.observe(OBS_NF, i, m.active[i]["nf"])
             self.observe(OBS_WIN_BASE, i, m.active[i]["base"] & ALL)
             self.observe(OBS_QUOTA, i, m.active[i]["quota"])
+            self.observe_tree(i)
+
+    def observe_tree(self, i):
+        """Tree fields of the configuration in force."""
+        cfg = self.model.active[i]
+        self.observe(OBS_TREE, i, cfg["tree"])
+        self.observe(OBS_TREE_CHANS, i, cfg["chans"])
+        self.observe(OBS_TREE_ENTRIES, i, cfg["entries"])
+        self.observe(OBS_TREE_PLAN, i, cfg["plan"] >> 6)
+        self.observe(OBS_TREE_STATE, i, cfg["state"] >> 12)
+
+    def plan_fault(self, i, rule, entry, cause=0):
+        """Raise a plan fault of instance i, with a memory fault of the given cause in the same clock."""
+        m = self.model
+        self.emit("S", 14, i | (rule << 4) | (cause << 8) | (entry << 32))
+        if m.state[i] == RUNNING:
+            m.state[i] = FAULTED
+            m.inst_irq[i] |= 1 << 1
+            if cause:
+                m.cause[i] = cause
+            else:
+                m.cause[i] = FAULT_PLAN
+                m.tree_fault[i] = entry | (rule << 24)
+        self.read(self.inst(i, STATE), self.state_word(i), 0x1FFF)
+        self.read(self.inst(i, TREE_FAULT), m.tree_fault[i])
+        self.read(self.inst(i, INST_IRQ_STATUS), m.inst_irq[i], 0x3F)
+
+    def clear_fault(self, i):
+        m = self.model
+        self.write(self.inst(i, CMD), 4)
+        if m.state[i] == FAULTED:
+            m.state[i], m.cause[i] = IDLE, 0
+        self.read(self.inst(i, STATE), self.state_word(i), 0x1FFF)
+        self.read(self.inst(i, TREE_FAULT), m.tree_fault[i])
+
+    def tree_saturations(self, i, per_clock, clocks):
+        self.emit("S", 15, i | (per_clock << 8) | (clocks << 32))
+        self.model.tree_sat[i] = min(self.model.tree_sat[i] + per_clock * clocks, ALL)
+        self.emit("C", 2)
+        self.read(self.inst(i, TREE_SAT_COUNT), self.model.tree_sat[i])
 
     def stop(self, i):
         m = self.model
@@ -464,7 +543,7 @@ def build(rng):
     for i in range(4):
         for offset in list(INST_RW) + [STATE, LOAD, INST_IRQ_STATUS, START_FRAME, CAND_LEVEL] + CAND_HEAD + \
                 [EXCISED_COUNT, QUOTA_DROP_COUNT, QUEUE_DROP_COUNT, TRIG_REFUSED_COUNT, BLOCK_COUNT, DUMP_COUNT,
-                 TRIG_STATUS, TOKEN_LEVEL, SK_FLAG_COUNT]:
+                 TRIG_STATUS, TOKEN_LEVEL, SK_FLAG_COUNT, TREE_SAT_COUNT, TREE_FAULT]:
             s.read(s.inst(i, offset), 0)
     for i in range(4):
         s.observe(OBS_STATE, i, IDLE)
@@ -496,7 +575,7 @@ def build(rng):
     for addr, value in [(ID, ID_VALUE), (VERSION, VERSION_VALUE), (CAPS, CAPS_VALUE)]:
         s.write(addr, 0x12345678)
         s.read(addr, value)
-    for offset in (LOAD, TRIG_STATUS, TOKEN_LEVEL, DUMP_COUNT, SK_FLAG_COUNT):
+    for offset in (LOAD, TRIG_STATUS, TOKEN_LEVEL, DUMP_COUNT, SK_FLAG_COUNT, TREE_SAT_COUNT, TREE_FAULT):
         s.write(s.inst(0, offset), ALL)
         s.read(s.inst(0, offset), 0)
 
@@ -1006,6 +1085,8 @@ def build(rng):
     for i in range(4):
         s.clear_irq(i)
 
+    tree_rules(s, rng)
+
     s.marker("reset in mid-traffic")
     s.emit("Z")
     m.reset()
@@ -1020,6 +1101,251 @@ def build(rng):
 
     s.marker("done")
     return s
+
+
+def settle(s, ring_samples=True):
+    """Stop every instance and clear its interrupts."""
+    for i in range(4):
+        s.stop(i)
+        s.clear_irq(i)
+        if ring_samples:
+            s.emit("S", 11, i)
+
+
+def deferred_commit(s, i):
+    """Commit running instance i mid-block, so that its restart waits for the block boundary."""
+    m = s.model
+    result, load = m.check_instance(i)
+    assert result == OK and m.state[i] == RUNNING
+    s.write(s.inst(i, CMD), 1)
+    s.poll(s.inst(i, STATE), 0, 1 << 12)
+    m.result[i], m.load[i] = OK, load
+    m.held[i] = dict(m.shadow[i])
+    m.inst_irq[i] |= 1 << 3
+    s.read(s.inst(i, STATE), s.state_word(i), 0x1FFF)
+    s.read(s.inst(i, LOAD), load)
+    s.observe(OBS_RESTARTS, i, m.restarts[i])
+    s.observe_tree(i)
+
+
+def boundary(s, i, samples):
+    """Let the ring of instance i reach a block boundary, which ends a waiting restart."""
+    m = s.model
+    s.emit("S", 11, i | (samples << 32))
+    s.emit("C", 4)
+    if m.held[i] is not None:
+        m.restarts[i] += 1
+        m.active[i] = m.held[i]
+        m.held[i] = None
+    s.observe(OBS_RESTARTS, i, m.restarts[i])
+    s.observe_tree(i)
+
+
+def pending_mode(s, mode, clocks=1000):
+    """Commit a mode that stays pending for a while."""
+    s.emit("S", 3, clocks)
+    s.write(CHAN_MODE, mode)
+    s.write(CHAN_COMMIT, 1)
+    s.poll(CHAN_STATUS, 1, 0xF3)
+    s.model.chan_shadow_mode = mode
+    s.model.mode = mode
+
+
+def pending_done(s):
+    """Wait for the pending mode change to take effect."""
+    m = s.model
+    s.poll(CHAN_STATUS, 0, 1)
+    s.read(CHAN_ACTIVE, m.mode, 0x7)
+    m.active_mode = m.mode
+    m.commits += 1
+    s.restart_running()
+    s.emit("S", 3, 20)
+    for i in range(4):
+        s.observe(OBS_RESTARTS, i, m.restarts[i])
+
+
+def tree_rules(s, rng):
+    """Tree configuration, load, plan checks, restarts, plan faults and saturation counts."""
+    m = s.model
+    big = 1 << 30
+    settle(s)
+
+    s.marker("tree load of the specification's example")
+    s.chan_commit(7, OK)
+    example = dict(ndm=2048, nt=4, nf=4, tree=1, chans=1024, entries=21493, base=0, size=big)
+    assert tree_load(21493, 2048, 4, 4096) == 9367424
+    s.program(0, **example)
+    s.commit(0, OK)
+    s.read(s.inst(0, LOAD), 9367424)
+    s.observe(OBS_LOAD, 0, 9367424)
+    s.stop(0)
+
+    s.marker("tree loads at every channel count")
+    results = {}
+    for mode in range(8):
+        s.chan_commit(mode, OK)
+        channels = CHANNELS[mode]
+        divisors = [nf for nf in (1, 2, 3, 4, 6, 8, 12, 16) if channels % nf == 0]
+        configs = [dict(ndm=1, entries=1, nt=256, nf=rng.choice(divisors))]
+        for _ in range(4):
+            ndm = rng.choice([1, 64, 65, rng.randint(1, 2048), 2048])
+            configs.append(dict(ndm=ndm, entries=rng.choice([ndm, ndm + rng.randint(0, 3000),
+                                                             rng.randint(ndm, 131071)]),
+                                nt=rng.choice([1, 2, rng.randint(1, 256), 256]), nf=rng.choice(divisors)))
+        for cfg in configs:
+            s.program(0, tree=1, chans=channels // cfg["nf"], base=0, size=big, dm0=rng.getrandbits(20),
+                      step=rng.getrandbits(12), **cfg)
+            result, load = s.commit(0)
+            results[result] = results.get(result, 0) + 1
+            print(f"M {channels}: {cfg}, tree load {load}, result {result}")
+        s.stop(0)
+    print(f"tree load results: {dict(sorted(results.items()))}")
+    assert results.get(OK, 0) >= 8 and results.get(LOADR, 0) >= 1
+
+    s.marker("tree rules of the instance commit")
+    s.chan_commit(3, OK)
+    good_tree = dict(ndm=256, nt=16, nf=4, tree=1, chans=256, entries=3000, base=0, size=big)
+    need = 256 * 16384 + 256 * 320
+    cases = [
+        (dict(entries=255), RANGE), (dict(entries=256), OK), (dict(entries=0), RANGE), (dict(ndm=0), RANGE),
+        (dict(nt=0), RANGE), (dict(entries=255, chans=255), RANGE),
+        (dict(dm0=0xFFFFF, step=0xFFF), OK),
+        (dict(chans=255), PLAN), (dict(chans=512), PLAN), (dict(chans=0), PLAN), (dict(chans=0x1FFF), PLAN),
+        (dict(nf=3), NF), (dict(nf=3, chans=341), NF), (dict(nf=2), PLAN), (dict(nf=2, chans=512), OK),
+        (dict(chans=255, size=4096), PLAN), (dict(size=need - 1), WSIZE), (dict(size=need), OK),
+        (dict(nt=1, entries=131071), LOADR), (dict(nt=1, entries=0x1FFFF, ndm=2048), LOADR),
+        (dict(tree=0, chans=255, entries=0, dm0=0, step=256), OK),
+        (dict(tree=0, chans=255, entries=0, dm0=0xFFFFF, step=256), DELAY),
+        (dict(tree=0, entries=0, dm0=0, step=2049, ndm=2), STEP),
+    ]
+    for change, expect in cases:
+        cfg = dict(good_tree)
+        cfg.update(change)
+        s.program(0, **cfg)
+        s.commit(0, expect)
+    s.stop(0)
+
+    s.marker("tree commits while a mode change is pending")
+    pending_mode(s, 7)
+    s.program(1, **dict(good_tree, base=1 << 32))
+    s.commit(1, PLAN)
+    s.program(1, **dict(good_tree, base=1 << 32, chans=1024))
+    s.commit(1, PLAN)
+    s.program(1, **dict(good_tree, base=1 << 32, tree=0))
+    s.commit(1, OK)
+    s.stop(1)
+    pending_done(s)
+    s.program(1, **dict(good_tree, base=1 << 32, chans=1024))
+    s.commit(1, OK)
+    pending_mode(s, 7)
+    s.program(2, **dict(good_tree, base=2 << 32, chans=1024))
+    s.commit(2, OK)
+    s.program(2, **dict(good_tree, base=2 << 32, chans=256))
+    s.commit(2, PLAN)
+    pending_done(s)
+    s.stop(2)
+
+    s.marker("mode commits against running tree instances")
+    s.chan_commit(3, PLAN)
+    s.chan_commit(2, PLAN)
+    s.chan_commit(7, OK)
+    s.stop(1)
+    s.chan_commit(6, OK)
+    s.program(1, **dict(good_tree, base=1 << 32, nf=3, chans=1024))
+    s.commit(1, OK)
+    s.program(2, **dict(good_tree, base=2 << 32, nf=1, nt=256, tree=0))
+    s.commit(2, OK)
+    s.chan_commit(7, NF)
+    s.chan_commit(2, PLAN)
+    s.chan_commit(6, OK)
+    s.stop(2)
+
+    s.marker("mode commits against a tree configuration in force or accepted for the restart")
+    s.emit("S", 11, 1 | (300 << 32))
+    s.program(1, **dict(good_tree, base=1 << 32, nf=3, tree=0))
+    deferred_commit(s, 1)
+    s.chan_commit(2, PLAN)
+    boundary(s, 1, 512)
+    s.chan_commit(2, OK)
+    s.chan_commit(6, OK)
+    s.emit("S", 11, 1 | (700 << 32))
+    s.program(1, **dict(good_tree, base=1 << 32, nf=3, chans=1024))
+    deferred_commit(s, 1)
+    s.chan_commit(2, PLAN)
+    boundary(s, 1, 768)
+    s.chan_commit(2, PLAN)
+    settle(s)
+
+    s.marker("a change of a tree field restarts a running stream")
+    s.chan_commit(7, OK)
+    base_tree = dict(good_tree, chans=1024, plan=0x1000, state=0x100000)
+    s.program(0, **base_tree)
+    s.commit(0, OK)
+    for change in [dict(entries=3001), dict(plan=0x1040), dict(state=0x101000), dict(tree=0), dict(tree=1),
+                   dict(nf=8, chans=512), dict(ndm=300, nf=8, chans=512), dict(ndm=300, nf=8, chans=512)]:
+        base_tree.update(change)
+        s.program(0, **base_tree)
+        s.commit(0, OK)
+    s.emit("S", 11, 0 | (300 << 32))
+    base_tree.update(plan=0xFFFFFFC0, state=0xFFFFF000, entries=0x1FFFF)
+    s.program(0, **base_tree)
+    deferred_commit(s, 0)
+    s.emit("S", 11, 0 | (511 << 32))
+    s.emit("C", 4)
+    s.observe(OBS_RESTARTS, 0, m.restarts[0])
+    s.observe_tree(0)
+    boundary(s, 0, 512)
+    settle(s)
+
+    s.marker("plan faults and their rank against memory faults")
+    s.program(0, **dict(good_tree, chans=1024))
+    s.commit(0, OK)
+    s.program(1, **dict(good_tree, chans=1024, base=1 << 32))
+    s.commit(1, OK)
+    s.write(s.inst(0, INST_IRQ_ENABLE), 1 << 1)
+    s.plan_fault(0, 5, 0x1ABCD)
+    s.observe(OBS_IRQ_INST, 0, 1 << 0)
+    s.observe(OBS_STATE, 1, RUNNING)
+    s.read(s.inst(1, TREE_FAULT), 0)
+    s.plan_fault(0, 1, 0x00042)
+    s.commit(0, BUSY)
+    s.clear_fault(0)
+    s.write(s.inst(0, INST_IRQ_ENABLE), 0)
+    s.clear_irq(0)
+    for cause in (FAULT_WINDOW, FAULT_AXI_RESP, FAULT_OVERRUN):
+        s.commit(0, OK)
+        s.plan_fault(0, rng.randrange(1, 7), rng.getrandbits(17), cause)
+        s.clear_fault(0)
+    s.commit(0, OK)
+    s.plan_fault(0, 6, 0x1FFFF)
+    s.clear_fault(0)
+    s.plan_fault(2, 3, 0x12345)
+    s.plan_fault(0, 4, 0x00001)
+    s.commit(0, OK)
+    s.plan_fault(0, 2, 0x00000)
+    s.clear_fault(0)
+    s.commit(0, OK)
+    s.write(s.inst(0, CMD), 1)
+    s.emit("S", 14, 0 | (4 << 4) | (0x0777 << 32))
+    m.state[0], m.cause[0], m.result[0] = FAULTED, FAULT_PLAN, BUSY
+    m.tree_fault[0] = 0x0777 | (4 << 24)
+    m.inst_irq[0] |= (1 << 1) | (1 << 4)
+    s.poll(s.inst(0, STATE), 0, 1 << 12)
+    s.read(s.inst(0, STATE), s.state_word(0), 0x1FFF)
+    s.read(s.inst(0, TREE_FAULT), m.tree_fault[0])
+    s.read(s.inst(0, INST_IRQ_STATUS), m.inst_irq[0], 0x3F)
+    s.clear_fault(0)
+    s.plan_fault(1, 5, 0x0FFFF)
+    s.clear_fault(1)
+    settle(s)
+
+    s.marker("tree saturation counts")
+    for i in range(4):
+        s.tree_saturations(i, rng.randint(1, 64), rng.randint(1, 20))
+    s.tree_saturations(0, 64, 5)
+    s.observe(OBS_NARROW_TREE_FULL, 0, 1)
+    for i in range(4):
+        s.tree_saturations(i, 1, 1)
 
 
 def write_script(build_script):

@@ -3,7 +3,15 @@
 module tb_regs;
   import cor_pkg::*;
   import cor_regs_pkg::*;
+  import cor_tree_pkg::*;
   import cor_tb_pkg::*;
+
+  // The bench checks the tree rules, and the shipped setting under COR_TB_TREE_OFF
+`ifdef COR_TB_TREE_OFF
+  localparam bit TREE_ENABLE = 1'b0;
+`else
+  localparam bit TREE_ENABLE = 1'b1;
+`endif
 
   localparam int PERIOD = 10;
   localparam int TIMEOUT = 5000;
@@ -72,6 +80,10 @@ module tb_regs;
   logic [NUM_INST-1:0] inst_restart;
   logic [NUM_INST-1:0] inst_fault = '0;
   cor_fault_e inst_fault_cause[NUM_INST];
+  logic [NUM_INST-1:0] plan_fault = '0;
+  cor_plan_rule_e plan_rule[NUM_INST];
+  logic [ENTRY_IDX_W-1:0] plan_entry[NUM_INST];
+  logic [SAT_INC_W-1:0] tree_sat_count[NUM_INST];
   logic [SEG_CNT_W-1:0] inst_pinned[NUM_INST];
   logic [LOAD_W-1:0] inst_load[NUM_INST];
   logic [NUM_INST-1:0] irq_inst;
@@ -98,7 +110,9 @@ module tb_regs;
   logic [NUM_INST-1:0] dump_done_event = '0;
   logic [NUM_INST-1:0] sk_flag_event = '0;
 
-  cor_regs dut (
+  cor_regs #(
+      .TREE_ENABLE(TREE_ENABLE)
+  ) dut (
       .clk(clk),
       .rst_n(rst_n),
       .i_s_axil_awvalid(awvalid),
@@ -161,6 +175,9 @@ module tb_regs;
       .o_inst_restart(inst_restart),
       .i_inst_fault(inst_fault),
       .i_inst_fault_cause(inst_fault_cause),
+      .i_inst_plan_fault(plan_fault),
+      .i_inst_plan_rule(plan_rule),
+      .i_inst_plan_entry(plan_entry),
       .i_inst_pinned(inst_pinned),
       .o_inst_load(inst_load),
       .i_cand_level(cand_level),
@@ -180,6 +197,7 @@ module tb_regs;
       .i_dump_event(dump_event),
       .i_dump_done_event(dump_done_event),
       .i_sk_flag_event(sk_flag_event),
+      .i_tree_sat_count(tree_sat_count),
       .o_irq_inst(irq_inst),
       .o_irq_global(irq_global)
   );
@@ -209,20 +227,42 @@ module tb_regs;
       .o_count(narrow_wrap)
   );
 
+  // A narrow counter of the tree saturation width, fed like TREE_SAT_COUNT of instance 0
+  logic [7:0] narrow_tree;
+
+  cor_regs_counter #(
+      .COUNT_W(8),
+      .INC_W  (SAT_INC_W)
+  ) u_narrow_tree (
+      .clk(clk),
+      .rst_n(rst_n),
+      .i_inc(tree_sat_count[0]),
+      .o_count(narrow_tree)
+  );
+
   // Follow the narrow counters every clock, the events reach the count a clock after the port
   logic [SAT_EVENT_W-1:0] narrow_inc;
   int narrow_sat_ref;
   logic [7:0] narrow_wrap_ref;
+  logic [SAT_INC_W-1:0] narrow_tree_inc;
+  int narrow_tree_ref;
+  bit narrow_tree_full = 1'b0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       narrow_inc <= '0;
       narrow_sat_ref <= 0;
       narrow_wrap_ref <= '0;
+      narrow_tree_inc <= '0;
+      narrow_tree_ref <= 0;
     end else begin
       narrow_inc <= pfb_sat_count;
       narrow_sat_ref <= (narrow_sat_ref + narrow_inc > 255) ? 255 : narrow_sat_ref + narrow_inc;
       narrow_wrap_ref <= narrow_wrap_ref + 8'(narrow_inc);
+      narrow_tree_inc <= tree_sat_count[0];
+      narrow_tree_ref <= (narrow_tree_ref + narrow_tree_inc > 255) ? 255 :
+          narrow_tree_ref + narrow_tree_inc;
+      if (narrow_tree_ref == 255) narrow_tree_full <= 1'b1;
     end
   end
 
@@ -235,6 +275,10 @@ module tb_regs;
            narrow_sat_ref,
            narrow_wrap_ref
            ));
+    end
+    if (rst_n && (32'(narrow_tree) != narrow_tree_ref)) begin
+      fail($sformatf(
+           "narrow tree saturation counter %0d, expected %0d", narrow_tree, narrow_tree_ref));
     end
   end
 
@@ -600,6 +644,12 @@ module tb_regs;
       27: return 64'(inst_load[index]);
       28: return 64'(pop_count[index]);
       29: return 64'(epoch_restarts);
+      30: return 64'(inst_cfg[index].tree.tree);
+      31: return 64'(inst_cfg[index].tree.chans);
+      32: return 64'(inst_cfg[index].tree.entries);
+      33: return 64'(inst_cfg[index].tree.plan_offset);
+      34: return 64'(inst_cfg[index].tree.state_offset);
+      35: return 64'(narrow_tree_full);
       default: begin
         fail($sformatf("unknown observation %0d", what));
         return 0;
@@ -1369,6 +1419,9 @@ module tb_regs;
     for (int k = 0; k < NUM_INST; k++) begin
       inst_pinned[k] = '0;
       inst_fault_cause[k] = FAULT_NONE;
+      plan_rule[k] = PLAN_OK;
+      plan_entry[k] = '0;
+      tree_sat_count[k] = '0;
       start_frame[k] = '0;
       ring_samples[k] = '0;
       trig_refuse_reason[k] = TRIG_OK;
@@ -1493,6 +1546,27 @@ module tb_regs;
               dump_done_event[b[1:0]] = 1'b1;
               @(negedge clk);
               dump_done_event = '0;
+            end
+            14: begin
+              plan_fault[b[1:0]] = 1'b1;
+              plan_rule[b[1:0]]  = cor_plan_rule_e'(b[6:4]);
+              plan_entry[b[1:0]] = b[32+:ENTRY_IDX_W];
+              if (b[10:8] != 3'd0) begin
+                inst_fault[b[1:0]] = 1'b1;
+                inst_fault_cause[b[1:0]] = cor_fault_e'(b[10:8]);
+              end
+              @(negedge clk);
+              plan_fault = '0;
+              inst_fault = '0;
+              plan_rule[b[1:0]] = PLAN_OK;
+              plan_entry[b[1:0]] = ~b[32+:ENTRY_IDX_W];
+            end
+            15: begin
+              for (int n = 0; n < int'(b[63:32]); n++) begin
+                tree_sat_count[b[1:0]] = b[8+:SAT_INC_W];
+                @(negedge clk);
+              end
+              tree_sat_count[b[1:0]] = '0;
             end
             default: fail($sformatf("unknown input %0d", a));
           endcase

@@ -26,6 +26,8 @@ IRQ_CHAN_DONE = 1 << 5
 IRQ_CHAN_REFUSED = 1 << 6
 FAULT_AXI_RESP = 2
 RESP_SLVERR = 2
+TREE_MODE = 0xB0
+TREE_ENTRIES = 0xB4
 
 
 # The pin, dump and quota-cut part runs in top_search_pins, because pins are not built yet
@@ -142,6 +144,14 @@ def refusals(script, admit, insts):
     ss.write_instance(script, 3, d)
     script.write(ss.inst_reg(3, ss.NORM), d.cfg.norm_log2 | (3 << 4))
     ss.commit(script, 3, ss.COMMIT_RANGE, ss.STATE_IDLE)
+
+    # Tree mode with a plan that suits D, refused because this build has no tree executor
+    script.log("tree mode: expecting 1")
+    ss.write_instance(script, 3, d)
+    script.write(ss.inst_reg(3, TREE_ENTRIES), d.cfg.ndm)
+    script.write(ss.inst_reg(3, TREE_MODE), 1 | ((ss.M // d.cfg.nf) << 16))
+    ss.commit(script, 3, ss.COMMIT_RANGE, ss.STATE_IDLE)
+    script.write(ss.inst_reg(3, TREE_MODE), 0)
 
     # Delay, step and N_f, each also masking a later reason
     admit.commit(script, 3, change(d, ndm=2, dm0=(4096 << 8) - 1, dm_step=256), "last delay 4,096")
