@@ -120,9 +120,28 @@ Unit tests
        delay data writes held from the mode change done until a later epoch
        change, a delay data write held while the engine holds delay writes
        after the epoch change and a gain write let through then, an instance's candidate event in the clock of its status clear
-       (kept) and one clock before it (cleared), random initial state.
+       (kept) and one clock before it (cleared), random initial state. With
+       tree mode accepted: the tree load against the test's own formula at
+       every channel count and the specification's example (9,367,424),
+       ``COMMIT_RANGE`` for R below N_DM, ``COMMIT_PLAN`` after ``COMMIT_NF``
+       at the M in force and at a pending mode change's M, DM0 and DMSTEP
+       unchecked, mode commits refused for a running tree configuration in
+       force or accepted for its restart and accepted when they keep C, the
+       restart on a change of each tree field, ``FAULT_PLAN`` and
+       ``TREE_FAULT`` from the plan fault input and their rank against each
+       memory cause in the same clock, a plan fault ignored while idle or
+       faulted and one during a pending commit, and the tree saturation
+       count, whose saturation is checked on an 8-bit counter of the same
+       module and increment width.
      - review finding 6, second-review cases 2 and 3
      - 1 to 3
+   * - ``regs_tree_off``
+     - The register block as ``cor_top`` builds it (``TREE_ENABLE`` at 0).
+       Every commit with ``TREE_MODE[0]`` set is refused with
+       ``COMMIT_RANGE``, whatever its other fields, while the tree
+       registers, the plan fault input and the saturation count work.
+     - tree mode refusal of the shipped build
+     - 1
    * - ``regs_header``
      - The C register header agrees with the register package and the
        enumerations of ``cor_pkg`` in every offset, field position, field
@@ -374,7 +393,8 @@ instance ID and full byte enables.
      - throughput target
      - 1
    * - ``top_search_admission``
-     - Every refusal reason, commits in mid-traffic and window overlaps.
+     - Every refusal reason, commits in mid-traffic and window overlaps, and
+       a tree mode commit refused with ``COMMIT_RANGE`` in the shipped build.
      - second-review cases 2 and 3
      - 1, 2
    * - ``top_search_pins``
