@@ -1854,7 +1854,8 @@ Offset  Name                 Type  Fields
 0x4C    LOAD                 RO    load of the last accepted configuration
                                    (see Admission), equal to
                                    ceil(2^20 N_DM / (N_f N_t)) when compute
-                                   dominates
+                                   dominates, or the tree load of a tree
+                                   instance (see Tree dedispersion)
 0x50    START_FRAME          RO    frame number F0 of the stream's first frame
 0x60    CAND_LEVEL           RO    [8:0] candidates queued
 0x64    CAND_HEAD0..3        RO    head candidate, four words
