@@ -39,15 +39,20 @@ module cor_dedisp_sched
   localparam int TILES_W = 10;
   localparam int WORK_W = 14;
   localparam int DIV_STEPS = TRIAL_W;
+  localparam int EXTRA_W = 12;
+  // Compute clocks of the shortest channel block, 16 channels of one trial
+  localparam int SHORTEST_BLOCK = 64;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     PREP_IDLE,
     PREP_LOAD,
     PREP_SPAN,
     PREP_SIZE,
     PREP_DIVIDE,
     PREP_WORK,
-    PREP_COST
+    PREP_COST,
+    PREP_SCALE,
+    PREP_EXTRA
   } prep_e;
 
   // Block descriptor of each instance
@@ -76,6 +81,12 @@ module cor_dedisp_sched
   logic [WORK_W-1:0] work_small_r[NUM_INST];
   logic [COST_W-1:0] cost_big_r[NUM_INST];
   logic [COST_W-1:0] cost_small_r[NUM_INST];
+  logic [WORK_W-1:0] shorter_big_r[NUM_INST];
+  logic [WORK_W-1:0] shorter_small_r[NUM_INST];
+  logic [EXTRA_W-1:0] extra_big_r[NUM_INST];
+  logic [EXTRA_W-1:0] extra_small_r[NUM_INST];
+  logic [COST_W-1:0] scaled_big_r[NUM_INST];
+  logic [COST_W-1:0] scaled_small_r[NUM_INST];
   logic [BDM_W-1:0] step_big_r[NUM_INST];
   logic [BDM_W-1:0] step_small_r[NUM_INST];
 
@@ -162,12 +173,23 @@ module cor_dedisp_sched
     endcase
   endfunction
 
+  // Extra charge of a job in half clocks, E x M/256 engine clocks, which keeps
+  // the admitted load independent of M
+  function automatic logic [COST_W-1:0] extra_half_clocks(logic [EXTRA_W-1:0] extra,
+                                                          cor_mode_e mode);
+    logic [COST_W-1:0] scaled;
+    scaled = COST_W'(extra) << (mode_log2(mode) - 4'd7);
+    return mode_radix3(mode) ? scaled + (scaled << 1) : scaled;
+  endfunction
+
   // Prepare the descriptor of the next block
   for (genvar i = 0; i < NUM_INST; i++) begin : g_desc
     logic [NDM_W:0] div_try;
     logic [WORK_W-1:0] work_big;
     logic [WORK_W-1:0] work_small;
     logic [WORK_W-1:0] work_fetch;
+    logic [WORK_W-1:0] overlap_big;
+    logic [WORK_W-1:0] overlap_small;
     logic config_moved;
 
     assign div_try = (NDM_W + 1)'(quot_acc_r[i]) + ((NDM_W + 1)'(jobs_r[i]) << div_bit_r[i]);
@@ -175,6 +197,11 @@ module cor_dedisp_sched
     assign work_big = (WORK_W'(quot_r[i] + 1'b1) << 7) > work_fetch ?
         (WORK_W'(quot_r[i] + 1'b1) << 7) : work_fetch;
     assign work_small = (WORK_W'(quot_r[i]) << 7) > work_fetch ? (WORK_W'(quot_r[i]) << 7) : work_fetch;
+    // The first window of a job loads while the job before computes its last
+    // channel block, which can take as little as 64 clocks
+    assign overlap_big = (WORK_W'(quot_r[i] + 1'b1) << 7) < work_fetch ?
+        (WORK_W'(quot_r[i] + 1'b1) << 7) : work_fetch;
+    assign overlap_small = (WORK_W'(quot_r[i]) << 7) < work_fetch ? (WORK_W'(quot_r[i]) << 7) : work_fetch;
     // Any field counts, because the block start hands the whole copy on
     assign config_moved = (cfg_r[i] != i_inst_cfg[i]) || (chans_r[i] != inst_chans(
         i_mode, i_inst_cfg[i].nf
@@ -237,6 +264,8 @@ module cor_dedisp_sched
           PREP_WORK: begin
             work_big_r[i] <= work_big;
             work_small_r[i] <= work_small;
+            shorter_big_r[i] <= overlap_big;
+            shorter_small_r[i] <= overlap_small;
             prep_r[i] <= PREP_COST;
           end
           PREP_COST: begin
@@ -245,6 +274,20 @@ module cor_dedisp_sched
             cost_small_r[i] <= COST_W'(chans_r[i] >> 4) * COST_W'(work_small_r[i]);
             step_big_r[i] <= BDM_W'(quot_r[i] + 1'b1) * BDM_W'(step_r[i]);
             step_small_r[i] <= BDM_W'(quot_r[i]) * BDM_W'(step_r[i]);
+            extra_big_r[i] <= (shorter_big_r[i] > WORK_W'(SHORTEST_BLOCK)) ?
+                EXTRA_W'(shorter_big_r[i] - WORK_W'(SHORTEST_BLOCK)) : '0;
+            extra_small_r[i] <= (shorter_small_r[i] > WORK_W'(SHORTEST_BLOCK)) ?
+                EXTRA_W'(shorter_small_r[i] - WORK_W'(SHORTEST_BLOCK)) : '0;
+            prep_r[i] <= PREP_SCALE;
+          end
+          PREP_SCALE: begin
+            scaled_big_r[i] <= extra_half_clocks(extra_big_r[i], i_mode);
+            scaled_small_r[i] <= extra_half_clocks(extra_small_r[i], i_mode);
+            prep_r[i] <= PREP_EXTRA;
+          end
+          PREP_EXTRA: begin
+            cost_big_r[i] <= cost_big_r[i] + scaled_big_r[i];
+            cost_small_r[i] <= cost_small_r[i] + scaled_small_r[i];
             desc_valid_r[i] <= 1'b1;
             prep_r[i] <= PREP_IDLE;
           end

@@ -59,10 +59,13 @@ module cor_regs_admit
   localparam int FETCH_W = PART_W;
   localparam int WORK_W = 28;
   localparam int NFNT_W = NF_W + NT_W;
-  // Scale W by 2^13 so that 2^20 stands for N_DM / (N_f N_t) = 1, the unit of LOAD_LIMIT.
-  // A block costs W x C/32 clocks in a period of 64 N_t M clocks, one sixteenth of the engine per unit.
-  localparam int LOAD_SHIFT = 13;
-  localparam int LOAD_NUM_W = PART_W + LOAD_SHIFT;
+  localparam int EXTRA_W = 12;
+  localparam int SUM_W = 22;
+  // Scale 8 W + N_f E by 2^10 so that 2^20 stands for N_DM / (N_f N_t) = 1, the unit of LOAD_LIMIT.
+  // A block costs W x C/32 + E x M/256 clocks in a period of 64 N_t M clocks.
+  localparam int LOAD_SHIFT = 10;
+  localparam int LOAD_NUM_W = SUM_W + LOAD_SHIFT;
+  localparam int SHORTEST_BLOCK = 64;
   localparam int RING_BYTES_LOG2 = 14;
   localparam int TRIAL_CLOCKS_LOG2 = 7;
   localparam int JOB_TRIALS_LOG2 = 6;
@@ -81,6 +84,8 @@ module cor_regs_admit
     ST_I_DELAY,
     ST_I_TILES,
     ST_I_JOBS,
+    ST_I_EXTRA,
+    ST_I_WEIGH,
     ST_I_PARTS,
     ST_I_MERGE,
     ST_I_SUM,
@@ -121,6 +126,12 @@ module cor_regs_admit
       5'd12: return mode_radix3(mode) ? pow2 >> 2 : '0;
       default: return '0;
     endcase
+  endfunction
+
+  // Clocks of a job's first window load that the job before may not cover,
+  // E = max(0, min(128 g, 9 T) - 64)
+  function automatic logic [EXTRA_W-1:0] overlap_extra(logic [PART_W-1:0] shorter);
+    return (shorter > PART_W'(SHORTEST_BLOCK)) ? EXTRA_W'(shorter - PART_W'(SHORTEST_BLOCK)) : '0;
   endfunction
 
   // Window bytes for the ring (16,384 bytes per channel) and the 320-byte records
@@ -174,6 +185,10 @@ module cor_regs_admit
   logic [LOAD_SUM_W-1:0] others_load_r;
   logic [PART_W-1:0] high_r;
   logic [PART_W-1:0] low_r;
+  logic [PART_W-1:0] shorter_high_r;
+  logic [PART_W-1:0] shorter_low_r;
+  logic [EXTRA_W-1:0] extra_high_r;
+  logic [EXTRA_W-1:0] extra_low_r;
   logic [JOBS_W-1:0] low_jobs_r;
   logic [WORK_W-1:0] high_lsbs_r;
   logic [WORK_W-1:0] high_msbs_r;
@@ -292,7 +307,7 @@ module cor_regs_admit
   assign compute_high = PART_W'(jobs_quot + 1'b1) << TRIAL_CLOCKS_LOG2;
 
   // Scale the work by 2^13, saturating values only an out-of-range request reaches
-  assign load_num = (work_r >= WORK_W'(1 << PART_W)) ? '1 : {work_r[PART_W-1:0], LOAD_SHIFT'(0)};
+  assign load_num = (work_r >= WORK_W'(1 << SUM_W)) ? '1 : {work_r[SUM_W-1:0], LOAD_SHIFT'(0)};
 
   assign jobs_start = (state_r == ST_I_BOUNDS);
   assign load_start = (state_r == ST_I_DIVIDE);
@@ -363,9 +378,11 @@ module cor_regs_admit
         ST_I_TILES: state_r <= ST_I_JOBS;
         ST_I_JOBS: begin
           if (!jobs_busy) begin
-            state_r <= ST_I_PARTS;
+            state_r <= ST_I_EXTRA;
           end
         end
+        ST_I_EXTRA: state_r <= ST_I_WEIGH;
+        ST_I_WEIGH: state_r <= ST_I_PARTS;
         ST_I_PARTS: state_r <= ST_I_MERGE;
         ST_I_MERGE: state_r <= ST_I_SUM;
         ST_I_SUM: state_r <= ST_I_DIVIDE;
@@ -498,7 +515,18 @@ module cor_regs_admit
       ST_I_JOBS: begin
         high_r <= (compute_high > PART_W'(fetch_r)) ? compute_high : PART_W'(fetch_r);
         low_r <= (compute_low > PART_W'(fetch_r)) ? compute_low : PART_W'(fetch_r);
+        shorter_high_r <= (compute_high < PART_W'(fetch_r)) ? compute_high : PART_W'(fetch_r);
+        shorter_low_r <= (compute_low < PART_W'(fetch_r)) ? compute_low : PART_W'(fetch_r);
         low_jobs_r <= jobs_r - jobs_rem;
+      end
+      ST_I_EXTRA: begin
+        extra_high_r <= overlap_extra(shorter_high_r);
+        extra_low_r  <= overlap_extra(shorter_low_r);
+      end
+      // Weigh each job's clocks by 8 and its first window's overlap by N_f
+      ST_I_WEIGH: begin
+        high_r <= (high_r << 3) + PART_W'(nf_r) * PART_W'(extra_high_r);
+        low_r  <= (low_r << 3) + PART_W'(nf_r) * PART_W'(extra_low_r);
       end
       // Split the job-count multiplies over two clocks to meet the clock period
       ST_I_PARTS: begin
