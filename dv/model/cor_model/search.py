@@ -44,7 +44,8 @@ QUEUE_DEPTH = 256
 CHANNEL_BLOCK = 32
 COMPUTE_CLOCKS = 128
 FETCH_CLOCKS = 9
-LOAD_SHIFT = 13
+SHORTEST_BLOCK = 64
+LOAD_SHIFT = 10
 ENGINE_LOAD = 1 << 24
 LOAD_LIMIT = 15099494
 CREDIT_LIMIT = 1 << 20
@@ -547,9 +548,24 @@ def block_work(cfg):
     return sum(job_clocks(cfg, size) for size in job_sizes(cfg.ndm))
 
 
+def job_overlap(cfg, size):
+    """E, the clocks of a job's first window load that the job before may not cover.
+
+    E = max(0, min(128 g, 9 T) - 64), charged as E x M/256 engine clocks.
+    """
+    shorter = min(COMPUTE_CLOCKS * size, FETCH_CLOCKS * tiles_per_window(cfg))
+    return max(0, shorter - SHORTEST_BLOCK)
+
+
+def job_charge(cfg, size, M):
+    """Engine clocks that the scheduler charges for one job of size trials."""
+    return cfg.channels(M) * job_clocks(cfg, size) / CHANNEL_BLOCK + job_overlap(cfg, size) * M / 256
+
+
 def load(cfg):
     """Admission load, 2^24 for the whole engine."""
-    return ceil_div((1 << LOAD_SHIFT) * block_work(cfg), cfg.nf * cfg.nt)
+    overlap = sum(job_overlap(cfg, size) for size in job_sizes(cfg.ndm))
+    return ceil_div((1 << LOAD_SHIFT) * (8 * block_work(cfg) + cfg.nf * overlap), cfg.nf * cfg.nt)
 
 
 def compute_load(cfg):

@@ -89,7 +89,8 @@ class _Instance:
         self.jobs = search.jobs(self.cfg.ndm)
         self.d_max = search.delay_max(self.cfg)
         last_block = self.channels % search.CHANNEL_BLOCK or search.CHANNEL_BLOCK
-        self.job_ticks = [self.channels * search.job_clocks(self.cfg, size) for _, size in self.jobs]
+        self.job_ticks = [self.channels * search.job_clocks(self.cfg, size) +
+                          search.job_overlap(self.cfg, size) * M // 8 for _, size in self.jobs]
         self.tail_ticks = [last_block * search.job_clocks(self.cfg, size) for _, size in self.jobs]
         self.charge = [ticks * search.ENGINE_LOAD for ticks in self.job_ticks]
         self.credit = 0

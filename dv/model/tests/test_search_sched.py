@@ -32,14 +32,16 @@ def test_admission(checks, rng):
     checks.check("load limit is 90% of the engine", search.LOAD_LIMIT == int(14.4 * (1 << 20))
                  and search.LOAD_LIMIT == 15099494)
     table = [
-        (search.SearchConfig(ndm=65, dm0=0, dm_step=256, nf=1, nt=16), 64, 21, 8320, 4259840),
-        (search.SearchConfig(ndm=14, dm0=0, dm_step=2048, nf=1, nt=1), 104, 24, 1792, 14680064),
-        (search.SearchConfig(ndm=1, dm0=1048320, dm_step=0, nf=1, nt=1), 4095, 273, 2457, 20127744),
-        (search.SearchConfig(ndm=1, dm0=1048320, dm_step=0, nf=1, nt=2), 4095, 273, 2457, 10063872),
+        (search.SearchConfig(ndm=65, dm0=0, dm_step=256, nf=1, nt=16), 64, 21, 8320, 250, 4275840),
+        (search.SearchConfig(ndm=14, dm0=0, dm_step=2048, nf=1, nt=1), 104, 24, 1792, 152, 14835712),
+        (search.SearchConfig(ndm=1, dm0=1048320, dm_step=0, nf=1, nt=1), 4095, 273, 2457, 64, 20193280),
+        (search.SearchConfig(ndm=1, dm0=1048320, dm_step=0, nf=1, nt=2), 4095, 273, 2457, 64, 10096640),
     ]
-    for cfg, d_max, tiles, work, load in table:
-        got = (search.delay_max(cfg), search.tiles_per_window(cfg), search.block_work(cfg), search.load(cfg))
-        checks.check(f"load table row N_DM {cfg.ndm} N_t {cfg.nt}", got == (d_max, tiles, work, load), f"{got}")
+    for cfg, d_max, tiles, work, overlap, load in table:
+        got = (search.delay_max(cfg), search.tiles_per_window(cfg), search.block_work(cfg),
+               sum(search.job_overlap(cfg, size) for size in search.job_sizes(cfg.ndm)), search.load(cfg))
+        checks.check(f"load table row N_DM {cfg.ndm} N_t {cfg.nt}", got == (d_max, tiles, work, overlap, load),
+                     f"{got}")
     checks.check("the fetch-bound one-trial instance is refused alone",
                  search.commit_reason(table[2][0], M) == search.COMMIT_LOAD
                  and search.commit_reason(table[3][0], M) == search.COMMIT_OK)
@@ -54,24 +56,26 @@ def test_admission(checks, rng):
         cfg = random_config(rng)
         load = search.load(cfg)
         tiles = search.tiles_per_window(cfg)
+        overlap = sum(search.job_overlap(cfg, size) for size in search.job_sizes(cfg.ndm))
         if all(128 * size >= 9 * tiles for size in search.job_sizes(cfg.ndm)):
             compute += 1
-            agree &= load == -(-(1 << 20) * cfg.ndm // (cfg.nf * cfg.nt))
+            agree &= load == -(-(1 << 10) * ((1 << 10) * cfg.ndm + cfg.nf * overlap) // (cfg.nf * cfg.nt))
         else:
             bound &= load >= search.compute_load(cfg)
         for size in SIZES:
             if size % cfg.nf or (size // cfg.nf) % 16:
                 continue
             channels = size // cfg.nf
-            engine_clocks = Fraction(search.block_work(cfg) * channels, 32)
+            engine_clocks = Fraction(search.block_work(cfg) * channels, 32) + Fraction(overlap * size, 256)
             period = 64 * cfg.nt * size
             exact = engine_clocks / period * (1 << 24)
             share &= load == -(-exact.numerator // exact.denominator)
             tried += 1
-    checks.check("compute-bound loads equal ceil(2^20 N_DM / (N_f N_t))", agree and compute > 100,
+    checks.check("compute-bound loads equal ceil(2^10 (2^10 N_DM + N_f E) / (N_f N_t))", agree and compute > 100,
                  f"{compute} compute-bound configurations")
     checks.check("fetch-bound loads exceed the compute formula", bound)
-    checks.check("load is the engine share of a block period at every M", share and tried > 1000, f"{tried} cases")
+    checks.check("load is the charged share of a block period at every M", share and tried > 1000,
+                 f"{tried} cases")
 
     # Run commit checks in order
     good = search.SearchConfig(ndm=64, dm0=0, dm_step=256, nf=4, nt=8)

@@ -53,13 +53,19 @@ def dedispersed(ring, delay, block, flags, nsk):
     return total
 
 
-def charged_clocks(inst, sizes=None, grid=None):
-    """Engine clocks that admission charges for one block of the instance, or for jobs of it."""
+def charged_clocks(inst, mode, sizes=None, grid=None):
+    """Engine clocks that admission charges for one block of the instance, or for jobs of it.
+
+    Every job pays its channel blocks and, as E x M/256, the load of its first
+    window that the job before it may not cover.
+    """
     dm0, step = grid if grid else (inst["dm0"], inst["step"])
     delay_max = -(-(dm0 + (inst["ndm"] - 1) * step) // 256)
     tiles = -(-(delay_max + 256) // 16) + 1
-    work = sum(max(128 * size, 9 * tiles) for size in (sizes or job_sizes(inst["ndm"])))
-    return work * inst["channels"] / 32
+    sizes = sizes or job_sizes(inst["ndm"])
+    work = sum(max(128 * size, 9 * tiles) for size in sizes)
+    overlap = sum(max(0, min(128 * size, 9 * tiles) - 64) for size in sizes)
+    return work * inst["channels"] / 32 + overlap * mode / 256
 
 
 def block_grids(lines, instances, switch):
@@ -107,7 +113,7 @@ def block_grids(lines, instances, switch):
     return grids, failures
 
 
-def check_job_charges(lines, instances, grids, enforce=True):
+def check_job_charges(lines, instances, grids, mode, enforce=True):
     """Engine clocks of the jobs against the admission charges of those jobs.
 
     The fetch of one job overlaps the accumulation of the job before it, so a
@@ -165,7 +171,7 @@ def check_job_charges(lines, instances, grids, enforce=True):
             if stale:
                 continue
             grid = grids.get(inst, {}).get(block)
-            charge = charged_clocks(instances[inst], [size], grid)
+            charge = charged_clocks(instances[inst], mode, [size], grid)
             what = (inst, block, low, size)
             if follows:
                 run_clocks += cycle - start - drain_wait
@@ -196,13 +202,13 @@ def check_job_charges(lines, instances, grids, enforce=True):
     return failures
 
 
-def check_rate(outdir, instances):
+def check_rate(outdir, instances, mode):
     """Engine clocks per block from each instance's first grant, against its charge."""
     failures = 0
     for line in (outdir / "rate.txt").read_text().splitlines():
         index, blocks, first, last = (int(value) for value in line.split())
         clocks = (last - first) / blocks
-        charge = charged_clocks(instances[index])
+        charge = charged_clocks(instances[index], mode)
         print(f"check: instance {index}: {clocks:.1f} engine clocks per block over {blocks} "
               f"blocks, {charge:.1f} charged")
         if clocks > charge:
@@ -319,12 +325,12 @@ def main():
     grants = split_epochs(grant_lines, "G", instances, {})
     failures = 0
     if scenario.get("rate_check"):
-        failures += check_rate(outdir, instances)
+        failures += check_rate(outdir, instances, scenario["mode"])
     switch = scenario.get("switch")
     grids, grid_failures = block_grids(grant_lines, instances, switch)
     failures += grid_failures
     # The dedisp_charge test enforces the charges of every job
-    failures += check_job_charges(grant_lines, instances, grids, enforce=False)
+    failures += check_job_charges(grant_lines, instances, grids, scenario["mode"], enforce=False)
 
     for index, inst in instances.items():
         ring = np.load(outdir / f"ring{index}.npy").astype(np.int64)

@@ -19,7 +19,7 @@ def main():
               f"step {inst['step']}")
     lines = (outdir / "grants.txt").read_text().splitlines()
     grids, failures = dedisp.block_grids(lines, instances, scenario.get("switch"))
-    failures += dedisp.check_job_charges(lines, instances, grids)
+    failures += dedisp.check_job_charges(lines, instances, grids, scenario["mode"])
     if failures:
         print(f"check: FAILED, {failures} failures")
         return 1

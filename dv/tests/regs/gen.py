@@ -129,7 +129,9 @@ def admitted_load(ndm, dm0, step, nt, nf):
     d_max = ceil_div(dm0 + (ndm - 1) * step, 256)
     tiles = ceil_div(d_max + 256, 16) + 1
     work = sum(max(128 * g, 9 * tiles) for g in sizes)
-    return ceil_div(2**13 * work, nf * nt)
+    # Each job also pays for its first window's load behind a short job before it
+    overlap = sum(max(0, min(128 * g, 9 * tiles) - 64) for g in sizes)
+    return ceil_div(2**10 * (8 * work + nf * overlap), nf * nt)
 
 
 def overlap(base_a, size_a, base_b, size_b):
@@ -607,9 +609,9 @@ def build(rng):
     s.ring_config(0xF0_0000_0000, 16, 64)
     big = 1 << 30
     cases = [
-        dict(ndm=65, dm0=0, step=256, nf=1, nt=16, load=4259840),
-        dict(ndm=14, dm0=0, step=2048, nf=1, nt=1, load=14680064),
-        dict(ndm=1, dm0=1048320, step=0, nf=1, nt=2, load=10063872),
+        dict(ndm=65, dm0=0, step=256, nf=1, nt=16, load=4275840),
+        dict(ndm=14, dm0=0, step=2048, nf=1, nt=1, load=14835712),
+        dict(ndm=1, dm0=1048320, step=0, nf=1, nt=2, load=10096640),
     ]
     for case in cases:
         s.program(0, ndm=case["ndm"], dm0=case["dm0"], step=case["step"], nt=case["nt"], nf=case["nf"],

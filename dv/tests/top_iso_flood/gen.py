@@ -30,7 +30,7 @@ def instances(flood):
                             dm_tol=2, width_tol=1, block_quota=8, **common),
         search.SearchConfig(ndm=12, dm0=1024, dm_step=512, nt=1, nf=4, snr_thresh=(15 << 8) // 2,
                             dm_tol=4, width_tol=2, block_quota=12, **common),
-        search.SearchConfig(ndm=52, dm0=0, dm_step=256, nt=1, nf=16,
+        search.SearchConfig(ndm=48, dm0=0, dm_step=256, nt=1, nf=16,
                             snr_thresh=1 if flood else 0xFFFF, nsk=256, norm_log2=5,
                             dump_thresh=0xFFFF, box_shift=0, warmup=1, dm_tol=0, time_tol=0,
                             width_tol=0, block_quota=FLOOD_QUOTA),

@@ -36,14 +36,14 @@ TOKEN_DEPTH = 8
 
 
 def mix():
-    """Four instances with a load of 89.5% of the engine, 99.4% of the admission limit."""
+    """Four instances with a load of 89.9% of the engine, 99.9% of the admission limit."""
     common = dict(nsk=256, norm_log2=5, snr_thresh=0xFFFF, dump_thresh=0xFFFF, warmup=2)
     dumping = dict(common, snr_thresh=DUMP_THRESH, dump_thresh=DUMP_THRESH, block_quota=1)
     return [
         search.SearchConfig(ndm=6, dm0=0, dm_step=2048, nt=1, nf=1, **common),
         search.SearchConfig(ndm=16, dm0=0, dm_step=1024, nt=1, nf=4, **common),
         search.SearchConfig(ndm=16, dm0=0, dm_step=2048, nt=1, nf=8, **common),
-        search.SearchConfig(ndm=37, dm0=0, dm_step=512, nt=1, nf=16, **dumping),
+        search.SearchConfig(ndm=30, dm0=0, dm_step=512, nt=1, nf=16, **dumping),
     ]
 
 
@@ -82,7 +82,7 @@ def checkpoint_beats(total):
 
 def block_clocks(cfg):
     """Engine clocks charged for one block of an instance."""
-    return search.block_work(cfg) * cfg.channels(M) / search.CHANNEL_BLOCK
+    return sum(search.job_charge(cfg, size, M) for size in search.job_sizes(cfg.ndm))
 
 
 def main():
