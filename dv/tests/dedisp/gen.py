@@ -25,12 +25,14 @@ def delay_max(inst):
     return -(-(inst["dm0"] + (inst["ndm"] - 1) * inst["step"]) // 256)
 
 
-def engine_load(inst, channels):
+def engine_load(inst, channels, mode):
     """Load in the admission's units, 2^24 for the whole engine."""
     tiles = -(-(delay_max(inst) + 256) // 16) + 1
-    work = sum(max(128 * size, 9 * tiles) for size in job_sizes(inst["ndm"]))
+    sizes = job_sizes(inst["ndm"])
+    work = sum(max(128 * size, 9 * tiles) for size in sizes)
+    overlap = sum(max(0, min(128 * size, 9 * tiles) - 64) for size in sizes)
     period = inst["period"] if inst["period"] else 64
-    clocks = work * channels / 32
+    clocks = work * channels / 32 + overlap * mode / 256
     return min(LOAD_MAX, int(np.ceil(2**24 * clocks / (BLOCK * period))))
 
 
@@ -166,6 +168,31 @@ def scenario(seed, rng):
         # Restart while the old stream's ring count covers two blocks and the
         # new stream's ring fills slowly, with the count restarting late
         return 256, False, {0: inst(14, 0, 2048, 16, 2, period=40, restart=2)}
+    if seed == 25:
+        # One-trial jobs of one instance between the fetch-heavy jobs of another,
+        # over many blocks, so the window of each heavy job loads behind 64
+        # clocks. At full loads the grants mostly alternate.
+        return 256, True, {
+            0: inst(65, DM_TOP - 64 * 2048, 2048, 8, 8, load=LOAD_MAX),
+            1: inst(1, DM_TOP, 0, 16, 16, load=LOAD_MAX),
+        }
+    if seed == 26:
+        # The most that a job's first window can cost beyond the job before it:
+        # 19 trials, whose compute and fetch are both near 2,457 clocks, each
+        # behind a one-trial job of 16 channels that computes for 64. The
+        # one-trial ring gains a block every 4,864 clocks, about the time of
+        # one job of each, so the grants alternate.
+        return 256, True, {
+            0: inst(19, DM_TOP - 18 * 2048, 2048, 8, 16, load=LOAD_MAX),
+            1: inst(1, 0, 0, 16, 16, period=19, load=LOAD_MAX),
+        }
+    if seed == 27:
+        # One-trial blocks of 32 channels with a short window, one after the
+        # other, which the memory latency holds back
+        return 256, False, {0: inst(1, 0, 0, 8, 40)}
+    if seed == 28:
+        # The same with 16-channel blocks
+        return 256, False, {0: inst(1, 0, 0, 16, 40)}
     if seed in GRID_SWITCH:
         # A new grid, with smaller delays, becomes active at a block's first grant
         return 256, False, {
@@ -278,7 +305,7 @@ def main():
         channels = mode // inst["nf"]
         inst["channels"] = channels
         inst["dmax"] = delay_max(inst)
-        inst["load"] = inst["load"] or engine_load(inst, channels)
+        inst["load"] = inst["load"] or engine_load(inst, channels, mode)
         bottom = inst["dm0"] + np.arange(inst["ndm"], dtype=np.int64) * inst["step"]
         fraction = np.maximum(table, new_table)[np.arange(channels) * inst["nf"] + inst["nf"] // 2]
         inst["delay_exact"] = int(((bottom.max() * fraction.max()) + (1 << 23)) >> 24)
