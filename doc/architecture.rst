@@ -314,7 +314,10 @@ buffer while the accumulator works from the other half, and the accumulator
 moves to the other half in the clock after a channel block's last row. The
 fetcher keeps up to 14 reads of 8 beats in flight, which covers the 100 clocks
 of memory latency with the 8 beats of each read and the request pipeline, so a
-fetch-bound job is limited by the data bus.
+fetch-bound job is limited by the data bus. With two halves the fetcher runs
+one channel block ahead, so a job's first window loads while the job before it
+computes only its last channel block. Admission and the scheduler charge each
+job for the part of that load that a short job before it may not cover.
 
 Voltage ring and dumps
 ----------------------

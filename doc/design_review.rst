@@ -65,13 +65,14 @@ issues.
        bursts, and the next job is chosen one channel block early so that its
        first window loads during the current job.
      - Fixed. The fetcher keeps 14 reads in flight. ``top_search_rate`` runs
-       the review's N_DM = 14 case at 97% load and N_DM = 1 at C = 16, and
-       ``dedisp`` seeds 4 and 13 check the fetch-heavy case (N_DM = 1, a
-       delay of 4,095, C = 16) within the 1,229 engine clocks per block
-       charged by admission. ``dedisp`` seed 19 takes 8,605 engine clocks
-       for a fetch-bound block of 128 channels against 9,828 charged.
-       ``dedisp_charge`` checks every job run against its charge and finds
-       one run of seed 14 at 1.114 (known issue).
+       the review's N_DM = 14 case at 98% of the load limit and N_DM = 1 at
+       C = 16, and ``dedisp`` seeds 4 and 13 check the fetch-heavy case
+       (N_DM = 1, a delay of 4,095, C = 16) within the 1,292.5 engine clocks
+       per block charged by admission. ``dedisp`` seed 19 takes 8,604.5
+       engine clocks for a fetch-bound block of 128 channels against 10,340
+       charged. ``dedisp_charge`` checks every job run against its charge,
+       which includes the load of each job's first window behind a short job
+       before it, and finds every run within 0.97 of it.
    * - 5
      - The pin walk read segment P's sequence number, the writer chose P as its
        next segment in the following clock from a bitmap where P was still
@@ -136,8 +137,8 @@ issues.
        does not fit is refused with ``COMMIT_LOAD``.
      - ``regs`` (loads and refusals against the test's own formula) and
        ``top_search_admission``. The engine meets the charge in the
-       fetch-heavy and fetch-bound blocks of row 4, and one run of jobs of
-       ``dedisp_charge`` seed 14 exceeds it (known issue).
+       fetch-heavy and fetch-bound blocks of row 4 and in every job run of
+       ``dedisp_charge``.
    * - 10
      - Windows were checked only against their own bounds, so two instance
        windows, or an instance window and the ring window, could overlap, and

@@ -469,35 +469,44 @@ channels and 4 rows) and a bound on its window fetch clocks (9 per row tile,
 for 8 beats per tile at 0.96 beats per clock). A job that fetches longer than
 it computes would otherwise overload an admitted engine.
 
+The window of a job's first channel block loads while the job before it
+computes its last channel block, which can take as little as 64 clocks (16
+channels of one trial). Each job therefore also pays E_j, the smaller of the
+compute and fetch clocks of a 32-channel block of the job less those 64. It
+pays E_j x M/256 engine clocks, its cost at M = 256, so that the load does not
+depend on M and a mode change never moves an admitted sum.
+
    D_max = ceil((DM0 + (N_DM - 1) DMSTEP) / 2^8)
 
    T = ceil((D_max + 256) / 16) + 1
 
    W = sum over the block's jobs j of max(128 g_j, 9 T)
 
-   load = ceil(2^13 x W / (N_f x N_t))
+   E = sum over the block's jobs j of max(0, min(128 g_j, 9 T) - 64)
+
+   load = ceil(2^10 x (8 W + N_f x E) / (N_f x N_t))
 
 The block's N_DM trials form J = ceil(N_DM / 64) jobs of nearly equal size.
 The first (N_DM mod J) jobs have ceil(N_DM / J) trials and the others
 floor(N_DM / J), so 65 trials make jobs of 33 and 32. A block of the instance
-lasts 64 N_t M clocks, and the engine spends W x C/32 clocks on it, so its
-share is W / (2^11 N_f N_t) and the factor is 2^24 / 2^11 = 2^13. When compute
-dominates, the load is ceil(2^20 N_DM / (N_f N_t)). The load does not depend
-on M.
+lasts 64 N_t M clocks, and the engine is charged W x C/32 + E x M/256 clocks
+for it, so its share is W / (2^11 N_f N_t) + E / (2^14 N_t), and the load is
+that share times 2^24. When compute dominates, the load is ceil(2^10 (2^10
+N_DM + N_f E) / (N_f N_t)), a little above 2^20 N_DM / (N_f N_t).
 
 The commit is refused with ``COMMIT_LOAD`` if the sum of the loads of the
 running instances, with the committing instance's new load in place of its
 old one, exceeds ``LOAD_LIMIT`` = floor(14.4 x 2^20) = 15,099,494, which is 90%
 of the engine. Idle and faulted instances count 0.
 
-==========================================  ======  ====  ========  ==========
-Configuration                               D_max   T     W         load
-==========================================  ======  ====  ========  ==========
-N_DM 65, DM0 0, DMSTEP 256, N_f 1, N_t 16   64      21    8,320     4,259,840
-N_DM 14, DM0 0, DMSTEP 2,048, N_f 1, N_t 1  104     24    1,792     14,680,064
-N_DM 1, DM0 1,048,320, N_f 1, N_t 1         4,095   273   2,457     20,127,744
-N_DM 1, DM0 1,048,320, N_f 1, N_t 2         4,095   273   2,457     10,063,872
-==========================================  ======  ====  ========  ==========
+==========================================  ======  ====  ========  =====  ==========
+Configuration                               D_max   T     W         E      load
+==========================================  ======  ====  ========  =====  ==========
+N_DM 65, DM0 0, DMSTEP 256, N_f 1, N_t 16   64      21    8,320     250    4,275,840
+N_DM 14, DM0 0, DMSTEP 2,048, N_f 1, N_t 1  104     24    1,792     152    14,835,712
+N_DM 1, DM0 1,048,320, N_f 1, N_t 1         4,095   273   2,457     64     20,193,280
+N_DM 1, DM0 1,048,320, N_f 1, N_t 2         4,095   273   2,457     64     10,096,640
+==========================================  ======  ====  ========  =====  ==========
 
 The third configuration is refused on its own, because its window fetch alone
 exceeds the limit.
@@ -915,13 +924,16 @@ running instances by deficit round-robin on credits.
 
 * Every running instance has a signed credit in engine clocks, which is 0 when
   its stream starts or restarts. It gains ``LOAD`` x 2^-24 engine clocks per
-  clock and pays (C / 32) x max(128 g, 9 T) for every granted job of g
-  trials. C / 32 counts the job's channel blocks, and a last block of 16
-  channels counts one half.
+  clock and pays (C / 32) x max(128 g, 9 T) + (M / 256) x max(0, min(128 g,
+  9 T) - 64) for every granted job of g trials, the job's terms of W and E in
+  Admission. C / 32 counts the job's channel blocks, and a last block of 16
+  channels counts one half. Over a block period an instance therefore earns
+  what its block's jobs pay, rounded up.
 * An instance with no ready job holds its credit at or below zero, so it saves
   no credit while it waits for its data.
-* Every credit is held between minus and plus the largest job, 2^20 engine
-  clocks.
+* Every credit is held between minus and plus 2^20 engine clocks, the
+  compute of the largest job. A job of 64 trials at C = 4,096 with a large
+  D_max pays up to 38,288 clocks more, and that part of its debt is dropped.
 * At each job decision the last granted instance is placed last in the
   round-robin order. The grant goes to the first instance in that order with
   a ready job and a credit that is not negative, and failing that to the

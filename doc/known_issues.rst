@@ -71,12 +71,23 @@ violation and proved equal to its RTL. ``cor_dedisp`` misses on hold.
 Design shortfalls
 -----------------
 
-* The window fetcher runs only one job ahead with its two window halves. A
-  fetch-heavy job that follows a one-trial job loads its window during that
-  job's 64 clocks of compute, so a run of such jobs can take longer than its
-  charges (1.114 in ``dedisp_charge`` seed 14, a listed known failure). Every
-  other seed stays within its charges, and the fetch-bound block of
-  ``dedisp`` seed 19 takes 8,605 engine clocks against the 9,828 charged.
+* The window fetcher runs only one job ahead with its two window halves, so
+  the first window of a job loads while the job before it computes its last
+  channel block, which can take as little as 64 clocks. Admission charges each
+  job for that (E in the interface's Admission section) as at M = 256, so that
+  the load does not depend on M. At a larger M the charge is conservative, by
+  up to 16% for a grid of 1,024 trials with D_max = 1,000 at N_f = 16 and
+  M = 4,096, and by more for small grids whose compute and fetch clocks are
+  close. ``dedisp_charge`` stays within 0.97 of the charges on every seed.
+* Runs of one-trial jobs with short windows are held back by the memory
+  latency, because the two window halves hide at most one block's load. At
+  100 clocks of latency a block of 32 channels takes 211 clocks and one of 16
+  channels 138 (``dedisp_charge`` seeds 27 and 28), within the 217 and 140.5
+  charged only because those include E. A memory latency much above 100
+  clocks would exceed them.
+* The credits are held between plus and minus 2^20 engine clocks, the compute
+  of the largest job. A job of 64 trials at C = 4,096 with a large D_max is
+  charged up to 38,288 clocks more, and a debt beyond the bound is dropped.
 * A delay data write after a mode change that swaps the delay table waits
   without a response until every instance that was running has restarted in
   the engine, because until then those streams still read the old table. The

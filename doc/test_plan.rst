@@ -190,16 +190,26 @@ Unit tests
        to 1,030 clocks later, check every old-stream row against the old
        table and every new-stream row against the new one, and write a third
        table into the old bank as soon as the engine's delay hold allows.
+       Seed 24 restarts an instance while the engine still sees the old
+       stream's ring count. Seeds 25 to 28 are the charge cases below.
      - engine, SK zeroing, delay bank at a mode change, review finding 4,
        second-review cases 1, 4 and 6
-     - 1 to 23
+     - 1 to 28
    * - ``dedisp_charge``
      - Every job run of the ``dedisp`` seeds against its admission charge,
        timed from the end of the job before it, leaving out clocks in which
        the drain held every bank. A run over its charge fails, and the first
-       job after a wait for a ready block or a restart is printed only.
+       job after a wait for a ready block or a restart is printed only. At
+       100 clocks of memory latency, seed 25 puts the one-trial jobs of one
+       instance between the fetch-heavy jobs of 33 and 32 trials of another
+       for 8 blocks, and seed 26 alternates jobs of 19 trials, whose compute
+       and fetch clocks are both near 2,457, with one-trial jobs of 16
+       channels that compute for 64, the largest first-window cost that the
+       charge allows. Seeds 27 and 28 run one-trial blocks of 32 and 16
+       channels with short windows back to back, which the memory latency
+       holds back.
      - admission charge, review finding 4
-     - 1 to 21
+     - 1 to 21, 25 to 28
    * - ``boxcar``
      - Peaks, stale-row markers and records against the integer model of the
        boxcar stage, with pulses injected into the drain beats. Seeds 1 to 4
@@ -361,7 +371,8 @@ instance ID and full byte enables.
    * - ``top_search_rate``
      - Full input rate at admitted load with the ring writer running, no
        dropped sample and every block searched at the block rate, including
-       the review's N_DM = 14 case at 97% load and N_DM = 1 at C = 16.
+       the review's N_DM = 14 case at 98% of the load limit and N_DM = 1 at
+       C = 16.
      - throughput target, review findings 3 and 4
      - 1, 2
    * - ``top_search_rate_4096``

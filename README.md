@@ -104,8 +104,8 @@ there.
 | Full input rate at M = 4,096, four instances at 99.4% of the load limit, ring writes and dumps on | zero dropped samples | no frame or ring drop, 1,808 of 1,808 frames, every block searched | `top_search_rate_4096` |
 | One instance flooded at 100 times its candidate quota | others' candidate latency grows by at most one block, nothing lost | latency of the other three grows by at most 10 clocks against a block period of 16,384 clocks or more, nothing lost | `top_iso_flood` |
 | Boxcar drain rate | 16 clocks per DM trial | 16.00 clocks per trial at 100 clocks of memory latency | `boxcar` seed 9 |
-| Fetch-bound block (N_DM = 1, C = 128) | within its admission charge | 8,605 engine clocks against 9,828 charged | `dedisp` seed 19 |
-| Engine time per job run against admission charge | within charge | within charge on 20 of 21 seeds, 1.114 on seed 14 | `dedisp_charge` |
+| Fetch-bound block (N_DM = 1, C = 128) | within its admission charge | 8,604.5 engine clocks against 10,340 charged | `dedisp` seed 19 |
+| Engine time per job run against admission charge | within charge | within charge on all 25 seeds, worst 0.968 (seed 28) | `dedisp_charge` |
 | Mode change 4,096 to 768 and back | exactly 12 invalid frames | 12, later frames match the model | `top_mode_change` |
 | Delay table across a mode change's bank swap | old-stream rows with the old table, new-stream rows with the new one | 0 wrong of 144 old-stream and 896 new-stream beats | `dedisp` seeds 22, 23 |
 | Mode change while the engine searches an old-stream block | old blocks searched with the old table or stale as specified, new stream matches the model | 3 of 3 placements (job fetching, computing, draining) | `top_mode_inflight` |
