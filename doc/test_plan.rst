@@ -376,7 +376,7 @@ instance ID and full byte enables.
      - throughput target, review findings 3 and 4
      - 1, 2
    * - ``top_search_rate_4096``
-     - Full input rate at M = 4,096 with four instances at 99.4% of the load
+     - Full input rate at M = 4,096 with four instances at 99.9% of the load
        limit, the ring writer running and one instance dumping 1 MB segments,
        for six blocks of every instance. No dropped frame or ring frame, no
        fault, every block searched at the block rate, at least one segment

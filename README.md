@@ -101,7 +101,7 @@ there.
 | Dispersed pulses at a matched-filter S/N of 10, each width searched on its own grid | within one DM trial, S/N loss at most 5% | 25 of 26 pulses of widths 1 to 128 frames within one trial (worst of those 0.81 trials); one 1-frame pulse at 1.36 trials, the same in the floating-point model; S/N within 0.59% of the floating-point model on all 26 | `top_search_pulse` |
 | Pulses at S/N 10 in the first searched block after the warm-up | integer S/N within 5% of the floating-point model | within 0.3%, and every pulse's S/N between 4 and 13 in the floating-point model, 3 seeds | `top_search_warmup` |
 | Full input rate at admitted load with ring writes | zero dropped samples | no frame, ring or sample drop, 1,808 of 1,808 frames | `top_search_rate` |
-| Full input rate at M = 4,096, four instances at 99.4% of the load limit, ring writes and dumps on | zero dropped samples | no frame or ring drop, 1,808 of 1,808 frames, every block searched | `top_search_rate_4096` |
+| Full input rate at M = 4,096, four instances at 99.9% of the load limit, ring writes and dumps on | zero dropped samples | no frame or ring drop, 1,808 of 1,808 frames, every block searched | `top_search_rate_4096` |
 | One instance flooded at 100 times its candidate quota | others' candidate latency grows by at most one block, nothing lost | latency of the other three grows by at most 10 clocks against a block period of 16,384 clocks or more, nothing lost | `top_iso_flood` |
 | Boxcar drain rate | 16 clocks per DM trial | 16.00 clocks per trial at 100 clocks of memory latency | `boxcar` seed 9 |
 | Fetch-bound block (N_DM = 1, C = 128) | within its admission charge | 8,604.5 engine clocks against 10,340 charged | `dedisp` seed 19 |
