@@ -14,7 +14,7 @@ from search_stim import io, search  # noqa: E402
 FRAMES = 1600
 SNR = 16.0
 FLOOD = 3
-FLOOD_QUOTA = 2
+FLOOD_QUOTA = 1
 WATCH_TAIL = 30000
 READS = 16
 PASSES = ("quiet", "flood")
