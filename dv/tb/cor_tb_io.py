@@ -109,26 +109,27 @@ def load_gains_only(script, config):
         script.write(GAIN_DATA, int(value))
 
 
+def beat_words(data):
+    """Pack (N, 3) integer-valued complex samples into one 48-bit word a beat, sample 0 lowest."""
+    data = np.asarray(data, dtype=np.complex128)
+    real = np.rint(data.real).astype(np.int64) & 0xFF
+    imag = np.rint(data.imag).astype(np.int64) & 0xFF
+    shifts = 16 * np.arange(data.shape[1], dtype=np.int64)
+    return np.bitwise_or.reduce((real | imag << 8) << shifts, axis=1)
+
+
 def write_beats(path, beats):
     """Write an ADC beat file, one clock a line (see cor_tb_adc_source)."""
-    lines = []
-    for index in range(len(beats)):
-        words = []
-        for data in (beats.x_data[index], beats.y_data[index]):
-            word = 0
-            for k, sample in enumerate(data):
-                real = int(round(sample.real)) & 0xFF
-                imag = int(round(sample.imag)) & 0xFF
-                word |= (real | imag << 8) << (16 * k)
-            words.append(word)
-        lines.append(
-            f"{int(beats.x_valid[index]):x} {int(beats.y_valid[index]):x} "
-            f"{int(beats.x_count[index]) & channelizer.COUNT_MASK:x} "
-            f"{int(beats.y_count[index]) & channelizer.COUNT_MASK:x} "
-            f"{words[0]:x} {words[1]:x}"
-        )
+    x_words = beat_words(beats.x_data).tolist()
+    y_words = beat_words(beats.y_data).tolist()
+    x_valid = [int(value) for value in beats.x_valid]
+    y_valid = [int(value) for value in beats.y_valid]
+    x_count = [int(value) & channelizer.COUNT_MASK for value in beats.x_count]
+    y_count = [int(value) & channelizer.COUNT_MASK for value in beats.y_count]
+    lines = [f"{a:x} {b:x} {c:x} {d:x} {e:x} {f:x}\n"
+             for a, b, c, d, e, f in zip(x_valid, y_valid, x_count, y_count, x_words, y_words)]
     with open(path, "w", encoding="ascii") as handle:
-        handle.write("\n".join(lines) + "\n")
+        handle.write("".join(lines) or "\n")
 
 
 def cut_beats(beats, count):

@@ -93,6 +93,31 @@ def requantize_double(chan, gains, req_shift):
     return chan8, sat, count
 
 
+def requantize_frames(chan, gains, req_shift):
+    """requantize_double of each frame of ``chan`` (F, 2, M), as lists of sat and count."""
+    chan = np.asarray(chan, dtype=np.complex128)
+    gains = np.asarray(gains, dtype=np.float64)
+    real, _ = saturate(round_half_up(chan.real), PFB_W)
+    imag, _ = saturate(round_half_up(chan.imag), PFB_W)
+    shift = GAIN_FRAC_BITS + req_shift
+    int_gains = gains.astype(np.int64)
+    real8, real_sat = saturate(round_shift(real * int_gains, shift), OUT_W)
+    imag8, imag_sat = saturate(round_shift(imag * int_gains, shift), OUT_W)
+    clamped = (real_sat | imag_sat).reshape(chan.shape[0], -1)
+    chan8 = real8 + 1j * imag8
+
+    # Flag clamp decisions that FFT rounding could flip
+    scale = gains * 2.0 ** -(GAIN_FRAC_BITS + req_shift)
+    high = 2 ** (OUT_W - 1) - 0.5
+    low = -(2 ** (OUT_W - 1)) - 0.5
+    near = np.zeros(chan.shape[0], dtype=bool)
+    for part in (chan.real * scale, chan.imag * scale):
+        part = part.reshape(chan.shape[0], -1)
+        near |= ((np.abs(part - high) < REQ_SAT_GUARD) | (np.abs(part - low) < REQ_SAT_GUARD)).any(axis=1)
+    sats = [None if close else bool(any_clamp) for close, any_clamp in zip(near, clamped.any(axis=1))]
+    return chan8, sats, clamped.sum(axis=1).tolist()
+
+
 def level_gain(chan18, target_rms, req_shift=0):
     """Uniform gain that brings channel values to a target output level.
 
@@ -227,32 +252,70 @@ class Channelizer:
 
     def frame(self, x, y, m, number=0, epoch=0, invalid=False, gap=False):
         """Compute frame m of a mode from its X and Y sample streams."""
+        return self.frames(x, y, [m], [number], epoch, [invalid], [gap])[0]
+
+    def frames(self, x, y, ms, numbers, epoch=0, invalids=None, gaps=None):
+        """Compute the frames ``ms`` of a mode at once, each as ``frame`` would.
+
+        The frames are computed in chunks of whole arrays, which gives the
+        same values as one frame at a time in a fraction of the time.
+        """
+        ms = np.asarray(ms, dtype=np.int64)
+        invalids = [False] * len(ms) if invalids is None else invalids
+        gaps = [False] * len(ms) if gaps is None else gaps
+        chunk = max(1, (1 << 16) // self.M)
+        result = []
+        for first in range(0, len(ms), chunk):
+            chosen = ms[first:first + chunk]
+            fft_in, pfb_counts = self._fft_inputs(x, y, chosen)
+            chan18 = self.transform(fft_in)
+            chan8, req_sats, req_counts = requantize_frames(chan18, self.gains, self.req_shift)
+            verdicts = cfft.row_sat_verdicts(fft_in.reshape(-1, self.M), self.M, self.fft_scale)
+            for index, m in enumerate(chosen.tolist()):
+                pair = verdicts[2 * index:2 * index + 2]
+                if True in pair:
+                    fft_sat = True
+                elif None in pair:
+                    fft_sat = None
+                else:
+                    fft_sat = False
+                req_sat = req_sats[index]
+                flags = {
+                    "invalid": bool(invalids[first + index]),
+                    "gap": bool(gaps[first + index]),
+                    "pfb_sat": pfb_counts[index] > 0,
+                    "fft_sat": fft_sat,
+                    "req_sat": req_sat,
+                }
+                counts = {"pfb_sat": pfb_counts[index],
+                          "req_sat": req_counts[index] if req_sat is not None else None}
+                result.append(Frame(numbers[first + index], m, self.M, epoch, chan18[index], chan8[index],
+                                    fft_in[index], flags, counts))
+        return result
+
+    def _fft_inputs(self, x, y, ms):
+        """FFT inputs (F, 2, M) of frames ``ms`` and the clamped complex samples of each."""
+        span = TAPS * self.M
+        starts = ms * self.D
+        index = starts[:, None] + np.arange(span)
         rows = []
-        clamps = []
+        clamped = np.zeros(len(ms), dtype=np.int64)
         for samples in (x, y):
-            branch, clamped = self.filter(samples, m)
-            rows.append(self.fft_input(branch, m))
-            clamps.append(clamped)
-        fft_in = np.stack(rows)
-        chan18 = self.transform(fft_in)
-        chan8, req_sat, req_count = requantize_double(chan18, self.gains, self.req_shift)
-        verdicts = [cfft.sat_verdict(row, self.M, self.fft_scale) for row in fft_in]
-        if True in verdicts:
-            fft_sat = True
-        elif None in verdicts:
-            fft_sat = None
-        else:
-            fft_sat = False
-        pfb_count = int(sum(clamped.sum() for clamped in clamps))
-        flags = {
-            "invalid": bool(invalid),
-            "gap": bool(gap),
-            "pfb_sat": pfb_count > 0,
-            "fft_sat": fft_sat,
-            "req_sat": req_sat,
-        }
-        counts = {"pfb_sat": pfb_count, "req_sat": req_count if req_sat is not None else None}
-        return Frame(number, m, self.M, epoch, chan18, chan8, fft_in, flags, counts)
+            samples = np.asarray(samples)
+            if len(ms) and starts.max() + span > samples.shape[0]:
+                raise ValueError(f"frame {int(ms.max())} needs samples up to {int(starts.max()) + span}")
+            window = samples[index].reshape(len(ms), TAPS, self.M)
+            real = np.rint(window.real).astype(np.int64)
+            imag = np.rint(window.imag).astype(np.int64)
+            acc_real = (self.taps * real).sum(axis=1)
+            acc_imag = (self.taps * imag).sum(axis=1)
+            out_real, sat_real = saturate(round_shift(acc_real, self.pfb_shift), PFB_W)
+            out_imag, sat_imag = saturate(round_shift(acc_imag, self.pfb_shift), PFB_W)
+            clamped += (sat_real | sat_imag).sum(axis=1)
+            branch = out_real + 1j * out_imag
+            shifted = (np.arange(self.M)[None, :] - (starts % self.M)[:, None]) % self.M
+            rows.append(np.take_along_axis(branch, shifted, axis=1))
+        return np.stack(rows, axis=1), clamped.tolist()
 
     def frame_count(self, nsamples):
         """Frames of a running mode whose windows lie within nsamples samples."""
@@ -409,37 +472,26 @@ def ingest(beats):
     gap when either count differs from the previous accepted X count plus 3,
     or when a one-polarization beat came since the previous accepted beat.
     """
-    accepted = []
-    gap_before = []
-    gap_log = []
-    onepol_count = 0
-    expected = None
-    onepol_pending = False
-    for index in range(len(beats)):
-        x_valid = bool(beats.x_valid[index])
-        y_valid = bool(beats.y_valid[index])
-        if x_valid != y_valid:
-            onepol_count += 1
-            onepol_pending = True
-            continue
-        if not x_valid:
-            continue
-        x_count = int(beats.x_count[index]) & COUNT_MASK
-        y_count = int(beats.y_count[index]) & COUNT_MASK
-        gap = False
-        if expected is not None:
-            gap = onepol_pending or x_count != expected or y_count != expected
-        if gap:
-            gap_log.append((expected, x_count))
-        accepted.append(index)
-        gap_before.append(gap)
-        expected = (x_count + BEAT_SAMPLES) & COUNT_MASK
-        onepol_pending = False
+    x_valid = np.asarray(beats.x_valid, dtype=bool)
+    y_valid = np.asarray(beats.y_valid, dtype=bool)
+    accepted = np.flatnonzero(x_valid & y_valid).astype(np.int64)
+    onepol = x_valid != y_valid
+    x_count = np.array([int(beats.x_count[index]) & COUNT_MASK for index in accepted], dtype=np.uint64)
+    y_count = np.array([int(beats.y_count[index]) & COUNT_MASK for index in accepted], dtype=np.uint64)
+
+    # Compare each accepted beat with the one before, counts modulo 2^64
+    onepol_seen = np.cumsum(onepol)
+    gap_before = np.zeros(len(accepted), dtype=bool)
+    expected = x_count[:-1] + np.uint64(BEAT_SAMPLES)
+    if len(accepted) > 1:
+        pending = onepol_seen[accepted[1:]] != onepol_seen[accepted[:-1]]
+        gap_before[1:] = pending | (x_count[1:] != expected) | (y_count[1:] != expected)
+    gap_log = [(int(expected[index - 1]), int(x_count[index])) for index in np.flatnonzero(gap_before)]
     return IngestResult(
-        np.array(accepted, dtype=np.int64),
-        np.array(gap_before, dtype=bool),
+        accepted,
+        gap_before,
         len(gap_log),
-        onepol_count,
+        int(onepol.sum()),
         gap_log,
     )
 
@@ -608,6 +660,14 @@ def run_stream(beats, config, mode_changes=(), compute=True):
     pfb_total = 0
     for mode in modes:
         current = mode.config
+        computed = {}
+        if compute:
+            ms = list(range(max(mode.first_index, 0), mode.last_index + 1))
+            first_number = number + len(range(mode.first_index, 0))
+            batch = current.frames(mode.x, mode.y, ms, [first_number + k for k in range(len(ms))], mode.epoch,
+                                   [m < mode.invalid_until for m in ms],
+                                   [gap_frames(mode.gaps, m, current.M) for m in ms])
+            computed = dict(zip(ms, batch))
         for m in range(mode.first_index, mode.last_index + 1):
             invalid = m < mode.invalid_until
             if m < 0:
@@ -624,7 +684,7 @@ def run_stream(beats, config, mode_changes=(), compute=True):
             else:
                 gap = gap_frames(mode.gaps, m, current.M)
                 if compute:
-                    frame = current.frame(mode.x, mode.y, m, number, mode.epoch, invalid, gap)
+                    frame = computed[m]
                 else:
                     flags = {
                         "invalid": invalid,

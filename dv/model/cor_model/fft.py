@@ -69,30 +69,38 @@ def stage_peaks(v, M, fft_scale):
     Returns:
         A list of (name, peak) pairs in pipeline order.
     """
-    data = np.asarray(v, dtype=np.complex128).reshape(1, M)
+    names = [name for name, _ in stage_shifts(M, fft_scale)]
+    peaks = row_stage_peaks(np.asarray(v).reshape(1, M), M, fft_scale)[0]
+    return [(name, float(peak)) for name, peak in zip(names, peaks)]
+
+
+def row_stage_peaks(v, M, fft_scale):
+    """stage_peaks of every row of ``v`` (R, M) at once, as an (R, stages) array."""
+    data = np.asarray(v, dtype=np.complex128).reshape(-1, 1, M)
+    rows = data.shape[0]
     peaks = []
     for name, shift in stage_shifts(M, fft_scale):
-        blocks, length = data.shape
+        _, blocks, length = data.shape
         if name == "r3":
             third = length // 3
-            parts = data.reshape(blocks, 3, third)
+            parts = data.reshape(rows, blocks, 3, third)
             index = np.arange(third)
             outputs = []
             for row in range(3):
                 turn = np.exp(-2j * np.pi * row * np.arange(3) / 3)
-                total = np.tensordot(parts, turn, axes=([1], [0]))
+                total = np.tensordot(parts, turn, axes=([2], [0]))
                 outputs.append(total * np.exp(-2j * np.pi * row * index / length))
-            data = np.stack(outputs, axis=1).reshape(blocks * 3, third)
+            data = np.stack(outputs, axis=2).reshape(rows, blocks * 3, third)
         else:
             half = length // 2
-            top = data[:, :half]
-            bottom = data[:, half:]
+            top = data[:, :, :half]
+            bottom = data[:, :, half:]
             twiddle = np.exp(-2j * np.pi * np.arange(half) / length)
-            data = np.stack([top + bottom, (top - bottom) * twiddle], axis=1)
-            data = data.reshape(blocks * 2, half)
+            data = np.stack([top + bottom, (top - bottom) * twiddle], axis=2)
+            data = data.reshape(rows, blocks * 2, half)
         data = data * 2.0**-shift
-        peaks.append((name, float(np.max(np.abs(data)))))
-    return peaks
+        peaks.append(np.max(np.abs(data), axis=(1, 2)))
+    return np.stack(peaks, axis=1)
 
 
 def sat_verdict(v, M, fft_scale, margin=0.02):
@@ -106,10 +114,12 @@ def sat_verdict(v, M, fft_scale, margin=0.02):
     it does not, the later values are the ones computed here. ``margin`` is
     the relative guard band.
     """
-    undecided = False
-    for _, peak in stage_peaks(v, M, fft_scale):
-        if peak > np.sqrt(2.0) * SAT_LIMIT * (1.0 + margin):
-            return True
-        if peak >= SAT_LIMIT * (1.0 - margin):
-            undecided = True
-    return None if undecided else False
+    return row_sat_verdicts(np.asarray(v).reshape(1, M), M, fft_scale, margin)[0]
+
+
+def row_sat_verdicts(v, M, fft_scale, margin=0.02):
+    """sat_verdict of every row of ``v`` (R, M), as a list."""
+    peaks = row_stage_peaks(v, M, fft_scale)
+    must = (peaks > np.sqrt(2.0) * SAT_LIMIT * (1.0 + margin)).any(axis=1)
+    may = (peaks >= SAT_LIMIT * (1.0 - margin)).any(axis=1)
+    return [True if hit else (None if near else False) for hit, near in zip(must, may)]
