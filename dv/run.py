@@ -8,6 +8,7 @@ import heapq
 import os
 import re
 import shlex
+import shutil
 import signal
 import subprocess
 import sys
@@ -216,6 +217,9 @@ def python_env():
     if env.get("PYTHONPATH"):
         paths.append(env["PYTHONPATH"])
     env["PYTHONPATH"] = os.pathsep.join(paths)
+    # One thread for the numerical libraries, since the runner already runs one job per core
+    for name in ("OPENBLAS_NUM_THREADS", "OMP_NUM_THREADS", "MKL_NUM_THREADS"):
+        env[name] = "1"
     return env
 
 
@@ -228,6 +232,7 @@ class Runner:
         self.results = []
         self.results_lock = threading.Lock()
         self.builds = {}
+        self.generated = {}
         self.seconds = 0.0
         self.failed_tests = set()
         self.skipped = []
@@ -287,9 +292,32 @@ class Runner:
     def generate(self, test, seed, outdir, log_dir):
         if not test.gen:
             return True, ""
+        if not test.top:
+            code = self.run_generator(test, seed, outdir, log_dir)
+            return code == 0, f"generator exited {code}"
+
+        # The simulators of a seed share one generator run, copied into each run's folder
+        with self.results_lock:
+            entry = self.generated.setdefault((test.name, seed), [threading.Lock(), None])
+        gen_dir = self.build_root / test.name / "gen" / f"seed{seed}"
+        with entry[0]:
+            if entry[1] is None:
+                shutil.rmtree(gen_dir, ignore_errors=True)
+                gen_dir.mkdir(parents=True)
+                entry[1] = self.run_generator(test, seed, gen_dir, gen_dir)
+        code = entry[1]
+        for path in gen_dir.iterdir():
+            if path.is_dir():
+                shutil.copytree(path, outdir / path.name, dirs_exist_ok=True)
+            else:
+                shutil.copyfile(path, outdir / path.name)
+        return code == 0, f"generator exited {code}"
+
+    @staticmethod
+    def run_generator(test, seed, outdir, log_dir):
         command = f"{shlex.quote(sys.executable)} {shlex.quote(test.gen)} {shlex.quote(str(outdir))} {seed}"
         code, _ = run_command(command, log_dir / "gen.log", test.timeout, python_env())
-        return code == 0, f"generator exited {code}"
+        return code
 
     def check(self, test, seed, outdir, log_dir):
         if not test.check:
