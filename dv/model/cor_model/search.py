@@ -237,6 +237,8 @@ def normalize_int(samples, excise, norm_log2, state=None):
     mean = [int(value) for value in state.mean]
     var = [int(value) for value in state.var]
     valid = [bool(value) for value in state.valid]
+    if fits_int64(samples, mean, var):
+        return normalize_int64(samples, excise, norm_log2, state, mean, var, valid)
     shift = norm_log2
     out = np.zeros((count, channels), dtype=np.int64)
     for row in range(count):
@@ -260,6 +262,70 @@ def normalize_int(samples, excise, norm_log2, state=None):
                 var[c] = 0
                 valid[c] = True
     return out, NormalizerState(mean, var, valid, state.count + count)
+
+
+# Sample magnitude below which every step of the integer normalizer fits 64 bits
+INT64_SAMPLE_LIMIT = 1 << 30
+NORM_TABLE_ARRAY = np.array([NORM_TABLE.get(index, 0) for index in range(256)], dtype=np.int64)
+
+
+def fits_int64(samples, mean, var):
+    """True when normalize_int64 gives the same result as Python integers."""
+    if samples.dtype.kind not in "iu" or samples.size == 0:
+        return False
+    if int(np.abs(samples.astype(np.int64)).max()) >= INT64_SAMPLE_LIMIT:
+        return False
+    return all(abs(value) < INT64_SAMPLE_LIMIT << 8 for value in mean) and \
+        all(0 <= value < 1 << 60 for value in var)
+
+
+def bit_length(value):
+    """int.bit_length of every entry of a non-negative int64 array."""
+    length = np.zeros_like(value)
+    rest = value.copy()
+    for step in (32, 16, 8, 4, 2, 1):
+        big = rest >= np.int64(1) << np.int64(step)
+        length = np.where(big, length + step, length)
+        rest = np.where(big, rest >> np.int64(step), rest)
+    return length + (rest > 0)
+
+
+def norm_scale_array(deviation, var):
+    """norm_scale of int64 arrays, var above 0."""
+    exponent = (bit_length(var) - 1) // 2
+    down = 2 * exponent - 6
+    index = np.where(down >= 0, var >> np.maximum(down, 0), var << np.maximum(-down, 0))
+    ratio = NORM_TABLE_ARRAY[index]
+    magnitude = (np.abs(deviation) * ratio + (np.int64(1) << (11 + exponent))) >> (12 + exponent)
+    return np.clip(np.where(deviation >= 0, magnitude, -magnitude), -128, 127)
+
+
+def normalize_int64(samples, excise, norm_log2, state, mean, var, valid):
+    """normalize_int on int64 arrays, one row of channels at a time."""
+    count, channels = samples.shape
+    samples = samples.astype(np.int64)
+    mean = np.array(mean, dtype=np.int64)
+    var = np.array(var, dtype=np.int64)
+    valid = np.array(valid, dtype=bool)
+    shift = np.int64(norm_log2)
+    out = np.zeros((count, channels), dtype=np.int64)
+    for row in range(count):
+        t = state.count + row
+        if excise[row]:
+            if t == 0:
+                valid[:] = False
+            continue
+        x = samples[row]
+        deviation = x - (mean >> 8)
+        live = valid if t != 0 else np.zeros(channels, dtype=bool)
+        if t >= 1 << norm_log2:
+            emit = live & (var > 0)
+            if emit.any():
+                out[row, emit] = norm_scale_array(deviation[emit], var[emit])
+        mean = np.where(live, mean + (((x << 8) - mean) >> shift), x << 8)
+        var = np.where(live, var + ((deviation * deviation - var) >> shift), 0)
+        valid = np.ones(channels, dtype=bool)
+    return out, NormalizerState(mean.tolist(), var.tolist(), valid.tolist(), state.count + count)
 
 
 def normalize_float(samples, excise, norm_log2, scale=NORM_SCALE, state=None):
