@@ -132,6 +132,28 @@ def write_beats(path, beats):
         handle.write("".join(lines) or "\n")
 
 
+def read_adc_beats(path):
+    """Read an ADC beat file of write_beats back as Beats, for a check that models the stimulus."""
+    with open(path, encoding="ascii") as handle:
+        rows = [line.split() for line in handle if line.strip()]
+    if any(len(row) != 6 for row in rows):
+        raise ValueError(f"{path}: expected six fields a line")
+    columns = [[int(row[index], 16) for row in rows] for index in range(6)]
+
+    def samples(words):
+        words = np.array(words, dtype=np.int64)
+        parts = []
+        for k in range(channelizer.BEAT_SAMPLES):
+            real = (words >> (16 * k)) & 0xFF
+            imag = (words >> (16 * k + 8)) & 0xFF
+            parts.append((real - ((real & 0x80) << 1)) + 1j * (imag - ((imag & 0x80) << 1)))
+        return np.stack(parts, axis=1).astype(np.complex128)
+
+    return channelizer.Beats(np.array(columns[0], dtype=bool), np.array(columns[1], dtype=bool),
+                             np.array(columns[2], dtype=object), np.array(columns[3], dtype=object),
+                             samples(columns[4]), samples(columns[5]))
+
+
 def cut_beats(beats, count):
     """The first ``count`` clocks of a beat sequence."""
     return channelizer.Beats(*(array[:count] for array in (beats.x_valid, beats.y_valid,

@@ -187,7 +187,7 @@ def records_allowed(found, records, cut, trials):
 def main():
     outdir, seed = sys.argv[1], int(sys.argv[2])
     verdict = io.Verdict("top_mode_inflight")
-    p = gen.plan(seed)
+    p = gen.plan(seed, io.read_adc_beats(os.path.join(outdir, "beats.txt")))
     inst = gen.instance()
     cfg = inst.cfg
     base = inst.window_base

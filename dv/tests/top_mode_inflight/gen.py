@@ -93,7 +93,8 @@ def tables():
     return old_table, new_table, spare
 
 
-def plan(seed):
+def plan(seed, beats=None):
+    """The seed's stimulus and change, or the change of ``beats`` read back from its beat file."""
     hop, idle = PLACEMENTS[seed]
     old = io.channel_config(OLD_M)
     new = io.channel_config(NEW_M)
@@ -105,6 +106,10 @@ def plan(seed):
     count = channelizer.BEAT_SAMPLES * (hop * old_per_hop + NEW_HOPS * channelizer.hop_beats(NEW_M))
     commit = hop * old_per_hop + COMMIT_PHASE
     first_new = channelizer.BEAT_SAMPLES * (hop + 1) * old_per_hop
+    if beats is not None:
+        commit += idle
+        landing = channelizer.change_beat(beats, commit, OLD_M)
+        return Plan(old, new, old_table, new_table, spare, beats, commit, landing, hop, idle)
     streams = []
     for _ in range(2):
         value = rng.normal(0.0, ss.NOISE_RMS, count) + 1j * rng.normal(0.0, ss.NOISE_RMS, count)
