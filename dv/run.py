@@ -55,6 +55,7 @@ class Test:
         self.timeout = int(self.keys.get("timeout", str(DEFAULT_TIMEOUT)))
         self.plusargs = self.keys.get("plusargs", "")
         self.sims = self.keys.get("sims", "").split() or None
+        self.release = self.keys.get("release", "").split()
         if self.top and not self.files:
             raise ValueError(f"{cfg_path}: top= needs files=")
         if not self.top and not self.check:
@@ -439,6 +440,9 @@ def main():
                         help="add the coverage options of tools/sim.cfg to builds and runs")
     parser.add_argument("--fail-fast", action="store_true",
                         help="skip the remaining runs of a test once one of its runs has failed")
+    parser.add_argument("--release", action="store_true",
+                        help="run only the runs that the tests' release= keys keep out of CI, which are "
+                             "otherwise left out unless --test names the test")
     parser.add_argument("--list", action="store_true", help="list tests and simulators, run nothing")
     args = parser.parse_args()
 
@@ -471,8 +475,14 @@ def main():
         unknown = []
         if test.sims:
             test.sims, unknown = resolve_sims(test.sims, simulators)
-        if unknown:
-            print(f"FAIL  {test.name}: sims= names unknown simulator {' '.join(unknown)}")
+        test.release, unknown_release = resolve_sims(test.release, simulators)
+        if unknown or unknown_release:
+            key = "sims" if unknown else "release"
+            print(f"FAIL  {test.name}: {key}= names unknown simulator {' '.join(unknown or unknown_release)}")
+            errors += 1
+            tests.remove(test)
+        elif test.top and not [sim for sim in (test.sims or simulators) if sim not in test.release]:
+            print(f"FAIL  {test.name}: release= leaves the test no simulator in CI")
             errors += 1
             tests.remove(test)
     sims = list(simulators)
@@ -488,15 +498,32 @@ def main():
         for test in tests:
             kind = "check only" if not test.top else f"top {test.top}"
             only = f", {' '.join(test.sims)} only" if test.top and test.sims else ""
-            print(f"{test.name}: {kind}, seeds {' '.join(map(str, test.seeds))}{only}")
+            release = f", release target on {' '.join(test.release)}" if test.top and test.release else ""
+            print(f"{test.name}: {kind}, seeds {' '.join(map(str, test.seeds))}{only}{release}")
         print(f"simulators: {' '.join(sims)}")
         return 0
 
-    # Run every test on every simulator and seed, or on those its sims= key names
+    # Run every test on every simulator and seed, or on those its sims= key names. The
+    # simulators that its release= key names run it in the release target instead.
     runner = Runner(args, simulators, known)
     test_sims = {test.name: [sim for sim in sims if not test.sims or sim in test.sims] for test in tests}
+    release_runs = 0
+    for test in list(tests):
+        if args.release:
+            test_sims[test.name] = [sim for sim in test_sims[test.name] if sim in test.release]
+            if not test.top or not test_sims[test.name]:
+                tests.remove(test)
+            continue
+        # A test named by --test runs on all its simulators, as the mutation runner needs
+        moved = [sim for sim in test_sims[test.name] if sim in test.release] if test.top and not args.test else []
+        if moved:
+            print(f"note  {test.name} runs on {', '.join(moved)} in the release target only (release= in its "
+                  f"test.cfg)", flush=True)
+            release_runs += len(moved) * len(test.seeds)
+            test_sims[test.name] = [sim for sim in test_sims[test.name] if sim not in moved]
     coverage = ", coverage on" if args.coverage else ""
-    print(f"running {len(tests)} tests on {', '.join(sims)} with {args.jobs} jobs{coverage}", flush=True)
+    scope = " of the release target" if args.release else ""
+    print(f"running {len(tests)} tests{scope} on {', '.join(sims)} with {args.jobs} jobs{coverage}", flush=True)
     for test in tests:
         if test.top and test.sims and test_sims[test.name]:
             print(f"note  {test.name} runs on {', '.join(test_sims[test.name])} only (sims= in its test.cfg)",
@@ -549,6 +576,8 @@ def main():
     fixed = sorted({result[0] for result in runner.results if result[0] in known and result[0] not in failing_names})
     elapsed = time.monotonic() - start
     print(f"finished in {elapsed:.0f} s, {runner.seconds:.0f} s of builds and runs")
+    if release_runs:
+        print(f"{release_runs} runs left to the release target (make release-test)")
     for name in sorted({result[0] for result in known_runs}):
         print(f"known failure: {name}: {known[name]}")
     for name in fixed:
