@@ -265,13 +265,20 @@ boxcar stage. One row is waived as equivalent.
 Verification
 ------------
 
-* ``.ci/run`` took 2,904 s on 8 cores in its last run, on a clean clone with
-  an empty ``HOME``, against the 30 minutes it should take. The machine also
-  ran synthesis, three layouts and the netlist runs at the same time, at a
-  load of 12 to 20. No run on 2 cores was made. The builds and runs of that
-  run's ``make test`` add up to 19,320 s, about 161 minutes at 2 jobs under
-  that load, so a 2-core machine is not shown to finish within the 120
-  minutes at which CI stops (``doc/test_plan.rst``, Run time).
+* ``.ci/run`` took 3,221 s on an otherwise idle 8-core machine in its last
+  whole run, on a clean clone with an empty ``HOME``, against the 30 minutes
+  it should take. Since then the other simulator's runs of the twenty longest
+  top-level tests moved to ``make release-test``, and the generators of the
+  top-level search tests take about a quarter of their former processor
+  time. From summed times,
+  ``.ci/run`` is estimated at 33 to 36 minutes on an idle 8-core machine and
+  at 120 to 130 minutes on 2 cores, both over their limits before the tests
+  of the tree dedispersion mode add about 15% to the top-level simulation.
+  Neither was measured after the changes. About a quarter to a third of the
+  top-level work that stays in CI would have to go as well, and the Verilator
+  runs of the later seeds of the tests with three or more seeds are the next
+  candidates, once ``make coverage`` is shown to reach its targets without
+  them (``doc/test_plan.rst``, Run time).
 * ``make coverage`` reaches every cover point of the test plan except
   ``cover_credit_top`` and ``cover_credit_bottom``, which are listed with their
   reasons in ``dv/coverage_unreached.txt``. Whether an admitted mix can bring a

@@ -2,7 +2,9 @@ Coriander-FRB test plan
 =======================
 
 Every test is self-checking and runs in both simulators on the fixed seeds
-of its ``test.cfg``, with assertions on. Expected values come from the
+of its ``test.cfg``, with assertions on. The other simulator's runs of the
+longest top-level tests run in ``make release-test`` instead of CI (see Run
+time). Expected values come from the
 transaction-level NumPy model in ``dv/model`` or from an independent
 implementation inside the test, never from the design. A test lives in
 ``dv/tests/<name>/`` and ``make test`` runs them all. A test that cannot run,
@@ -579,7 +581,8 @@ It goes on past a failing target, prints the time of each target and of the
 whole run, and ends with one line ``N passed, N failed``, in which the runs of
 the test runner and of the mutation runner are added to the other targets,
 each counted once. It must finish within 30 minutes on 8 cores and within 120
-minutes on 2 cores. The mutants run without coverage.
+minutes on 2 cores, with room for the tests of the tree dedispersion mode
+(about 15% more top-level simulation). The mutants run without coverage.
 
 The test runner gives each build one job slot per compile thread and each run
 one slot, and keeps the total at the job count, so that memory stays within
@@ -593,10 +596,15 @@ Every top-level test runs on one Verilator build of ``tb_main``. The
 write-back watcher of ``top_search_history`` sits in ``tb_main`` and watches
 only when a test gives ``+history_watch``, so that test needs no build of its
 own. The other simulator compiles the design at the start of each run, about
-5 seconds for ``tb_main`` on a lightly loaded machine. It can keep a compile
-for later runs, but not for a run that starts from a random state, which every
-test with a ``dut=`` key does, so each run compiles again (see
-``tools/sim.cfg``).
+5 seconds of wall time and 10 to 15 seconds of processor time for
+``tb_main``. Its compile cache is not used for a run that starts from a
+random state, which every test with a ``dut=`` key does, and a second run of
+``top_smoke`` with the cache took as long as the first, so each run compiles
+again (see ``tools/sim.cfg``).
+
+The generator of a test runs once for each seed, and the runs of that seed on
+both simulators copy its files. Generators and checks run with one thread in
+the numerical libraries, because the runner already fills every core.
 
 ``make mutants`` runs each fault's test on the simulator that
 ``tools/sim.cfg`` marks for mutants, which needs no separate build, and stops
@@ -607,97 +615,202 @@ counts as no build, and a crash or a time-out as an error.
 Verilator compiles the model's own code at ``-O1`` instead of its default
 ``-Os`` (``tools/sim.cfg``). The large evaluation functions of the inlined
 design, such as one of about 13,000 lines for each of the four normalizers,
-compile about five times faster at ``-O1``.
+compile about five times faster at ``-O1``, and the runs take about as long.
 
-The figures below were measured piece by piece on the shared 8-core machine,
-with the load average at the time given. Processor time is given where the
-load made the wall time a poor measure. The figures before come from the last
-whole ``.ci/run`` on a clean clone with an empty ``HOME``, at a load average
-of 15 to 28 and with every build on 2 threads.
+Release target
+~~~~~~~~~~~~~~
 
-==========================================  =====================  ==========================================
-Step                                        Before                 After
-==========================================  =====================  ==========================================
-Verilator build of ``tb_main`` with         2,593 s on 2 threads   251 s on 2 threads at a load of 15 to 19,
-coverage                                                           341 s of processor time and 2.1 GB of
-                                                                   memory at most (at ``-Os``: 1,642 s on 8
-                                                                   threads at a load of 20 to 33, 1,553 s
-                                                                   of processor time, 4.2 GB)
-Verilator build of ``tb_dedisp`` with       544 s on 2 threads     72 s on 1 thread at a load of 15, 56 s
-coverage                                                           of processor time (at ``-Os``: 140 s,
-                                                                   123 s of processor time)
-Verilator build for ``top_search_history``  2,298 s                none, the test runs on ``tb_main``
-Verilator run of ``top_search_history``,    54.3 s at ``-Os``      55.2 s, both at a load of 16
-seed 2, processor time
-Verilator run of ``top_search_queue``,      31.3 s at ``-Os``      35.7 s, both at a load of 15
-seed 1, processor time
-``make mutants``                            613 s with 8 jobs,     436 s with 2 jobs at a load of 17, of
-                                            one Verilator build    which 349 s of runs for the clean
-                                            for each row           baselines and 479 s for the 36 rows
-compile of ``tb_main`` in the other         about 5 s a run        about 5 s a run, unchanged
-simulator
-==========================================  =====================  ==========================================
+The key ``release=`` of a test's ``test.cfg`` names simulators, by section or
+by role, whose runs of that test leave ``make test`` and run in ``make
+release-test`` instead. A release runs ``make release-test`` together with
+``make synth`` and ``make pnr``, outside CI. A test without the key runs every
+run in CI, a test named by ``--test`` runs on every simulator, and the runner
+fails a test whose key would leave it no simulator in CI. ``make test`` prints
+a note for every test with runs in the release target and the number of such
+runs at its end.
 
-The builds were measured with the build command of ``make test`` run alone,
-and the mutants with ``make mutants`` at 2 jobs. A run of ``top_smoke`` and
-three seeds of ``dedisp`` wrote the same coverage data at ``-O1`` as at
-``-Os``, and ``top_smoke`` the same channel output. Verilator groups the C++
-into one compile unit for each build thread, and the summed memory of a build
-of ``tb_main`` on 4 threads at ``-O1`` is estimated at under 3 GB, not
-measured. A run of ``tb_main`` in the other simulator takes about 0.6 GB, so
-4 runs beside a build of 4 threads stay far within the machine's 23 GB.
+The other simulator's runs of the twenty top-level tests that stream about
+100,000 ADC beats or more run in the release target. Each of these tests
+keeps every seed in CI on Verilator, with its checks, assertions and
+coverage, so ``make coverage`` counts the same runs as before. The
+channelizer, ring and reset tests at the top level, whose streams are short,
+stay on both simulators in CI, and so does ``top_search_rate_4096``, which
+runs on the other simulator only. The times in the table are run times from
+before these changes. Those of ``top_search_pulse``, ``top_mode_inflight``
+and ``top_search_rate_4096`` come from an otherwise idle 8-core machine, the
+Verilator times of ``top_search_sk``, ``top_iso_fault``, ``top_dump_faults``
+and ``top_dump_edges`` from a loaded one, and the runs without a time are not
+yet measured one by one.
 
-Verilator's ``-fno-inline`` was tried on ``tb_main`` at ``-Os``. It cuts the
-C++ from 86 MB in 104 files to 59 MB in 653 files and its compile from about
-1,550 to about 770 seconds of processor time, but the runs of ``top_smoke``
-and ``top_search_queue`` took 53% and 27% more processor time (5.3 against
-3.4 s, 55 against 43 s), so it is not used.
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 27 27
 
-These are estimates from summed times, not measured runs. The builds and runs
-of the last ``make test`` added up to 24,998 seconds at its load. Without the
-second top-level build, with the other builds shortened as the two measured
-above, and with the Verilator runs 5% longer, they come to about 19,200
-seconds, which is about 2,400 seconds at 8 jobs. With ``make mutants`` at
-about 200 seconds at 8 jobs (its clean ``normalize`` test and that test's
-rows run one after another) and the other targets at about 160 seconds,
-``.ci/run`` is estimated at about 2,750 seconds on 8 cores at that load, over
-the 30 minutes. The same work on 2 cores is estimated at about 170 minutes,
-over the 120 minutes at which CI stops there. Both would fit if an idle
-machine ran each job 1.6 times as fast as the loaded one, as it did the run
-of ``top_smoke`` in the other simulator (10 against 16 seconds), but this was
-not measured for the whole suite.
+   * - Test
+     - Seeds
+     - In CI
+     - Release target
+   * - ``top_search_pulse``
+     - 1 to 5, 11, 12
+     - Verilator (630 s for each of seeds 11 and 12)
+     - other simulator (370 s for each of seeds 11 and 12)
+   * - ``top_mode_inflight``
+     - 1 to 3
+     - Verilator (about 500 s a seed)
+     - other simulator (about 500 s a seed)
+   * - ``top_search_sk``
+     - 1, 2
+     - Verilator (215 and 218 s)
+     - other simulator
+   * - ``top_iso_fault``
+     - 1 to 5
+     - Verilator (137 to 212 s a seed)
+     - other simulator
+   * - ``top_dump_faults``, ``top_dump_edges``
+     - 1, 2
+     - Verilator (153 to 177 s a seed)
+     - other simulator
+   * - ``top_search_warmup``
+     - 1 to 3
+     - Verilator
+     - other simulator
+   * - ``top_dump_span``, ``top_dump_tokens``, ``top_iso_config``, ``top_iso_flood``, ``top_iso_mode``, ``top_mode_search``, ``top_search_admission``, ``top_search_four``, ``top_search_history``, ``top_search_pins``, ``top_search_queue``, ``top_search_rate``, ``top_search_reset``
+     - 1, 2
+     - Verilator
+     - other simulator
+   * - ``top_search_rate_4096``
+     - 1
+     - other simulator (189 s)
+     - none
+   * - every other test
+     - all
+     - both simulators
+     - none
 
-The last whole ``.ci/run``, on a clean clone with an empty ``HOME`` after these
-changes, took 2,904 seconds with 8 jobs and passed (371 passed, 0 failed). The
-machine ran synthesis, three layouts and the netlist runs beside it, at a load
-average of 12 to 20.
+Measurements
+~~~~~~~~~~~~
 
-=====================================  ==========================================
-Step                                   Time
-=====================================  ==========================================
-``make lint``                          54 s
-``make elab`` and ``make gen-check``   8 s
-``make test``                          2,595 s, 19,320 s of builds and runs
-build of ``tb_main``                   235 s on 4 threads
-``make coverage``                      6 s
-``make formal``                        70 s
-``make mutants``                       171 s, 36 rows
-whole ``.ci/run``                      2,904 s
-=====================================  ==========================================
+Before these changes, the last whole ``.ci/run`` on a clean clone with an
+empty ``HOME``, on an otherwise idle 8-core machine, passed in 3,221 seconds,
+of which ``make test`` took 2,835 seconds. Its 320 test runs added up to
+20,378 seconds, the 147 top-level runs to 19,205 seconds of that, and the
+builds to 820 seconds.
 
-The 19,320 seconds of builds and runs come to about 161 minutes at 2 jobs
-under that load. No run on 2 cores was made.
+The figures below were measured on the shared 8-core machine at a load
+average of 15 to 26, so wall times are long and processor times are given
+where they matter. Before and after were run side by side at the same load.
+
+=================================================  ==========  ==========
+Step (processor time unless wall time is named)    Before      After
+=================================================  ==========  ==========
+Generators of 16 top-level tests, seed 1 each      294 s       75 s
+Generator of ``top_search_rate_4096``              103 s       14.8 s
+Channelizer model, 6,033 frames, wall time         14.9 s      4.5 s
+Stimulus of the ``top_mode_inflight`` check        98 s        24 s
+Seven runs in the other simulator, wall time       681 s       569 s
+Generator runs for a seed on both simulators       2           1
+Build of ``tb_main`` with coverage, wall time      238 s       238 s
+=================================================  ==========  ==========
+
+The channelizer model ran at a load of about 20 and the stimulus of the
+``top_mode_inflight`` check (seed 3) at a load of about 18. The build of
+``tb_main`` ran on 4 threads at ``-O1`` and is unchanged. The seven runs
+were ``top_mode_change`` seed 1 (108 against 78 seconds),
+``top_search_queue`` seeds 1 and 2 (76 and 114 against 64 and 75),
+``top_iso_config`` seeds 1 and 2 (167 and 170 against 177 and 133) and
+``top_smoke`` seeds 1 and 2 (22 and 24 against 23 and 20), each with the
+runner of its tree at one job, both trees at once. They ran on one simulator,
+so they show the faster generators and checks but not the shared generator.
+
+A Verilator run of ``top_search_queue`` (seed 1, coverage on, 46 seconds of
+processor time) was sampled with ``perf``. The evaluation functions of the
+design took about 85% of the time, Verilator's assertion enable checks 5% and
+the wide-word inserts of the FFT and the normalizers 4.5%. No code of the
+testbench (memory model, stream sinks, ADC source, port checks) showed on its
+own, so the testbench was left as it is. Coverage counting costs
+37% of a Verilator run: the same run took 60.3 seconds of processor time with
+coverage and 44.1 seconds without it, side by side. Coverage stays on in
+every Verilator run, because ``make coverage`` counts them all.
+
+Verilator's compile options were measured on ``tb_main``. Without coverage
+the build took 428 seconds of processor time. At ``OPT_FAST=-O2`` with
+coverage, the two largest evaluation files alone had taken 7.8 minutes of
+processor time each without finishing when the build was stopped, so a build
+at ``-O2`` costs well over twice the ``-O1`` build, which sits at the start
+of every ``make test``, and its run speed was not measured. ``-O1`` stays.
+Threads in the model (``--threads``) spread one run over more cores without
+cutting its processor time, and the runner already keeps every core busy, so
+they are not used. ``-fno-inline`` halved the compile at ``-Os`` but made the
+runs of ``top_smoke`` and ``top_search_queue`` 53% and 27% longer, so it is
+not used either. ``--x-assign`` and ``--x-initial`` stay at ``unique``,
+because they give the random start state that the tests rely on, and the
+design assigns no unknown value that they could slow down.
+
+The fixed waits of the top-level scripts were read in the generators. They
+hold a ring wrap, a dump sink or a candidate watch whose latencies the checks
+measure, or let the engine finish its last blocks after the stream, and most
+are a few thousand clocks against streams of 100,000 to 1,000,000 beats, so
+none was shortened.
+
+The generators and checks of the top-level tests spent most of their time in
+the channelizer model, frame by frame, in the integer normalizer model,
+channel by channel, and in writing the beat file, line by line. These now
+work on whole arrays (``dv/model``, ``dv/tb/cor_tb_io.py``). Every file
+written by the generators of all 33 top-level tests (one seed each) and
+every model frame of a set of streams with gaps, one-polarization beats and
+mode changes stayed the same, bit for bit. The check of
+``top_mode_inflight`` reads the played beat file back instead of drawing the
+stream's 4,096 tones again.
+
+Estimates
+~~~~~~~~~
+
+These are estimates from summed times, not measured runs. The 20 tests whose
+other-simulator runs moved to the release target held most of the 19,205
+seconds of top-level runs. The other simulator took about 0.6 of Verilator's
+time in the two cases measured on an idle machine (189 against 309 seconds
+for ``top_search_rate_4096``, 370 against 630 for ``top_search_pulse`` seed
+11), so about 6,500 seconds of runs leave CI. The faster generators and
+checks and the shared generator take 15 to 30% off the runs that stay, the
+most off the long search tests, whose generators and checks spend minutes
+in the models. The top-level runs in CI then come to about 10,200 to 11,500
+seconds. With the unit runs (1,173 seconds) and the builds (820 seconds) at
+the 7.5 busy jobs of the last run, ``make test`` takes about 1,620 to 1,800
+seconds on an idle 8-core machine, and ``.ci/run`` about 2,000 to 2,200
+seconds (33 to 36 minutes), over the 30 minutes. The tests of the tree
+dedispersion mode would add about 200 seconds more. On 2 cores the same work
+comes to about 120 to 130 minutes, with ``make formal`` and ``make mutants``
+at about four times their 8-core times, also over the 120 minutes at which
+CI stops.
+
+To fit with that room, about a quarter to a third of the top-level work that
+stays in CI must go as well, and about a fifth without it. The next
+candidates are the Verilator runs of the later seeds of the tests with three
+or more seeds (``top_search_pulse``, ``top_iso_fault``,
+``top_mode_inflight``, ``top_search_warmup``), which would leave their first
+seed in CI. Whether ``make coverage`` still reaches every cover point from
+the runs that stay has not been checked, so none of them was moved.
+
+The integrator measures the merged tree on a clean clone with an empty
+``HOME``. For 8 cores, ``bash .ci/run`` on an otherwise idle machine, and for
+2 cores ``taskset -c 0,1 env JOBS=2 bash .ci/run``. ``python3 dv/run_times.py
+build/ci.log --jobs 8 --jobs 2`` sums the test runner's part of the log.
+
+========================================  ====================
+Measurement                               Result
+========================================  ====================
+``.ci/run`` on 8 cores, idle machine      not yet measured
+``make test`` on 8 cores                  not yet measured
+``.ci/run`` on 2 cores (``JOBS=2``)       not yet measured
+``make test`` on 2 cores                  not yet measured
+``make release-test`` on 8 cores          not yet measured
+========================================  ====================
 
 A test can run on some simulators only, through the key ``sims=`` of its
 ``test.cfg`` (for example ``sims=verilator``), which the runner announces at
 the start of each run. The key takes a simulator's section name in
 ``tools/sim.cfg`` or one of its roles, such as ``product`` for the other
-simulator. Only ``top_search_rate_4096`` uses it. With coverage,
-the longest Verilator runs measured so far are those of ``top_search_sk``
-(215 and 218 seconds a seed), ``top_iso_fault`` (137 to 212 seconds),
-``top_dump_faults`` and ``top_dump_edges`` (153 to 177 seconds), and these
-are the first candidates for shorter runs or
-for the other simulator alone, should the budget need it.
+simulator. Only ``top_search_rate_4096`` uses it.
 
 Targets
 -------

@@ -77,15 +77,18 @@ make lint elab gen-check test coverage formal mutants
 
 `.ci/run` installs what the project needs, runs these targets in turn and
 ends with one line `N passed, N failed`. `make test` runs every unit and
-top-level test in both simulators on fixed seeds, with line and branch
-coverage counted in the Verilator runs, and `make coverage` merges and checks
-that coverage. `make formal` runs the SymbiYosys proofs, and `make mutants`
-runs the mutation table in `dv/mutants/mutants.tsv`.
+top-level test on fixed seeds, with line and branch coverage counted in the
+Verilator runs, and `make coverage` merges and checks that coverage. Every
+test runs in both simulators, except that the other simulator's runs of the
+twenty longest top-level tests are kept for `make release-test` (the tests
+whose `test.cfg` holds `release=`, listed in `doc/test_plan.rst` under Run
+time). `make formal` runs the SymbiYosys proofs, and `make mutants` runs the
+mutation table in `dv/mutants/mutants.tsv`.
 
-A release also runs `make synth` (the whole design at full size, timed at the
-slow corner) and `make pnr` (each unit placed, routed, timed at both corners
-and proved equal to its RTL), with `make gate-reset` and `make gate-smoke` on
-the synthesized top. They run outside CI. The tools behind each step are
+A release also runs `make release-test`, `make synth` (the whole design at
+full size, timed at the slow corner) and `make pnr` (each unit placed, routed,
+timed at both corners and proved equal to its RTL), with `make gate-reset` and
+`make gate-smoke` on the synthesized top. They run outside CI. The tools behind each step are
 listed in `tools/README.rst`.
 
 ## Measured results
@@ -114,8 +117,8 @@ there.
 | Formal proofs | the five acceptance properties | 8 proofs and 5 cover tasks pass, every proof unbounded | `make formal` |
 | Line and branch coverage | 90% each, every cover point | 98.4% of lines (3,345 of 3,398), 97.0% of branches (2,360 of 2,434); every cover point but two credit bounds, listed with reasons | `make coverage` |
 | Mutants | every one killed, at most two waived | 35 of 36 killed, 1 waived as equivalent (deliberate test bugs, applied to copies) | `make mutants` |
-| CI on 8 cores | 30 minutes | 2,904 s (48 minutes) on a clean clone with an empty HOME, on a machine that also ran synthesis, three layouts and the netlist runs at a load of 12 to 20; missed | `.ci/run` |
-| CI on 2 cores | 120 minutes | not measured; the builds and runs of that run's `make test` add up to 19,320 s, about 161 minutes at 2 jobs under its load, so a 2-core machine is not shown to fit | `.ci/run` |
+| CI on 8 cores | 30 minutes | 3,221 s (54 minutes) before the release target and the faster models, on a clean clone with an empty HOME on an otherwise idle machine; now estimated at 33 to 36 minutes, not yet measured; missed by the estimate (see `doc/test_plan.rst`, Run time) | `.ci/run` |
+| CI on 2 cores | 120 minutes | not measured; estimated at 120 to 130 minutes with 2 jobs, so a 2-core machine is not shown to fit | `.ci/run` |
 | Full-design synthesis at the slow corner | one 450 MHz clock (2,222 ps) | 1,059,746 cells, 213,421 registers, 2,842 macros, 991,615 um2; worst slack +25 ps by the layout estimate, -1,032.9 ps before buffering (see `doc/known_issues.rst`) | `make synth` |
 | Layout of every unit at WC and BC, routed netlist equal to its RTL | no violation, no negative slack | 11 of 12 units pass, routed with no violation and proved equal to their RTL; `cor_dedisp` routes clean and is proved equal but misses hold by -89.6 ps at WC on 4 input paths (see Layout) | `make pnr` |
 | Synthesized top in the simulator, started from random flop and macro contents | `top_smoke` passes | passes in 68 s (seed 1): 17 frames, the 5 valid ones against the model, and the counters | `make gate-smoke` |
