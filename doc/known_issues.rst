@@ -267,18 +267,18 @@ Verification
 
 * ``.ci/run`` took 3,221 s on an otherwise idle 8-core machine in its last
   whole run, on a clean clone with an empty ``HOME``, against the 30 minutes
-  it should take. Since then the other simulator's runs of the twenty longest
-  top-level tests moved to ``make release-test``, and the generators of the
-  top-level search tests take about a quarter of their former processor
-  time. From summed times,
-  ``.ci/run`` is estimated at 33 to 36 minutes on an idle 8-core machine and
-  at 120 to 130 minutes on 2 cores, both over their limits before the tests
-  of the tree dedispersion mode add about 15% to the top-level simulation.
-  Neither was measured after the changes. About a quarter to a third of the
-  top-level work that stays in CI would have to go as well, and the Verilator
-  runs of the later seeds of the tests with three or more seeds are the next
-  candidates, once ``make coverage`` is shown to reach its targets without
-  them (``doc/test_plan.rst``, Run time).
+  it should take. Since then the other simulator's runs of the nineteen
+  longest top-level tests moved to ``make release-test``, and the generators
+  of the top-level search tests take about a quarter of their former
+  processor time. From summed times, ``.ci/run`` is estimated at 33 to 36
+  minutes on an idle 8-core machine and at 120 to 130 minutes on 2 cores,
+  both over their limits before the tests of the tree dedispersion mode add
+  about 15% to the top-level simulation. Neither was measured after the
+  changes. About a quarter to a third of the top-level work that stays in CI
+  would have to go as well, and the Verilator runs of the later seeds of the
+  tests with three or more seeds are the next candidates, once ``make
+  coverage`` is shown to reach its targets without them (``doc/test_plan.rst``,
+  Run time).
 * ``make coverage`` reaches every cover point of the test plan except
   ``cover_credit_top`` and ``cover_credit_bottom``, which are listed with their
   reasons in ``dv/coverage_unreached.txt``. Whether an admitted mix can bring a

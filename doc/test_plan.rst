@@ -629,13 +629,14 @@ fails a test whose key would leave it no simulator in CI. ``make test`` prints
 a note for every test with runs in the release target and the number of such
 runs at its end.
 
-The other simulator's runs of the twenty top-level tests that stream about
+The other simulator's runs of the nineteen top-level tests that stream about
 100,000 ADC beats or more run in the release target. Each of these tests
 keeps every seed in CI on Verilator, with its checks, assertions and
 coverage, so ``make coverage`` counts the same runs as before. The
-channelizer, ring and reset tests at the top level, whose streams are short,
-stay on both simulators in CI, and so does ``top_search_rate_4096``, which
-runs on the other simulator only. The times in the table are run times from
+channelizer, ring and reset tests at the top level and ``top_search_warmup``
+(about 67,000 beats a seed), whose streams are shorter, stay on both
+simulators in CI. ``top_search_rate_4096``, which runs on the other simulator
+only, stays in CI as well. The times in the table are run times from
 before these changes. Those of ``top_search_pulse``, ``top_mode_inflight``
 and ``top_search_rate_4096`` come from an otherwise idle 8-core machine, the
 Verilator times of ``top_search_sk``, ``top_iso_fault``, ``top_dump_faults``
@@ -669,10 +670,6 @@ yet measured one by one.
    * - ``top_dump_faults``, ``top_dump_edges``
      - 1, 2
      - Verilator (153 to 177 s a seed)
-     - other simulator
-   * - ``top_search_warmup``
-     - 1 to 3
-     - Verilator
      - other simulator
    * - ``top_dump_span``, ``top_dump_tokens``, ``top_iso_config``, ``top_iso_flood``, ``top_iso_mode``, ``top_mode_search``, ``top_search_admission``, ``top_search_four``, ``top_search_history``, ``top_search_pins``, ``top_search_queue``, ``top_search_rate``, ``top_search_reset``
      - 1, 2
@@ -765,7 +762,7 @@ stream's 4,096 tones again.
 Estimates
 ~~~~~~~~~
 
-These are estimates from summed times, not measured runs. The 20 tests whose
+These are estimates from summed times, not measured runs. The 19 tests whose
 other-simulator runs moved to the release target held most of the 19,205
 seconds of top-level runs. The other simulator took about 0.6 of Verilator's
 time in the two cases measured on an idle machine (189 against 309 seconds
@@ -787,8 +784,7 @@ To fit with that room, about a quarter to a third of the top-level work that
 stays in CI must go as well, and about a fifth without it. The next
 candidates are the Verilator runs of the later seeds of the tests with three
 or more seeds (``top_search_pulse``, ``top_iso_fault``,
-``top_mode_inflight``, ``top_search_warmup``), which would leave their first
-seed in CI. Whether ``make coverage`` still reaches every cover point from
+``top_mode_inflight``), which would leave their first seed in CI. Whether ``make coverage`` still reaches every cover point from
 the runs that stay has not been checked, so none of them was moved.
 
 The integrator measures the merged tree on a clean clone with an empty

@@ -80,7 +80,7 @@ ends with one line `N passed, N failed`. `make test` runs every unit and
 top-level test on fixed seeds, with line and branch coverage counted in the
 Verilator runs, and `make coverage` merges and checks that coverage. Every
 test runs in both simulators, except that the other simulator's runs of the
-twenty longest top-level tests are kept for `make release-test` (the tests
+nineteen longest top-level tests are kept for `make release-test` (the tests
 whose `test.cfg` holds `release=`, listed in `doc/test_plan.rst` under Run
 time). `make formal` runs the SymbiYosys proofs, and `make mutants` runs the
 mutation table in `dv/mutants/mutants.tsv`.
