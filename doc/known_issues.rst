@@ -270,15 +270,15 @@ Verification
   it should take. Since then the other simulator's runs of the nineteen
   longest top-level tests moved to ``make release-test``, and the generators
   of the top-level search tests take about a quarter of their former
-  processor time. From summed times, ``.ci/run`` is estimated at 33 to 36
-  minutes on an idle 8-core machine and at 120 to 130 minutes on 2 cores,
+  processor time. From summed times, ``.ci/run`` is estimated at 35 to 37
+  minutes on an idle 8-core machine and at 124 to 131 minutes on 2 cores,
   both over their limits before the tests of the tree dedispersion mode add
   about 15% to the top-level simulation. Neither was measured after the
-  changes. About a quarter to a third of the top-level work that stays in CI
-  would have to go as well, and the Verilator runs of the later seeds of the
-  tests with three or more seeds are the next candidates, once ``make
-  coverage`` is shown to reach its targets without them (``doc/test_plan.rst``,
-  Run time).
+  changes. About a third of the top-level work that stays in CI would have
+  to go as well (a quarter without the room for the tree mode), and the
+  Verilator runs of the later seeds of the tests with three or more seeds
+  are the next candidates, once ``make coverage`` is shown to reach its
+  targets without them (``doc/test_plan.rst``, Run time).
 * ``make coverage`` reaches every cover point of the test plan except
   ``cover_credit_top`` and ``cover_credit_bottom``, which are listed with their
   reasons in ``dv/coverage_unreached.txt``. Whether an admitted mix can bring a

@@ -706,12 +706,17 @@ Channelizer model, 6,033 frames, wall time         14.9 s      4.5 s
 Stimulus of the ``top_mode_inflight`` check        98 s        24 s
 Seven runs in the other simulator, wall time       681 s       569 s
 Generator runs for a seed on both simulators       2           1
+Verilator run of ``top_iso_config``, generator     20.2 s      4.9 s
+Same run, simulation                               210.7 s     210.7 s
+Same run, check                                    17.2 s      12.6 s
 Build of ``tb_main`` with coverage, wall time      238 s       238 s
 =================================================  ==========  ==========
 
 The channelizer model ran at a load of about 20 and the stimulus of the
 ``top_mode_inflight`` check (seed 3) at a load of about 18. The build of
-``tb_main`` ran on 4 threads at ``-O1`` and is unchanged. The seven runs
+``tb_main`` ran on 4 threads at ``-O1`` and is unchanged. The run of
+``top_iso_config`` (seed 1, coverage on) simulated once, and both checks read
+its output, so its simulation time is the same in both columns. The seven runs
 were ``top_mode_change`` seed 1 (108 against 78 seconds),
 ``top_search_queue`` seeds 1 and 2 (76 and 114 against 64 and 75),
 ``top_iso_config`` seeds 1 and 2 (167 and 170 against 177 and 133) and
@@ -768,20 +773,20 @@ seconds of top-level runs. The other simulator took about 0.6 of Verilator's
 time in the two cases measured on an idle machine (189 against 309 seconds
 for ``top_search_rate_4096``, 370 against 630 for ``top_search_pulse`` seed
 11), so about 6,500 seconds of runs leave CI. The faster generators and
-checks and the shared generator take 15 to 30% off the runs that stay, the
-most off the long search tests, whose generators and checks spend minutes
-in the models. The top-level runs in CI then come to about 10,200 to 11,500
-seconds. With the unit runs (1,173 seconds) and the builds (820 seconds) at
-the 7.5 busy jobs of the last run, ``make test`` takes about 1,620 to 1,800
-seconds on an idle 8-core machine, and ``.ci/run`` about 2,000 to 2,200
-seconds (33 to 36 minutes), over the 30 minutes. The tests of the tree
-dedispersion mode would add about 200 seconds more. On 2 cores the same work
-comes to about 120 to 130 minutes, with ``make formal`` and ``make mutants``
-at about four times their 8-core times, also over the 120 minutes at which
-CI stops.
+checks take 8 to 15% off most of the runs that stay (8% off the Verilator
+run of ``top_iso_config`` measured above) and up to about 30% off the long
+search tests, whose generators and checks spend minutes in the models. The
+top-level runs in CI then come to about 10,800 to 11,700 seconds. With the
+unit runs (1,173 seconds) and the builds (820 seconds) at the 7.5 busy jobs
+of the last run, ``make test`` takes about 1,710 to 1,830 seconds on an idle
+8-core machine, and ``.ci/run`` about 2,090 to 2,210 seconds (35 to 37
+minutes), over the 30 minutes. The tests of the tree dedispersion mode would
+add about 220 seconds more. On 2 cores the same work comes to about 124 to
+131 minutes, with ``make formal`` and ``make mutants`` at about four times
+their 8-core times, also over the 120 minutes at which CI stops.
 
-To fit with that room, about a quarter to a third of the top-level work that
-stays in CI must go as well, and about a fifth without it. The next
+To fit with that room, about a third of the top-level work that stays in CI
+must go as well, and about a quarter without it. The next
 candidates are the Verilator runs of the later seeds of the tests with three
 or more seeds (``top_search_pulse``, ``top_iso_fault``,
 ``top_mode_inflight``), which would leave their first seed in CI. Whether ``make coverage`` still reaches every cover point from

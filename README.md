@@ -117,8 +117,8 @@ there.
 | Formal proofs | the five acceptance properties | 8 proofs and 5 cover tasks pass, every proof unbounded | `make formal` |
 | Line and branch coverage | 90% each, every cover point | 98.4% of lines (3,345 of 3,398), 97.0% of branches (2,360 of 2,434); every cover point but two credit bounds, listed with reasons | `make coverage` |
 | Mutants | every one killed, at most two waived | 35 of 36 killed, 1 waived as equivalent (deliberate test bugs, applied to copies) | `make mutants` |
-| CI on 8 cores | 30 minutes | 3,221 s (54 minutes) before the release target and the faster models, on a clean clone with an empty HOME on an otherwise idle machine; now estimated at 33 to 36 minutes, not yet measured; missed by the estimate (see `doc/test_plan.rst`, Run time) | `.ci/run` |
-| CI on 2 cores | 120 minutes | not measured; estimated at 120 to 130 minutes with 2 jobs, so a 2-core machine is not shown to fit | `.ci/run` |
+| CI on 8 cores | 30 minutes | 3,221 s (54 minutes) before the release target and the faster models, on a clean clone with an empty HOME on an otherwise idle machine; now estimated at 35 to 37 minutes, not yet measured; missed by the estimate (see `doc/test_plan.rst`, Run time) | `.ci/run` |
+| CI on 2 cores | 120 minutes | not measured; estimated at 124 to 131 minutes with 2 jobs, so a 2-core machine is not shown to fit | `.ci/run` |
 | Full-design synthesis at the slow corner | one 450 MHz clock (2,222 ps) | 1,059,746 cells, 213,421 registers, 2,842 macros, 991,615 um2; worst slack +25 ps by the layout estimate, -1,032.9 ps before buffering (see `doc/known_issues.rst`) | `make synth` |
 | Layout of every unit at WC and BC, routed netlist equal to its RTL | no violation, no negative slack | 11 of 12 units pass, routed with no violation and proved equal to their RTL; `cor_dedisp` routes clean and is proved equal but misses hold by -89.6 ps at WC on 4 input paths (see Layout) | `make pnr` |
 | Synthesized top in the simulator, started from random flop and macro contents | `top_smoke` passes | passes in 68 s (seed 1): 17 frames, the 5 valid ones against the model, and the counters | `make gate-smoke` |
