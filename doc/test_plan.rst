@@ -700,7 +700,8 @@ where they matter. Before and after were run side by side at the same load.
 =================================================  ==========  ==========
 Step (processor time unless wall time is named)    Before      After
 =================================================  ==========  ==========
-Generators of 16 top-level tests, seed 1 each      294 s       75 s
+Generators of 20 top-level tests, one seed each    474 s       125 s
+Generator of ``top_search_pulse``, seed 11         130 s       30.2 s
 Generator of ``top_search_rate_4096``              103 s       14.8 s
 Channelizer model, 6,033 frames, wall time         14.9 s      4.5 s
 Stimulus of the ``top_mode_inflight`` check        98 s        24 s
@@ -712,7 +713,8 @@ Same run, check                                    17.2 s      12.6 s
 Build of ``tb_main`` with coverage, wall time      238 s       238 s
 =================================================  ==========  ==========
 
-The channelizer model ran at a load of about 20 and the stimulus of the
+The 20 generators ran seed 1, seed 11 for ``top_search_pulse``, and include
+the two named below them. The channelizer model ran at a load of about 20 and the stimulus of the
 ``top_mode_inflight`` check (seed 3) at a load of about 18. The build of
 ``tb_main`` ran on 4 threads at ``-O1`` and is unchanged. The run of
 ``top_iso_config`` (seed 1, coverage on) simulated once, and both checks read
@@ -729,8 +731,8 @@ processor time) was sampled with ``perf``. The evaluation functions of the
 design took about 85% of the time, Verilator's assertion enable checks 5% and
 the wide-word inserts of the FFT and the normalizers 4.5%. No code of the
 testbench (memory model, stream sinks, ADC source, port checks) showed on its
-own, so the testbench was left as it is. Coverage counting costs
-37% of a Verilator run: the same run took 60.3 seconds of processor time with
+own, so the testbench was left as it is. Coverage counting adds 37% to a
+Verilator run. The same run took 60.3 seconds of processor time with
 coverage and 44.1 seconds without it, side by side. Coverage stays on in
 every Verilator run, because ``make coverage`` counts them all.
 
@@ -750,15 +752,14 @@ design assigns no unknown value that they could slow down.
 
 The fixed waits of the top-level scripts were read in the generators. They
 hold a ring wrap, a dump sink or a candidate watch whose latencies the checks
-measure, or let the engine finish its last blocks after the stream, and most
-are a few thousand clocks against streams of 100,000 to 1,000,000 beats, so
-none was shortened.
+measure, or let the engine finish its last blocks after the stream. None of
+them waits on nothing, so none was shortened.
 
 The generators and checks of the top-level tests spent most of their time in
 the channelizer model, frame by frame, in the integer normalizer model,
 channel by channel, and in writing the beat file, line by line. These now
 work on whole arrays (``dv/model``, ``dv/tb/cor_tb_io.py``). Every file
-written by the generators of all 33 top-level tests (one seed each) and
+written by the generators of all 31 top-level tests (one seed each) and
 every model frame of a set of streams with gaps, one-polarization beats and
 mode changes stayed the same, bit for bit. The check of
 ``top_mode_inflight`` reads the played beat file back instead of drawing the
@@ -786,16 +787,19 @@ add about 220 seconds more. On 2 cores the same work comes to about 124 to
 their 8-core times, also over the 120 minutes at which CI stops.
 
 To fit with that room, about a third of the top-level work that stays in CI
-must go as well, and about a quarter without it. The next
-candidates are the Verilator runs of the later seeds of the tests with three
-or more seeds (``top_search_pulse``, ``top_iso_fault``,
-``top_mode_inflight``), which would leave their first seed in CI. Whether ``make coverage`` still reaches every cover point from
-the runs that stay has not been checked, so none of them was moved.
+must go as well, and about a quarter without it. The next candidates are the
+Verilator runs of the later seeds of the tests with three or more seeds
+(``top_search_pulse``, ``top_iso_fault``, ``top_mode_inflight``), which
+would leave their first seed in CI. Whether ``make coverage`` still reaches
+every cover point from the runs that stay has not been checked, so none of
+them was moved.
 
-The integrator measures the merged tree on a clean clone with an empty
-``HOME``. For 8 cores, ``bash .ci/run`` on an otherwise idle machine, and for
-2 cores ``taskset -c 0,1 env JOBS=2 bash .ci/run``. ``python3 dv/run_times.py
-build/ci.log --jobs 8 --jobs 2`` sums the test runner's part of the log.
+The whole runs after these changes are still to be made, each on a clean
+clone with an empty ``HOME``. You measure 8 cores with ``bash .ci/run`` on an
+otherwise idle machine of 8 cores, and 2 cores with ``taskset -c 0,1 env
+JOBS=2 bash .ci/run``, which keeps every job on two cores. ``python3
+dv/run_times.py build/ci.log --jobs 8 --jobs 2`` sums the test runner's part
+of the log, per test and simulator.
 
 ========================================  ====================
 Measurement                               Result
