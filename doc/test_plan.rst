@@ -710,15 +710,20 @@ Generator runs for a seed on both simulators       2           1
 Verilator run of ``top_iso_config``, generator     20.2 s      4.9 s
 Same run, simulation                               210.7 s     210.7 s
 Same run, check                                    17.2 s      12.6 s
+Verilator run of ``top_search_four``, generator    17.4 s      6.6 s
+Same run, simulation                               72.2 s      72.2 s
+Same run, check                                    10.5 s      5.8 s
 Build of ``tb_main`` with coverage, wall time      238 s       238 s
 =================================================  ==========  ==========
 
 The 20 generators ran seed 1, seed 11 for ``top_search_pulse``, and include
 the two named below them. The channelizer model ran at a load of about 20 and the stimulus of the
 ``top_mode_inflight`` check (seed 3) at a load of about 18. The build of
-``tb_main`` ran on 4 threads at ``-O1`` and is unchanged. The run of
-``top_iso_config`` (seed 1, coverage on) simulated once, and both checks read
-its output, so its simulation time is the same in both columns. The seven runs
+``tb_main`` ran on 4 threads at ``-O1`` and is unchanged. The runs of
+``top_iso_config`` and ``top_search_four`` (seed 1, coverage on) simulated
+once each, and both checks read the output, so the simulation time is the
+same in both columns. Generator, simulation and check together came to 248
+against 228 seconds (8% less) and to 100 against 85 seconds (15% less). The seven runs
 were ``top_mode_change`` seed 1 (108 against 78 seconds),
 ``top_search_queue`` seeds 1 and 2 (76 and 114 against 64 and 75),
 ``top_iso_config`` seeds 1 and 2 (167 and 170 against 177 and 133) and
@@ -774,8 +779,8 @@ seconds of top-level runs. The other simulator took about 0.6 of Verilator's
 time in the two cases measured on an idle machine (189 against 309 seconds
 for ``top_search_rate_4096``, 370 against 630 for ``top_search_pulse`` seed
 11), so about 6,500 seconds of runs leave CI. The faster generators and
-checks take 8 to 15% off most of the runs that stay (8% off the Verilator
-run of ``top_iso_config`` measured above) and up to about 30% off the long
+checks take 8 to 15% off most of the runs that stay (the Verilator runs of
+``top_iso_config`` and ``top_search_four`` measured above) and up to about 30% off the long
 search tests, whose generators and checks spend minutes in the models. The
 top-level runs in CI then come to about 10,800 to 11,700 seconds. With the
 unit runs (1,173 seconds) and the builds (820 seconds) at the 7.5 busy jobs
