@@ -394,6 +394,8 @@ package cor_pkg;
   localparam int NORM_SCALE = 16;
   localparam int QUEUE_LEVEL_W = $clog2(QUEUE_DEPTH + 1);
   localparam int DRAIN_LANES = 16;
+  // Sweep of a tree trial from the top to the bottom of the band, in samples
+  localparam int SWEEP_W = 13;
 
   // Detector to normalizer, 4 adjacent instance channels
   typedef struct packed {
@@ -416,6 +418,7 @@ package cor_pkg;
     logic last_of_job;
     logic last_of_block;
     logic stale;
+    logic [SWEEP_W-1:0] sweep;
     logic signed [DRAIN_LANES-1:0][ACC_W-1:0] sum;
   } cor_drain_beat_t;
 
@@ -435,12 +438,14 @@ package cor_pkg;
     logic [CAND_TIME_W-1:0] sample;
     logic [2:0] width_log2;
     logic [SNR_W-1:0] snr;
+    logic [SWEEP_W-1:0] sweep;
   } cor_peak_t;
 
   // Sifter to ring, trigger request
   typedef struct packed {
     logic [INST_W-1:0] inst;
     cor_cand_t cand;
+    logic [SWEEP_W-1:0] sweep;
   } cor_trig_t;
 
   // Trigger request outcome, in the order the checks are made

@@ -13,7 +13,6 @@ package cor_tree_pkg;
   localparam int RING_LOG2_W = 3;
   localparam int RING_LOG2_MAX = 5;
   localparam int SHIFT_W = 12;
-  localparam int SWEEP_W = 13;
   localparam int LEAF_SHIFT_MAX = 768;
   localparam int TREE_SAMPLE_W = 16;
   localparam int TREE_ROW_SAMPLES = 256;
