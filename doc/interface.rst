@@ -657,7 +657,8 @@ Faults
 A fault moves a running instance to faulted and sets ``STATE[6:4]`` to the
 cause (the first one if several arrive) and the fault interrupt. Causes that
 arrive in the same clock are ranked overrun, then window, then error
-response. An overrun reaches the fault register one clock after the normalizer
+response, then plan, and ``TREE_FAULT`` changes only when the plan cause is
+recorded. An overrun reaches the fault register one clock after the normalizer
 refuses the write, so a window or error-response fault of the same instance in
 the clock of the refused write is recorded as the cause instead. The cause is taken from the instance's own transactions, so a fault
 of another instance in that clock never changes it. The stream
@@ -1155,10 +1156,6 @@ instance searches many more trials for the same share of the engine.
 Configuration
 '''''''''''''
 
-Tree mode adds these instance registers. They are shadow registers like the
-others and take effect with a commit.
-
-======  ===================  ====  ============================================
 Offset  Name                 Type  Fields
 ======  ===================  ====  ============================================
 0xAC    TREE_SAT_COUNT       RO    tree samples saturated to 16 bits, a
@@ -1173,6 +1170,12 @@ Offset  Name                 Type  Fields
 0xC0    TREE_FAULT           RO    [16:0] entry of the last plan fault,
                                    [26:24] its rule
 ======  ===================  ====  ============================================
+=======
+Tree mode adds the instance registers ``TREE_SAT_COUNT``, ``TREE_MODE``,
+``TREE_ENTRIES``, ``TREE_PLAN``, ``TREE_STATE`` and ``TREE_FAULT`` at offsets
+0xAC to 0xC0, listed with their fields under Register map. ``TREE_MODE``,
+``TREE_ENTRIES``, ``TREE_PLAN`` and ``TREE_STATE`` are shadow registers like
+the others and take effect with a commit.
 
 A commit that changes any field of ``TREE_MODE``, ``TREE_ENTRIES``,
 ``TREE_PLAN`` or ``TREE_STATE`` of a running instance restarts its stream at
@@ -1957,13 +1960,23 @@ Offset  Name                 Type  Fields
                                    [4] commit refused, [5] dump done
 0xA4    IRQ_ENABLE           RW    same bits
 0xA8    SK_FLAG_COUNT        RO    channel windows flagged by spectral kurtosis
+0xAC    TREE_SAT_COUNT       RO    tree sums saturated to 16 bits
+0xB0    TREE_MODE            RW    [0] tree mode, [28:16] plan channel count
+                                   C_plan (16 to 4,096)
+0xB4    TREE_ENTRIES         RW    [16:0] entry count R
+0xB8    TREE_PLAN            RW    [31:6] plan offset, bytes from the window
+                                   base, 64-byte aligned
+0xBC    TREE_STATE           RW    [31:12] state area offset, bytes from the
+                                   window base, 4 KB aligned
+0xC0    TREE_FAULT           RO    [16:0] entry of the last plan fault,
+                                   [26:24] its rule
 ======  ===================  ====  ============================================
 
 The four candidate words are laid out as given under Candidate queue.
 ``TRIG_STATUS`` and ``TOKEN_LEVEL`` show the state of the clock before the
 read, and the reason in ``TRIG_STATUS[2:0]`` stays until the next refused
-request. ``DUMP_COUNT`` and ``SK_FLAG_COUNT`` saturate like the global
-counters.
+request. ``DUMP_COUNT``, ``SK_FLAG_COUNT`` and ``TREE_SAT_COUNT`` saturate like the
+global counters.
 
 A status bit is set by its event and stays set until software writes 1 to it.
 
