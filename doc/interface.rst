@@ -1156,21 +1156,6 @@ instance searches many more trials for the same share of the engine.
 Configuration
 '''''''''''''
 
-Offset  Name                 Type  Fields
-======  ===================  ====  ============================================
-0xAC    TREE_SAT_COUNT       RO    tree samples saturated to 16 bits, a
-                                   counter like the others
-0xB0    TREE_MODE            RW    [0] tree mode, [28:16] plan channel count
-                                   C_plan (16 to 4,096)
-0xB4    TREE_ENTRIES         RW    [16:0] entry count R
-0xB8    TREE_PLAN            RW    [31:6] plan offset, bytes from the window
-                                   base, 64-byte aligned
-0xBC    TREE_STATE           RW    [31:12] state area offset, bytes from the
-                                   window base, 4 KB aligned
-0xC0    TREE_FAULT           RO    [16:0] entry of the last plan fault,
-                                   [26:24] its rule
-======  ===================  ====  ============================================
-=======
 Tree mode adds the instance registers ``TREE_SAT_COUNT``, ``TREE_MODE``,
 ``TREE_ENTRIES``, ``TREE_PLAN``, ``TREE_STATE`` and ``TREE_FAULT`` at offsets
 0xAC to 0xC0, listed with their fields under Register map. ``TREE_MODE``,
