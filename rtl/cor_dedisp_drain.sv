@@ -207,6 +207,7 @@ module cor_dedisp_drain
     o_drain.last_of_job = last_row && (part_r == 2'd3);
     o_drain.last_of_block = last_row && (part_r == 2'd3) && head.job.last_of_block;
     o_drain.stale = beat_stale;
+    o_drain.sweep = '0;
     o_drain.sum = part_sums;
   end
 
