@@ -170,7 +170,7 @@ module cor_boxcar
   assert property (@(posedge clk) disable iff (!rst_n)
       i_drain_valid && !o_drain_ready |=> i_drain_valid &&
       $stable(
-      {i_drain.inst, i_drain.block, i_drain.dm, i_drain.row, i_drain.part, i_drain.sum}
+      {i_drain.inst, i_drain.block, i_drain.dm, i_drain.row, i_drain.part, i_drain.sweep, i_drain.sum}
   ) && $stable(
       {i_drain.last_of_dm, i_drain.last_of_job, i_drain.last_of_block}
   ) && (i_drain.stale || !$past(

@@ -28,6 +28,11 @@ package cor_boxcar_pkg;
   localparam int EVENT_DEPTH = 32;
   localparam int EVENT_LEVEL_W = $clog2(EVENT_DEPTH + 1);
 
+  // Warm-up blocks of a trial, W + ceil(sweep / 256), at most 15 + 32
+  localparam int BLOCK_SAMPLES_LOG2 = $clog2(BLOCK_SAMPLES);
+  localparam int SWEEP_BLOCKS_W = SWEEP_W - BLOCK_SAMPLES_LOG2 + 1;
+  localparam int WARM_W = SWEEP_BLOCKS_W;
+
   // Width scores, A_w x 2^19 / sqrt(w)
   localparam int SCORE_W = 44;
   localparam int SCORE_SHIFT = 19;
@@ -64,6 +69,7 @@ package cor_boxcar_pkg;
     logic [SNR_W-1:0] thresh;
     logic [RSQRT_W-1:0] rsqrt;
     logic [RSQRT_EXP_W-1:0] rsqrt_exp;
+    logic [SWEEP_W-1:0] sweep;
   } cor_box_tag_t;
 
   // Mark a beat of an instance that restarts in this clock, its record is

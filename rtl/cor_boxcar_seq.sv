@@ -79,9 +79,11 @@ module cor_boxcar_seq
   logic [TIME_W-1:0] block_r[NUM_INST];
   logic [NUM_INST-1:0] block_seen_r;
   logic [NUM_INST-1:0] fresh_r;
-  logic [3:0] warm_r[NUM_INST];
-  logic [3:0] warm_now;
-  logic [3:0] seed_blocks;
+  logic [WARM_W-1:0] warm_r[NUM_INST];
+  logic [WARM_W-1:0] warm_now;
+  logic [SWEEP_BLOCKS_W-1:0] sweep_blocks;
+  logic [WARM_W-1:0] quiet_blocks;
+  logic [WARM_W-1:0] seed_blocks;
 
   // Drain sequencing
   cor_box_phase_e phase_r;
@@ -156,7 +158,14 @@ module cor_boxcar_seq
   assign head_cfg = new_block ? current_cfg : block_cfg_r[head_inst];
   assign head_fresh = fresh_r[head_inst] || grid_change;
   assign warm_now = grid_change ? '0 : warm_r[head_inst];
-  assign seed_blocks = (head_cfg.warmup == '0) ? 4'd1 : head_cfg.warmup;
+
+  // Extend the warm-up of a tree trial by its sweep in whole blocks, so that
+  // it searches only full sums. A direct trial's sweep is 0.
+  assign sweep_blocks = SWEEP_BLOCKS_W'(i_drain.sweep[SWEEP_W-1:BLOCK_SAMPLES_LOG2]) +
+      SWEEP_BLOCKS_W'(i_drain.sweep[BLOCK_SAMPLES_LOG2-1:0] != '0);
+  assign quiet_blocks = WARM_W'(head_cfg.warmup) + WARM_W'(sweep_blocks);
+  assign seed_blocks = ((head_cfg.warmup == '0) ? WARM_W'(1) : WARM_W'(head_cfg.warmup)) +
+      WARM_W'(sweep_blocks);
 
   // Room for every event and record of the DMs in flight and of this one
   assign event_room = (ROOM_W'(i_event_level) + ROOM_W'(EVENTS_PER_DM) * ROOM_W'(event_flight_r) +
@@ -233,11 +242,12 @@ module cor_boxcar_seq
     start_tag.inst = head_inst;
     start_tag.block = i_drain.block;
     start_tag.dm = i_drain.dm;
-    start_tag.peak_ok = !grid_change && (warm_now >= head_cfg.warmup);
+    start_tag.peak_ok = !grid_change && (warm_now >= quiet_blocks);
     start_tag.shift = head_cfg.shift;
     start_tag.thresh = head_cfg.thresh;
     start_tag.rsqrt = start_stats.rsqrt;
     start_tag.rsqrt_exp = start_stats.rsqrt_exp;
+    start_tag.sweep = i_drain.sweep;
   end
 
   // A beat taken in the clock of a restart counts as stale
@@ -352,6 +362,39 @@ module cor_boxcar_seq
   assert property (@(posedge clk) disable iff (!rst_n)
       start && new_block |-> slot_written_r[head_inst][i_drain.block[BLOCK_SLOT_W-1:0]] &&
       (slot_block_r[head_inst][i_drain.block[BLOCK_SLOT_W-1:0]] == i_drain.block));
+
+  // No trial starts a searched DM in its warm-up of W + ceil(sweep / 256)
+  // blocks, counted here without saturation from the restart or the DM-grid
+  // change
+  int blocks_done_r[NUM_INST];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int inst = 0; inst < NUM_INST; inst++) begin
+        blocks_done_r[inst] <= 0;
+      end
+    end else begin
+      if (start && grid_change) blocks_done_r[head_inst] <= 0;
+      if (take && i_drain.last_of_block && !tag_nxt.drop) begin
+        blocks_done_r[i_drain.inst] <= blocks_done_r[i_drain.inst] + 1;
+      end
+      for (int inst = 0; inst < NUM_INST; inst++) begin
+        if (i_inst_restart[inst]) blocks_done_r[inst] <= 0;
+      end
+    end
+  end
+
+  a_no_warm_peak :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start && start_tag.peak_ok |->
+      blocks_done_r[head_inst] >= int'(head_cfg.warmup) + (int'(i_drain.sweep) + 255) / 256);
+
+  // Every warm-up block seeds the statistics again
+  a_warm_seed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start && !grid_change && blocks_done_r[head_inst] <
+      ((head_cfg.warmup == '0) ? 1 : int'(head_cfg.warmup)) + (int'(i_drain.sweep) + 255) / 256 |->
+      start_tag.seed);
 
   // Stale beats make no record demand
   a_stale_no_start :

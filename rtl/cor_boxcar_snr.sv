@@ -57,7 +57,7 @@ module cor_boxcar_snr
   logic [PRODUCT_W-1:0] product_r;
   logic s12_positive_r;
   logic [2:0] s12_width_r;
-  logic [ROW_IDX_W-1:0] s12_idx_r;
+  logic [CAND_TIME_W-1:0] s12_sample_r;
   logic [SNR_W-1:0] snr;
   logic peak_push;
   cor_peak_t peak_event;
@@ -122,7 +122,7 @@ module cor_boxcar_snr
     product_r <= (PRODUCT_W'(product_hi_r) << HALF_W) + PRODUCT_W'(product_lo_r);
     s12_positive_r <= s11_positive_r;
     s12_width_r <= s11_width_r;
-    s12_idx_r <= s11_idx_r;
+    s12_sample_r <= CAND_TIME_W'({s11_tag_r.block, s11_tag_r.row, s11_idx_r}) - CAND_TIME_W'(s11_tag_r.sweep);
   end
 
   // Stage 13: S/N = product x 2^(shift - 11 - exp), saturating
@@ -150,9 +150,10 @@ module cor_boxcar_snr
     peak_event.inst = s12_tag_r.inst;
     peak_event.block = s12_tag_r.block;
     peak_event.dm = s12_tag_r.dm;
-    peak_event.sample = CAND_TIME_W'({s12_tag_r.block, s12_tag_r.row, s12_idx_r});
+    peak_event.sample = s12_sample_r;
     peak_event.width_log2 = s12_width_r;
     peak_event.snr = snr;
+    peak_event.sweep = s12_tag_r.sweep;
   end
 
   // DM and block markers follow the last row's peak one clock apart
@@ -262,6 +263,12 @@ module cor_boxcar_snr
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       {peak_push, dm_end_r, block_end_r, o_end_taken}
   ));
+
+  // A peak's time less its trial's sweep is never negative, because the
+  // trial's warm-up covers the sweep
+  a_peak_after_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      peak_push |-> s12_sample_r <= CAND_TIME_W'({s12_tag_r.block, s12_tag_r.row, {ROW_IDX_W{1'b1}}}));
 
   // Events leave at most one per four clocks
   a_event_pace :

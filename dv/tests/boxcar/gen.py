@@ -61,7 +61,7 @@ def steady(rng, seed):
                         chunk = values[64 * row + 16 * part:64 * row + 16 * part + 16].astype(int)
                         last_dm = int(row == 3 and part == 3)
                         last_block = int(last_dm and dm == ndm - 1)
-                        beats.append([inst, block, dm, row, part, last_dm, last_block, 0] + list(chunk))
+                        beats.append([inst, block, dm, row, part, last_dm, last_block, 0, 0] + list(chunk))
     return cfg, beats, pulses, actions
 
 
@@ -115,16 +115,85 @@ def blank_start(rng):
     return cfg, beats, pulses, actions
 
 
-def append_block(beats, inst, block, values):
-    """Drain beats of every DM of one block."""
+def warm_blocks(warmup, sweep):
+    """Blocks of a trial without peaks, W + ceil(sweep / 256)."""
+    return warmup + -(-sweep // 256)
+
+
+def tree_sweeps(rng):
+    """Seed 11: a tree instance whose trials' sweeps lie on both sides of
+    block edges, up to the largest of 8,191 samples, beside a direct
+    instance. The warm-up count of 14 makes the longest warm-up 46 blocks,
+    past a 4-bit block count. Every block holds a pulse, in the warm-ups as
+    well, where it must make no peak."""
+    tree_inst, direct_inst = 0, 2
+    sweeps = {tree_inst: [0, 255, 256, 257, 1500, 8191], direct_inst: [0, 0]}
+    warmup, blocks = 14, 48
+    cfg = {"shift": 1, "thresh": 7 * 256, "warmup": warmup, "ndm": len(sweeps[tree_inst]), "blocks": blocks,
+           "insts": [tree_inst, direct_inst], "sweeps": {str(inst): value for inst, value in sweeps.items()},
+           "epochs": {str(tree_inst): [[0, 0]], str(direct_inst): [[0, 0]]}}
+    sigma = 70.0 * 2
+    beats = []
+    actions = []
+    pulses = []
+    for block in range(blocks):
+        for inst in cfg["insts"]:
+            data, found = block_series(rng, len(sweeps[inst]), sigma, 40.0, True)
+            dm0, start, width, snr = found
+            if block >= warm_blocks(warmup, sweeps[inst][dm0]):
+                pulses.append((inst, 0, dm0, block * 256 + start, width, snr))
+            block_starts(actions, len(beats), inst, block, blocks)
+            values = np.clip(np.round(data), -(1 << 19), (1 << 19) - 1).astype(int)
+            append_block(beats, inst, block, values, sweeps[inst])
+    return cfg, beats, pulses, actions
+
+
+def tree_restart(rng):
+    """Seed 12: a tree instance with sweeps of 0, 200 and 600 samples that is
+    restarted in mid-stream and then changes its DM grid. Each starts every
+    trial's warm-up of W + ceil(sweep / 256) blocks again, and pulses in
+    those blocks must make no peak."""
+    inst = 1
+    sweeps = [0, 200, 600]
+    warmup, first_blocks, second_blocks, grid_block = 2, 7, 11, 5
+    cfg = {"shift": 2, "thresh": 7 * 256, "warmup": warmup, "ndm": len(sweeps), "insts": [inst],
+           "blocks": first_blocks + second_blocks, "sweeps": {str(inst): sweeps},
+           "epochs": {str(inst): [[0, 0], [1, 0], [1, grid_block]]}}
+    sigma = 90.0 * 4
+    beats = []
+    actions = []
+    pulses = []
+    for segment, blocks in ((0, first_blocks), (1, second_blocks)):
+        epoch = 0
+        for block in range(blocks):
+            if segment == 1 and block == 0:
+                actions.append([len(beats), RESTART, inst, 0, 0, 0, 0, 0])
+            if segment == 1 and block == grid_block - 1:
+                # The commit lands before the engine starts the next block
+                actions.append([len(beats), CONFIG, inst, len(sweeps), 3, cfg["thresh"], cfg["shift"], warmup])
+            if segment == 1 and block == grid_block:
+                epoch = grid_block
+            data, found = block_series(rng, len(sweeps), sigma, -25.0, True)
+            dm0, start, width, snr = found
+            if block - epoch >= warm_blocks(warmup, sweeps[dm0]):
+                pulses.append((inst, segment, dm0, block * 256 + start, width, snr))
+            block_starts(actions, len(beats), inst, block, blocks)
+            values = np.clip(np.round(data), -(1 << 19), (1 << 19) - 1).astype(int)
+            append_block(beats, inst, block, values, sweeps)
+    return cfg, beats, pulses, actions
+
+
+def append_block(beats, inst, block, values, sweeps=None):
+    """Drain beats of every DM of one block, each trial with its sweep."""
     ndm = values.shape[0]
+    sweeps = sweeps if sweeps is not None else [0] * ndm
     for dm in range(ndm):
         for row in range(4):
             for part in range(4):
                 chunk = values[dm, 64 * row + 16 * part:64 * row + 16 * part + 16]
                 last_dm = int(row == 3 and part == 3)
                 last_block = int(last_dm and dm == ndm - 1)
-                beats.append([inst, block, dm, row, part, last_dm, last_block, 0] + list(chunk))
+                beats.append([inst, block, dm, row, part, last_dm, last_block, 0, sweeps[dm]] + list(chunk))
 
 
 def block_series(rng, ndm, sigma, offset, pulse, earliest=0):
@@ -236,7 +305,8 @@ def scenario(rng, seed):
                         chunk = values[dm, 64 * row + 16 * part:64 * row + 16 * part + 16]
                         last_dm = int(row == 3 and part == 3)
                         last_block = int(last_dm and dm == count - 1)
-                        beats.append([inst, block, dm, row, part, last_dm, last_block, int(is_stale)] + list(chunk))
+                        beats.append([inst, block, dm, row, part, last_dm, last_block, int(is_stale), 0] +
+                                     list(chunk))
     actions.sort(key=lambda action: action[0])
     cfg["first_beat"] = {f"{inst} {segment} {block}": value for (inst, segment, block), value in first_beat.items()}
     return cfg, beats, pulses, actions
@@ -252,6 +322,10 @@ def main():
         cfg, beats, pulses, actions = throughput(np.random.default_rng(900))
     elif seed == 10:
         cfg, beats, pulses, actions = blank_start(np.random.default_rng(1000))
+    elif seed == 11:
+        cfg, beats, pulses, actions = tree_sweeps(np.random.default_rng(1100))
+    elif seed == 12:
+        cfg, beats, pulses, actions = tree_restart(np.random.default_rng(1200))
     else:
         cfg, beats, pulses, actions = scenario(np.random.default_rng(700 + seed), seed)
     cfg["seed"] = seed

@@ -8,8 +8,9 @@ module tb_boxcar;
   localparam int MAX_BEATS = 8192;
   localparam int RECORD_BASE_LOG2 = 22;
   localparam int INST_BASE_LOG2 = 30;
-  localparam int MAX_ACTIONS = 64;
+  localparam int MAX_ACTIONS = 128;
   localparam int ACTION_FIELDS = 8;
+  localparam int BEAT_FIELDS = 9;
   localparam int ACTION_RESTART = 1;
   localparam int ACTION_CONFIG = 2;
   localparam int ACTION_READ_FAULT = 3;
@@ -174,7 +175,7 @@ module tb_boxcar;
     int shift;
     int thresh;
     int warmup;
-    int fields[8];
+    int fields[BEAT_FIELDS];
     int sum;
     logic [DRAIN_LANES-1:0][ACC_W-1:0] lanes;
     handle = $fopen({outdir, "/boxcar_cfg.txt"}, "r");
@@ -212,7 +213,7 @@ module tb_boxcar;
     handle = $fopen({outdir, "/boxcar_drain.txt"}, "r");
     if (handle == 0) $fatal(1, "no boxcar_drain.txt in %s", outdir);
     for (int index = 0; index < num_beats; index++) begin
-      for (int field = 0; field < 8; field++) begin
+      for (int field = 0; field < BEAT_FIELDS; field++) begin
         if ($fscanf(handle, "%d", fields[field]) != 1) $fatal(1, "bad drain line %0d", index);
       end
       beats[index] = '0;
@@ -225,6 +226,7 @@ module tb_boxcar;
       beats[index].last_of_block = fields[6][0];
       beats[index].last_of_job = fields[6][0];
       beats[index].stale = fields[7][0];
+      beats[index].sweep = SWEEP_W'(fields[8]);
       for (int lane = 0; lane < DRAIN_LANES; lane++) begin
         if ($fscanf(handle, "%d", sum) != 1) $fatal(1, "bad drain line %0d", index);
         lanes[lane] = ACC_W'(sum);
@@ -446,9 +448,9 @@ module tb_boxcar;
       if (rst_n && inst_restart[inst]) $fdisplay(restart_file, "%0d %0d", inst, cycle);
     end
     if (rst_n && event_valid) begin
-      $fdisplay(event_file, "%0d %0d %0d %0d %0d %0d %0d %0d", event_beat.kind, event_beat.inst,
-                event_beat.block, event_beat.dm, event_beat.sample, event_beat.width_log2,
-                event_beat.snr, cycle);
+      $fdisplay(event_file, "%0d %0d %0d %0d %0d %0d %0d %0d %0d", event_beat.kind,
+                event_beat.inst, event_beat.block, event_beat.dm, event_beat.sample,
+                event_beat.width_log2, event_beat.snr, event_beat.sweep, cycle);
       event_count++;
     end
   end
