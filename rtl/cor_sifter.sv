@@ -134,6 +134,7 @@ module cor_sifter
   logic cand_valid_r;
   logic [INST_W-1:0] cand_inst_r;
   cor_cand_t cand_r;
+  logic [SWEEP_W-1:0] cand_sweep_r;
   logic dump_r;
   logic [NUM_INST-1:0] queue_full;
   logic [NUM_INST-1:0] queue_push;
@@ -367,6 +368,7 @@ module cor_sifter
         target_new.best_dm = event_r.dm;
         target_new.best_width = event_r.width_log2;
         target_new.best_snr = event_r.snr;
+        target_new.best_sweep = event_r.sweep;
       end
       if (target_old_r.peaks != PEAK_COUNT_MAX) target_new.peaks = target_old_r.peaks + 1'b1;
     end else begin
@@ -379,6 +381,7 @@ module cor_sifter
       target_new.best_dm = event_r.dm;
       target_new.best_width = event_r.width_log2;
       target_new.best_snr = event_r.snr;
+      target_new.best_sweep = event_r.sweep;
       target_new.peaks = PEAK_COUNT_W'(1);
     end
   end
@@ -486,6 +489,7 @@ module cor_sifter
     if (emit) begin
       cand_inst_r <= emit_inst;
       cand_r <= cluster_cand(emit_cluster);
+      cand_sweep_r <= emit_cluster.best_sweep;
       dump_r <= emit_cluster.best_snr >= cfg_r.dump_thresh;
     end
   end
@@ -512,6 +516,7 @@ module cor_sifter
   // Trigger requests
   assign trig_in.inst = cand_inst_r;
   assign trig_in.cand = cand_r;
+  assign trig_in.sweep = cand_sweep_r;
 
   cor_fifo #(
       .WIDTH(TRIG_BITS),

@@ -24,6 +24,7 @@ package cor_sifter_pkg;
     logic [DM_W-1:0] best_dm;
     logic [2:0] best_width;
     logic [SNR_W-1:0] best_snr;
+    logic [SWEEP_W-1:0] best_sweep;
     logic [PEAK_COUNT_W-1:0] peaks;
   } cor_cluster_t;
 
@@ -59,7 +60,8 @@ package cor_sifter_pkg;
     return mask & (~mask + 1'b1);
   endfunction
 
-  // Candidate of a closed cluster, which leaves the hull and the last DM behind
+  // Candidate of a closed cluster, which leaves the hull, the last DM and the
+  // sweep behind
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic cor_cand_t cluster_cand(cor_cluster_t cluster);
     /* verilator lint_on UNUSEDSIGNAL */

@@ -12,13 +12,15 @@ RESTART, CONFIG, BLOCK_START = 5, 6, 7
 
 
 class Cluster:
-    def __init__(self, dm, sample, width, snr):
+    def __init__(self, dm, sample, width, snr, sweep):
         self.last_dm = dm
         self.min_dm = dm
         self.max_dm = dm
         self.lo = max(0, sample - (1 << width) + 1)
         self.hi = sample
         self.best = (sample, dm, width, snr)
+        self.sweep = sweep
+        self.last_sweep = sweep
         self.peaks = 1
 
     def candidate(self):
@@ -42,7 +44,8 @@ def run_model(cfg, events):
     read = list(written)
     last_kind = [None] * NUM_INST
     last_closed = [0] * NUM_INST
-    cases = {"closed just before a restart": 0, "dropped at a stream end": 0, "block settings before a commit": 0}
+    cases = {"closed just before a restart": 0, "dropped at a stream end": 0, "block settings before a commit": 0,
+             "trigger sweeps not of the last peak": 0}
 
     def emit(inst, cluster):
         dm_tol, time_tol, width_tol, quota, dump = cfg[inst]
@@ -53,9 +56,12 @@ def run_model(cfg, events):
         cand = cluster.candidate()
         accepted[inst].append(cand)
         if cand[3] >= dump:
-            dumps.append((inst,) + cand)
+            # A trigger request carries the best peak's sweep
+            dumps.append((inst,) + cand + (cluster.sweep,))
+            if cluster.sweep != cluster.last_sweep:
+                cases["trigger sweeps not of the last peak"] += 1
 
-    for kind, inst, block, dm, sample, width, snr in events:
+    for kind, inst, block, dm, sample, width, snr, sweep in events:
         if kind == CONFIG:
             current[inst] = (block, dm, sample, width, snr)
             continue
@@ -108,16 +114,18 @@ def run_model(cfg, events):
                 cluster.hi = max(cluster.hi, sample)
                 if snr > cluster.best[3]:
                     cluster.best = (sample, dm, width, snr)
+                    cluster.sweep = sweep
                 cluster.peaks = min(cluster.peaks + 1, 0xFFFF)
+                cluster.last_sweep = sweep
                 continue
             free = [index for index, cluster in enumerate(table) if cluster is None]
             if free:
-                table[free[0]] = Cluster(dm, sample, width, snr)
+                table[free[0]] = Cluster(dm, sample, width, snr, sweep)
             else:
                 weakest = min(range(SLOTS), key=lambda index: (table[index].best[3], index))
                 evictions[0] += 1
                 emit(inst, table[weakest])
-                table[weakest] = Cluster(dm, sample, width, snr)
+                table[weakest] = Cluster(dm, sample, width, snr, sweep)
         else:
             for index, cluster in enumerate(table):
                 if cluster is None:
@@ -188,7 +196,7 @@ def main():
                 fail(f"instance {inst} with no pops: {queue_drops} queue drops")
 
     # The cases of the restart and commit rules that the seed must reach
-    wanted = []
+    wanted = ["trigger sweeps not of the last peak"]
     if seed % 3 == 0 or seed >= 5:
         wanted.append("dropped at a stream end")
     if seed >= 5:

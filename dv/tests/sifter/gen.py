@@ -52,6 +52,12 @@ def block_events(rng, inst, block, ndm, busy):
     return peaks
 
 
+def sweep_of(inst, dm):
+    """Sweep of a trial: instance 0 searches directly, the others by the tree
+    with a sweep that differs from trial to trial."""
+    return 0 if inst == 0 else (1500 * inst + 211 * dm) % 8192
+
+
 def main():
     outdir = Path(sys.argv[1])
     seed = int(sys.argv[2])
@@ -153,8 +159,9 @@ def main():
         for gap, event in stream:
             if gap is None:
                 gap = 4 + (int(rng.integers(0, 6)) if rng.random() < 0.3 else 0)
-            handle.write(f"{gap} " + " ".join(str(value) for value in event) + "\n")
-        handle.write("-1 0 0 0 0 0 0 0\n")
+            sweep = sweep_of(event[1], event[3]) if event[0] == PEAK else 0
+            handle.write(f"{gap} " + " ".join(str(value) for value in event) + f" {sweep}\n")
+        handle.write("-1 0 0 0 0 0 0 0 0\n")
     peaks = sum(1 for _, event in stream if event[0] == PEAK)
     print(f"gen: {len(stream)} events, {peaks} peaks")
 

@@ -103,14 +103,25 @@ module tb_sifter;
     longint sample;
     int width;
     int snr;
+    int sweep;
     int count;
     handle = $fopen({outdir, "/sifter_events.txt"}, "r");
     if (handle == 0) $fatal(1, "no sifter_events.txt in %s", outdir);
     count = 0;
     forever begin
       if ($fscanf(
-              handle, "%d %d %d %d %d %d %d %d", gap, kind, inst, block, dm, sample, width, snr
-          ) != 8) begin
+              handle,
+              "%d %d %d %d %d %d %d %d %d",
+              gap,
+              kind,
+              inst,
+              block,
+              dm,
+              sample,
+              width,
+              snr,
+              sweep
+          ) != 9) begin
         $fatal(1, "bad event line %0d", count);
       end
       if (gap < 0) break;
@@ -148,6 +159,7 @@ module tb_sifter;
         event_beat.sample <= CAND_TIME_W'(sample);
         event_beat.width_log2 <= 3'(width);
         event_beat.snr <= SNR_W'(snr);
+        event_beat.sweep <= SWEEP_W'(sweep);
         event_valid <= 1'b1;
         @(posedge clk);
       end
@@ -180,9 +192,9 @@ module tb_sifter;
         if (trig_drop_event[inst]) trig_drops[inst]++;
       end
       if (trig_valid && trig_ready) begin
-        $fdisplay(trig_file, "%0d %0d %0d %0d %0d %0d %0d", trig.inst, trig.cand.sample,
+        $fdisplay(trig_file, "%0d %0d %0d %0d %0d %0d %0d %0d", trig.inst, trig.cand.sample,
                   trig.cand.dm, trig.cand.width_log2, trig.cand.snr, trig.cand.peaks,
-                  trig.cand.dm_extent);
+                  trig.cand.dm_extent, trig.sweep);
         trig_count++;
       end
     end
