@@ -58,6 +58,8 @@ module cor_ring_trig
     logic [NT_W-1:0] nt;
     logic [DM0_W-1:0] dm0;
     logic [DMSTEP_W-1:0] dmstep;
+    logic tree;
+    logic [SWEEP_W-1:0] sweep;
     logic [15:0] pre;
     logic [15:0] post;
     logic [FRAME_W-1:0] start_frame;
@@ -136,6 +138,8 @@ module cor_ring_trig
     entry.nt = i_inst_cfg[i_trig.inst].nt;
     entry.dm0 = i_inst_cfg[i_trig.inst].dm0;
     entry.dmstep = i_inst_cfg[i_trig.inst].dm_step;
+    entry.tree = i_inst_cfg[i_trig.inst].tree.tree;
+    entry.sweep = i_trig.sweep;
     entry.pre = i_inst_cfg[i_trig.inst].dump_pre;
     entry.post = i_inst_cfg[i_trig.inst].dump_post;
     entry.start_frame = i_start_frame[i_trig.inst];
@@ -172,12 +176,17 @@ module cor_ring_trig
     end
   end
 
-  // Place the peak and round the delay up to whole samples, plus one
+  // Place the peak and round the delay up to whole samples, plus one. A tree
+  // trial's sweep is its delay in whole samples.
   always_ff @(posedge clk) begin
     if (valid_r[2]) begin
       peak_frame_r[3] <= req_r[2].start_frame + sample_frames_r;
-      delay_frames_r <= DELAY_FRAMES_W'((DELAY_SUM_W + 1)'(delay_r) + (DELAY_SUM_W + 1)'(511) >>
-                                        DELAY_FRAC_BITS);
+      if (req_r[2].tree) begin
+        delay_frames_r <= DELAY_FRAMES_W'(req_r[2].sweep) + 1'b1;
+      end else begin
+        delay_frames_r <= DELAY_FRAMES_W'((DELAY_SUM_W + 1)'(delay_r) + (DELAY_SUM_W + 1)'(511) >>
+                                          DELAY_FRAC_BITS);
+      end
       back_r[3] <= back_r[2];
     end
   end

@@ -876,14 +876,21 @@ class CandidateQueue:
         return len(self.entries)
 
 
-def trigger_span(candidate, cfg, start_frame, pre, post, M, seg_log2):
-    """Frames [S, E) a candidate asks to dump, and the segments n it may need."""
+def trigger_span(candidate, cfg, start_frame, pre, post, M, seg_log2, sweep=None):
+    """Frames [S, E) a candidate asks to dump, and the segments n it may need.
+
+    A tree instance gives its trial's sweep, which takes the place of
+    ceil(B(d) / 2^8).
+    """
     def frame(t):
         return start_frame + t * cfg.nt
 
     width = 1 << candidate.width_log2
     first = frame(candidate.sample - width + 1) - pre
-    delay = ceil_div(bottom_delay(cfg, candidate.dm), 1 << DELAY_FRAC_BITS)
+    if sweep is None:
+        delay = ceil_div(bottom_delay(cfg, candidate.dm), 1 << DELAY_FRAC_BITS)
+    else:
+        delay = sweep
     end = frame(candidate.sample) + (delay + 1) * cfg.nt + post
     segments = ceil_div((end - first) * 4 * M, 1 << seg_log2) + 1
     return first, end, segments

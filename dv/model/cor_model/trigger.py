@@ -35,13 +35,14 @@ USER_LAST_OF_SPAN = 1 << 1
 USER_READ_ERROR = 1 << 2
 
 
-def span(candidate, cfg, start_frame, pre, post, M, seg_log2):
+def span(candidate, cfg, start_frame, pre, post, M, seg_log2, sweep=None):
     """Frames [S, E) of a candidate's dump and the segments n it may need.
 
     candidate carries sample, dm and width_log2 (a model candidate or one
-    read from CAND_HEAD).
+    read from CAND_HEAD). A tree instance gives the sweep of the candidate's
+    trial.
     """
-    return search.trigger_span(candidate, cfg, start_frame, pre, post, M, seg_log2)
+    return search.trigger_span(candidate, cfg, start_frame, pre, post, M, seg_log2, sweep)
 
 
 def refusal(ring_running, inst_running, busy, segments, quota, tokens, fifo_full=False):

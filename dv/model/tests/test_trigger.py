@@ -38,6 +38,16 @@ def main():
     first, end, _ = trigger.span(Candidate(2, 0, 3), cfg, 0, 16, 0, 256, 16)
     checks.check("a span may start before frame 0", first < 0, f"{first}")
 
+    # A tree trial's sweep in place of ceil(B(d) / 2^8), whatever the DM grid
+    first, end, count = trigger.span(Candidate(100, 5, 3), cfg, 40, 16, 8, 256, 16, sweep=1234)
+    checks.check("tree span start as in direct mode", first == 40 + (100 - 8 + 1) * 2 - 16, f"{first}")
+    checks.check("tree span end F(t) + (sweep + 1) N_t + post", end == 40 + 100 * 2 + (1234 + 1) * 2 + 8,
+                 f"{end}")
+    checks.check("tree span segments from the same rule", count == -(-(end - first) * 1024 // 65536) + 1,
+                 f"{count}")
+    _, end, _ = trigger.span(Candidate(100, 5, 3), cfg, 40, 16, 8, 256, 16, sweep=0)
+    checks.check("a sweep of 0 ends the span one sample after the peak", end == 40 + 100 * 2 + 2 + 8, f"{end}")
+
     # Refusal order
     order = [
         ((False, False, True, 9, 1, 0), trigger.TRIG_RING_OFF),

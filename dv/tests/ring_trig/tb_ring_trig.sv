@@ -14,6 +14,10 @@ module tb_ring_trig;
   localparam int SWEEP_FIRST = -40;
   localparam int SWEEP_LAST = 4;
   localparam longint FRAME_MOD = 64'h1_0000_0000;
+  localparam int MAX_TREE_CASES = 16;
+  localparam int TREE_FIELDS = 17;
+  localparam int CASE_REFUSE = 0;
+  localparam int CASE_ACCEPT = 1;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -561,15 +565,13 @@ module tb_ring_trig;
     end
   end
 
-  // Send one trigger request
-  task automatic request(input int inst, input longint sample, input int dm, input int width_log2,
-                         input int expect_reason, input string what);
-    longint first;
-    longint last;
-    int need;
+  // Send one trigger request with its expected span
+  task automatic request_span(input int inst, input longint sample, input int dm,
+                              input int width_log2, input int sweep, input longint first,
+                              input longint last, input int need, input int expect_reason,
+                              input string what);
     int refusals_before;
     int no_slot_before;
-    span_of(inst, sample, dm, width_log2, first, last, need);
     if (expect_reason == 0) begin
       while (int'(token_level[inst]) < need) @(posedge clk);
     end
@@ -581,6 +583,7 @@ module tb_ring_trig;
     trig.cand.sample <= CAND_TIME_W'(sample);
     trig.cand.dm <= DM_W'(dm);
     trig.cand.width_log2 <= 3'(width_log2);
+    trig.sweep <= SWEEP_W'(sweep);
     do @(posedge clk); while (!trig_ready);
     trig_valid <= 1'b0;
     repeat (16) @(posedge clk);
@@ -601,6 +604,65 @@ module tb_ring_trig;
       $display("tb: instance %0d span [%0d, %0d) of %0d segments accepted", inst, first, last,
                need);
     end
+  endtask
+
+  task automatic request(input int inst, input longint sample, input int dm, input int width_log2,
+                         input int expect_reason, input string what);
+    longint first;
+    longint last;
+    int need;
+    span_of(inst, sample, dm, width_log2, first, last, need);
+    request_span(inst, sample, dm, width_log2, 0, first, last, need, expect_reason, what);
+  endtask
+
+  // Tree-mode requests whose spans and verdicts come from the model, as
+  // offsets from F(t): kind, instance, mode, N_t, pre, post, DM0, DMSTEP,
+  // tree bit, pin quota, trial, width, sweep, S - F(t), E - F(t), n, reason
+  int tree_count;
+  int tree_cases [MAX_TREE_CASES][TREE_FIELDS];
+
+  task automatic load_tree_cases();
+    int handle;
+    handle = $fopen({plusarg_outdir(), "/ring_trig_tree.txt"}, "r");
+    if (handle == 0) $fatal(1, "no ring_trig_tree.txt");
+    if ($fscanf(handle, "%d", tree_count) != 1 || tree_count > MAX_TREE_CASES) begin
+      $fatal(1, "bad ring_trig_tree.txt");
+    end
+    for (int index = 0; index < tree_count; index++) begin
+      for (int field = 0; field < TREE_FIELDS; field++) begin
+        if ($fscanf(handle, "%d", tree_cases[index][field]) != 1)
+          $fatal(1, "bad tree case %0d", index);
+      end
+    end
+    $fclose(handle);
+  endtask
+
+  // Set the instance as the case gives and send its request for a sample
+  task automatic tree_request(input int index, input longint sample);
+    int inst;
+    longint peak_frame;
+    inst = tree_cases[index][1];
+    mode <= cor_mode_e'(tree_cases[index][2]);
+    inst_cfg[inst].nt <= NT_W'(tree_cases[index][3]);
+    inst_cfg[inst].dump_pre <= 16'(tree_cases[index][4]);
+    inst_cfg[inst].dump_post <= 16'(tree_cases[index][5]);
+    inst_cfg[inst].dm0 <= DM0_W'(tree_cases[index][6]);
+    inst_cfg[inst].dm_step <= DMSTEP_W'(tree_cases[index][7]);
+    inst_cfg[inst].tree.tree <= tree_cases[index][8][0];
+    inst_cfg[inst].pin_quota <= SEG_CNT_W'(tree_cases[index][9]);
+    if (tree_cases[index][0] == CASE_REFUSE) inst_cfg[inst].token_depth <= '0;
+    @(posedge clk);
+    peak_frame = longint'(start_frame[inst]) + sample * longint'(tree_cases[index][3]);
+    request_span(inst, sample, tree_cases[index][10], tree_cases[index][11], tree_cases[index][12],
+                 peak_frame + longint'(tree_cases[index][13]),
+                 peak_frame + longint'(tree_cases[index][14]), tree_cases[index][15],
+                 tree_cases[index][16], $sformatf(
+                 "tree bit %0d, sweep %0d, %0d segments against a quota of %0d",
+                 tree_cases[index][8],
+                 tree_cases[index][12],
+                 tree_cases[index][15],
+                 tree_cases[index][9]
+                 ));
   endtask
 
   // Wait until the instance's span is over
@@ -635,6 +697,7 @@ module tb_ring_trig;
     int pinned_outcomes;
     int lost_outcomes;
     rng = new(plusarg_seed(41));
+    load_tree_cases();
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2_000_000;
     rst_n = 1'b0;
     trig_valid = 1'b0;
@@ -703,6 +766,21 @@ module tb_ring_trig;
     inst_cfg[2].token_depth <= 8;
     @(posedge clk);
 
+    $display("tb: phase 2b, tree spans with a sweep on either side of a pin quota");
+    for (int index = 0; index < tree_count; index++) begin
+      if (tree_cases[index][0] == CASE_REFUSE) tree_request(index, 10);
+    end
+    mode <= MODE_256;
+    inst_cfg[2].nt <= NT_W'(1);
+    inst_cfg[2].dump_pre <= 0;
+    inst_cfg[2].dump_post <= 0;
+    inst_cfg[2].dm0 <= '0;
+    inst_cfg[2].dm_step <= '0;
+    inst_cfg[2].tree.tree <= 1'b0;
+    inst_cfg[2].pin_quota <= 2;
+    inst_cfg[2].token_depth <= 8;
+    @(posedge clk);
+
     // A request lost at the sifter's full trigger queue is refused in the next clock, so its
     // count shows two clocks after the loss like every other counter event
     for (int inst = 0; inst < NUM_INST; inst++) begin
@@ -768,6 +846,14 @@ module tb_ring_trig;
     request(1, longint'((stream_frame - FRAMES_PER_SLOT - 7) / 4), 5, 2, 0,
             "span with a trial delay, a wide boxcar and four frames per sample");
     wait_span(1, 40000);
+    for (int index = 0; index < tree_count; index++) begin
+      if (tree_cases[index][0] == CASE_ACCEPT) begin
+        while (int'(token_level[tree_cases[index][1]]) < tree_cases[index][15]) @(posedge clk);
+        tree_request(index, longint'((stream_frame - FRAMES_PER_SLOT - 7) / 4));
+        wait_span(tree_cases[index][1], 40000);
+        inst_cfg[tree_cases[index][1]].tree.tree <= 1'b0;
+      end
+    end
 
     $display("tb: phase 5, the walk against the reservation at every clock offset");
     pinned_outcomes = 0;
