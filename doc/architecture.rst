@@ -67,13 +67,23 @@ the restarted instance until its stream end has gone out. The prefetch
 issues no read for an instance that is idle or faulted, except the record
 that a row already in the drain asks for.
 
+Every drained row carries its trial's sweep, which a direct job sets to 0.
+The drain sequencer counts each instance's blocks since its restart or DM-grid
+change in a 6-bit counter that saturates, and keeps a trial in warm-up for
+W + ceil(sweep / 256) blocks, at most 47. A trial in warm-up makes no peak and
+seeds its statistics again in every block. The sweep travels in the row's
+tag, and the stage before the peak event subtracts it from the peak's time at
+the bottom of the band, so the event's sample refers to the top of the band.
+The event carries the sweep on to the sifter.
+
 The sifter takes a peak in three clocks. The first applies the block's
 tolerances to the peak's DM and sample range. The second compares the peak
 with all 16 clusters of its instance at once and finds the weakest cluster
 by comparing every pair of best S/N values. The third picks the first
 matching slot, else the first free slot, else the weakest, and writes only
 that slot. Each cluster is a register of its own with its own load enable, so
-no memory is inferred.
+no memory is inferred. A cluster keeps the sweep of its best peak, and a
+trigger request carries it to the ring. The candidate queue does not hold it.
 
 Each instance has its own normalizer, which takes up to 4 channels per clock
 and runs three pipelines side by side on the same beats. The statistics
@@ -358,7 +368,9 @@ The trigger unit (``cor_ring_trig``) computes a request's span and segment
 count in a ten-stage pipeline that takes one request per clock, then makes
 the checks in one stage and charges the token bucket. Each bucket keeps 28
 fraction bits, and the carry into the whole tokens is registered to keep the
-28-bit add in one clock. The walk (``cor_ring_walk``) reads one slot per clock
+28-bit add in one clock. For an instance whose tree bit is set when the
+request enters the pipeline, where its other settings are taken, the span's
+end counts the request's sweep in place of ceil(B(d) / 2^8). The walk (``cor_ring_walk``) reads one slot per clock
 from a slot table written at every close, holding each slot's segment and its
 first and last frames. Slots of the span go through a four-entry queue to the
 sequencer, and the walks of different instances take turns. The dump

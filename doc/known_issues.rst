@@ -11,10 +11,12 @@ Features not yet built
 * The tree dedispersion mode is specified in the interface (Tree
   dedispersion), with its plan entry types in
   ``rtl/cor_tree_pkg.sv``, the fault cause ``FAULT_PLAN`` and the commit
-  result ``COMMIT_PLAN``. The engine and the units after it do not implement
-  it yet, so the register block of ``cor_top`` is built with ``TREE_ENABLE``
-  at 0 and refuses every commit with ``TREE_MODE[0]`` set with
-  ``COMMIT_RANGE``, and every instance searches in direct mode.
+  result ``COMMIT_PLAN``. The boxcar stage, the sifter and the trigger unit
+  take a tree trial's sweep for the warm-up, the peak time and the trigger
+  span, but the engine does not implement the mode yet and drains every row
+  with a sweep of 0, so the register block of ``cor_top`` is built with
+  ``TREE_ENABLE`` at 0 and refuses every commit with ``TREE_MODE[0]`` set
+  with ``COMMIT_RANGE``, and every instance searches in direct mode.
 
 Layout
 ------

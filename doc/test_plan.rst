@@ -90,9 +90,14 @@ Unit tests
        and a trigger whose slot the writer reserves next at each clock offset
        from 40 before to 4 after the segment end, with both outcomes required.
        A request lost at the sifter's full trigger queue must be refused in
-       the next clock. Every packet's header and bytes are checked against the
+       the next clock. Tree-mode requests, whose spans and verdicts come from
+       ``dv/model/cor_model/trigger.py``, take the sweep in place of the DM
+       grid on both sides of the quota at M = 768 and 4,096 and with the
+       largest sweep of 8,191 samples, a request with a sweep but the tree bit
+       clear takes the grid, and an accepted tree span's headers are checked.
+       Every packet's header and bytes are checked against the
        stream, and no frame may be dropped.
-     - review finding 5, triggers, pins, tokens, dumps
+     - review finding 5, triggers, pins, tokens, dumps, tree span
      - 1, 2
    * - ``ring_dump``
      - The dump mover against a packet model: packets ending inside a beat
@@ -237,17 +242,31 @@ Unit tests
        offered at once and a memory latency of exactly 100 clocks, and fails
        if the drain takes more than 16 clocks per trial after the first
        block. Seed 10 starts with a blank block followed by noise and
-       compares the S/N of the first searched block with the model.
-     - boxcar stage, second-review case 6
-     - 1 to 10
+       compares the S/N of the first searched block with the model. Seeds 11
+       and 12 give the drain beats tree sweeps and put a pulse in every
+       block. Seed 11 runs sweeps of 0, 255, 256, 257, 1,500 and 8,191
+       samples beside a direct instance at a warm-up count of 14, so the
+       longest warm-up lasts 46 blocks, and seed 12 restarts a tree instance
+       and then changes its DM grid. In both, each trial must stay in
+       warm-up for W + ceil(sweep / 256) blocks, every peak's sample must be
+       its time less the sweep, and the peak event must carry the sweep. The
+       peaks and the final records are also checked against the boxcar on
+       tree roots of ``dv/model/cor_model/tree_exec.py``, whose S/N may differ
+       by 1% from the design's table, so a row on the threshold or on a width
+       tie is only counted.
+     - boxcar stage, second-review case 6, tree warm-up and peak time
+     - 1 to 12
    * - ``sifter``
      - Queues, quota and queue drops and trigger requests against a
        clustering model, from a stream of peak events with per-instance
        settings. Seeds 3 and 6 cut a block by a restart, whose clusters are
        dropped at the stream end, and seeds 5 and 6 restart an instance
        while its block end closes clusters and commit settings after the
-       engine has started the next block.
-     - sifter, candidate queues
+       engine has started the next block. Peaks of instances 1 to 3 carry a
+       sweep that differs from trial to trial, and every trigger request must
+       carry its cluster's best peak's sweep. Each seed must reach a trigger
+       whose best peak is not its cluster's last.
+     - sifter, candidate queues, tree sweep
      - 1 to 6
 
 Top-level tests
