@@ -1350,7 +1350,10 @@ The job's nominal charge, in engine clocks, is
    N = K_row x (non-root entries) + K_root x (root entries) + K_block for the
    block's first job only,
 
-with K_row = 24, K_root = 56 and K_block = 4,096. The scheduler grants tree
+with K_row = 32, K_root = 56 and K_block = 4,096. K_row covers a row's
+8-beat write when the filterbank writers run at their full rate beside the
+ring writer within the port's 8 outstanding writes, and K_root a root's
+record read and write-back. The scheduler grants tree
 jobs as it does direct jobs, and charges N to the instance's credit at the
 grant. A tree job starts at its grant or at the end of the job before it,
 whichever is later, and ends in the clock in which its last entry's sums have
@@ -1361,7 +1364,7 @@ reaches 4 max(N, K_block) is stopped in that clock and faults its instance
 with rule 6. The next job may be decided before a tree job ends, and it is
 granted by the rules of Scheduler. The floor of 4 K_block = 16,384 clocks covers the memory round trips
 that even a job of one root entry needs. The longest tree job is then
-4 x (64 K_root + 192 K_row + K_block), 49,152 clocks.
+4 x (64 K_root + 192 K_row + K_block), 55,296 clocks.
 
 A single job can take longer than its nominal charge, because its first sums
 wait for memory. The engine keeps within the nominal charge of every block, the
@@ -1375,8 +1378,8 @@ Admission charges a tree instance
 against the same ``LOAD_LIMIT``. A block of the instance lasts 64 N_t M
 clocks and the engine spends (R - N_DM) K_row + N_DM K_root + K_block clocks
 on it, which gives the factor 2^24 / 64 = 2^20 / 4. For example C = 1,024,
-N_DM = 2,048, R = 21,493 and N_t = 4 at M = 4,096 give a load of 9,367,424,
-about 56% of the engine. The tree load depends on M, so the mode commit rules
+N_DM = 2,048, R = 21,493 and N_t = 4 at M = 4,096 give a load of
+11,856,384, about 71% of the engine. The tree load depends on M, so the mode commit rules
 above keep a tree instance's load unchanged.
 
 Candidates and triggers

@@ -136,7 +136,7 @@ Unit tests
        after the epoch change and a gain write let through then, an instance's candidate event in the clock of its status clear
        (kept) and one clock before it (cleared), random initial state. With
        tree mode accepted: the tree load against the test's own formula at
-       every channel count and the specification's example (9,367,424),
+       every channel count and the specification's example (11,856,384),
        ``COMMIT_RANGE`` for R below N_DM, ``COMMIT_PLAN`` after ``COMMIT_NF``
        at the M in force and at a pending mode change's M, DM0 and DMSTEP
        unchecked, mode commits refused for a running tree configuration in

@@ -23,7 +23,7 @@ package cor_tree_pkg;
   localparam int SAT_INC_W = $clog2(NUM_LANES + 1);
 
   // Nominal charges in engine clocks
-  localparam int K_ROW = 24;
+  localparam int K_ROW = 32;
   localparam int K_ROOT = 56;
   localparam int K_BLOCK = 4096;
   localparam int TIME_LIMIT_FACTOR = 4;

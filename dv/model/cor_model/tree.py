@@ -29,7 +29,7 @@ STATE_ALIGN = 4096
 # Job split and nominal charges in engine clocks
 JOB_ENTRIES = 256
 JOB_ROOTS = 64
-K_ROW = 24
+K_ROW = 32
 K_ROOT = 56
 K_BLOCK = 4096
 TIME_LIMIT_FACTOR = 4

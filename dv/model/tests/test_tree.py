@@ -502,7 +502,7 @@ def test_jobs(checks):
 
 def test_load(checks):
     got = tree.load(21493, 2048, 4, 4096)
-    checks.check("load of C 1,024, N_DM 2,048, R 21,493, N_t 4 at M 4,096 is 9,367,424", got == 9367424,
+    checks.check("load of C 1,024, N_DM 2,048, R 21,493, N_t 4 at M 4,096 is 11,856,384", got == 11856384,
                  f"{got}, {got / (1 << 24):.1%} of the engine")
     exact = (21493 - 2048) * 24 + 2048 * 56 + 4096
     block_period = 64 * 4 * 4096

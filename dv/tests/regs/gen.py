@@ -91,7 +91,7 @@ OBS_POPS, OBS_EPOCH_RESTARTS = 28, 29
 OBS_TREE, OBS_TREE_CHANS, OBS_TREE_ENTRIES, OBS_TREE_PLAN, OBS_TREE_STATE, OBS_NARROW_TREE_FULL = 30, 31, 32, 33, 34, 35
 
 # Nominal tree charges of the specification, in engine clocks
-K_ROW, K_ROOT, K_BLOCK = 24, 56, 4096
+K_ROW, K_ROOT, K_BLOCK = 32, 56, 4096
 TREE_KEYS = ("tree", "chans", "entries", "plan", "state")
 
 
@@ -1175,11 +1175,11 @@ def tree_rules(s, rng):
     s.marker("tree load of the specification's example")
     s.chan_commit(7, OK)
     example = dict(ndm=2048, nt=4, nf=4, tree=1, chans=1024, entries=21493, base=0, size=big)
-    assert tree_load(21493, 2048, 4, 4096) == 9367424
+    assert tree_load(21493, 2048, 4, 4096) == 11856384
     s.program(0, **example)
     s.commit(0, OK)
-    s.read(s.inst(0, LOAD), 9367424)
-    s.observe(OBS_LOAD, 0, 9367424)
+    s.read(s.inst(0, LOAD), 11856384)
+    s.observe(OBS_LOAD, 0, 11856384)
     s.stop(0)
 
     s.marker("tree loads at every channel count")
