@@ -16,6 +16,7 @@ module cor_mem
     output logic [NUM_WR_CLIENTS-1:0] o_wr_resp_valid,
     output logic [NUM_WR_CLIENTS-1:0] o_wr_resp_err,
     output logic [NUM_WR_CLIENTS-1:0] o_wr_req_fault,
+    output logic [NUM_WR_CLIENTS-1:0] o_wr_req_pass,
 
     // Read clients
     input logic [NUM_RD_CLIENTS-1:0] i_rd_req_valid,
@@ -83,18 +84,22 @@ module cor_mem
   localparam int WR_CLIENT_W = $clog2(NUM_WR_CLIENTS);
   localparam int RD_CLIENT_W = $clog2(NUM_RD_CLIENTS);
   localparam int RD_ID_BASE = 8;
-  localparam int HIST_MAX_READS = 2;
+  localparam int HIST_MAX_READS = 3;
   localparam int DUMP_MAX_READS = 2;
+  localparam int TREE_MAX_READS = 14;
   localparam int FB_MAX_WRITES = 4;
-  localparam int HIST_MAX_WRITES = 2;
+  localparam int HIST_MAX_WRITES = 3;
+  localparam int TREE_MAX_WRITES = 6;
   localparam int RING_RESERVED_WRITES = 2;
+  localparam int BACKLOG_BEATS = 16;
+  localparam int BACKLOG_W = 13;
   localparam int PORT_CLIENTS = 8;
   localparam int CAP_W = 8;
 
   // Outstanding caps per client, client 0 in the lowest entry
   localparam logic [PORT_CLIENTS-1:0][CAP_W-1:0] WR_CAPS = {
     8'd0,
-    8'd0,
+    8'(TREE_MAX_WRITES),
     8'(HIST_MAX_WRITES),
     8'(FB_MAX_WRITES),
     8'(FB_MAX_WRITES),
@@ -103,7 +108,14 @@ module cor_mem
     8'(MAX_WRITES)
   };
   localparam logic [PORT_CLIENTS-1:0][CAP_W-1:0] RD_CAPS = {
-    8'd0, 8'd0, 8'd0, 8'd0, 8'd0, 8'(DUMP_MAX_READS), 8'(HIST_MAX_READS), 8'(FETCH_MAX_READS)
+    8'd0,
+    8'd0,
+    8'd0,
+    8'd0,
+    8'(TREE_MAX_READS),
+    8'(DUMP_MAX_READS),
+    8'(HIST_MAX_READS),
+    8'(FETCH_MAX_READS)
   };
   localparam int WR_CLIENT_SLOTS = 2 ** WR_CLIENT_W;
   localparam int WQ_DEPTH = 16;
@@ -149,6 +161,9 @@ module cor_mem
   logic aw_handshake;
   logic w_pull;
   logic w_pull_last;
+  logic [BACKLOG_W-1:0] w_backlog_r;
+  logic [BACKLOG_W-1:0] wr_grant_beats;
+  logic others_hold;
 
   // Write data skid buffer
   logic [SKID_W-1:0] w_skid_count_r;
@@ -197,10 +212,8 @@ module cor_mem
       .o_req_ready(o_wr_req_ready),
       .i_req(i_wr_req),
       .o_req_fault(o_wr_req_fault),
-      // Write clients learn of a refusal only
-      /* verilator lint_off PINCONNECTEMPTY */
-      .o_req_pass(),
-      /* verilator lint_on PINCONNECTEMPTY */
+      .o_req_pass(o_wr_req_pass),
+      .i_others_hold(others_hold),
       .i_window(i_window),
       .i_window_en(i_window_en),
       .o_owner_fault(wr_window_fault),
@@ -282,6 +295,29 @@ module cor_mem
     end
   end
 
+  // Hold the other writers while granted beats wait for the data channel.
+  // Their bursts then wait before the grant, where they hold no outstanding
+  // place, and a ring burst's data waits behind little, so the ring's places
+  // turn over at about the memory latency.
+  always_comb begin
+    wr_grant_beats = '0;
+    for (int c = 0; c < NUM_WR_CLIENTS; c++) begin
+      if (i_wr_req_valid[c] && o_wr_req_ready[c]) begin
+        wr_grant_beats = BACKLOG_W'(i_wr_req[c].len) + BACKLOG_W'(1);
+      end
+    end
+  end
+
+  assign others_hold = w_backlog_r >= BACKLOG_W'(BACKLOG_BEATS);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      w_backlog_r <= '0;
+    end else begin
+      w_backlog_r <= w_backlog_r + wr_grant_beats - BACKLOG_W'(w_pull);
+    end
+  end
+
   // Register the data channel
   assign w_skid_room = w_skid_count_r < SKID_W'(SKID_DEPTH);
   assign w_skid_push = w_pull && !wq_head.discard;
@@ -353,6 +389,7 @@ module cor_mem
       .i_req(i_rd_req),
       .o_req_fault(o_rd_req_fault),
       .o_req_pass(o_rd_req_pass),
+      .i_others_hold(1'b0),
       .i_window(i_window),
       .i_window_en(i_window_en),
       .o_owner_fault(rd_window_fault),
@@ -470,6 +507,99 @@ module cor_mem
     assert property (@(posedge clk) disable iff (!rst_n)
         o_owner_fault[o] == (o_owner_fault_cause[o] inside {FAULT_WINDOW, FAULT_AXI_RESP}));
   end
+
+  // One decision for every taken request, in the pipeline's three clocks
+  localparam int PEND_W = 3;
+  localparam int OUT_COUNT_W = 5;
+
+  logic [PEND_W-1:0] wr_undecided_r[NUM_WR_CLIENTS];
+  logic [PEND_W-1:0] rd_undecided_r[NUM_RD_CLIENTS];
+  logic [OUT_COUNT_W-1:0] aw_out_r[NUM_WR_CLIENTS];
+  logic [OUT_COUNT_W-1:0] ar_out_r[NUM_RD_CLIENTS];
+  logic [OUT_COUNT_W-1:0] aw_others;
+  logic ar_take;
+
+  assign ar_take = o_m_axi_arvalid && i_m_axi_arready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int c = 0; c < NUM_WR_CLIENTS; c++) begin
+        wr_undecided_r[c] <= '0;
+        aw_out_r[c] <= '0;
+      end
+      for (int c = 0; c < NUM_RD_CLIENTS; c++) begin
+        rd_undecided_r[c] <= '0;
+        ar_out_r[c] <= '0;
+      end
+    end else begin
+      for (int c = 0; c < NUM_WR_CLIENTS; c++) begin
+        wr_undecided_r[c] <= wr_undecided_r[c] + PEND_W'(i_wr_req_valid[c] && o_wr_req_ready[c]) -
+            PEND_W'(o_wr_req_pass[c] || o_wr_req_fault[c]);
+        aw_out_r[c] <= aw_out_r[c] + OUT_COUNT_W'(aw_handshake && (int'(o_m_axi_awid) == c)) -
+            OUT_COUNT_W'(b_take && (int'(i_m_axi_bid) == c));
+      end
+      for (int c = 0; c < NUM_RD_CLIENTS; c++) begin
+        rd_undecided_r[c] <= rd_undecided_r[c] + PEND_W'(i_rd_req_valid[c] && o_rd_req_ready[c]) -
+            PEND_W'(o_rd_req_pass[c] || o_rd_req_fault[c]);
+        ar_out_r[c] <= ar_out_r[c] +
+            OUT_COUNT_W'(ar_take && (int'(o_m_axi_arid) == RD_ID_BASE + c)) -
+            OUT_COUNT_W'(rd_done && (int'(r_client) == c));
+      end
+    end
+  end
+
+  always_comb begin
+    aw_others = '0;
+    for (int c = 1; c < NUM_WR_CLIENTS; c++) begin
+      aw_others += aw_out_r[c];
+    end
+  end
+
+  for (genvar c = 0; c < NUM_WR_CLIENTS; c++) begin : g_wr_client
+    a_wr_decision_one :
+    assert property (@(posedge clk) disable iff (!rst_n) !(o_wr_req_pass[c] && o_wr_req_fault[c]));
+    a_wr_decision_taken :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (o_wr_req_pass[c] || o_wr_req_fault[c]) |-> wr_undecided_r[c] != '0);
+    a_wr_decision_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) wr_undecided_r[c] <= PEND_W'(3));
+
+    // Issued writes of each ID stay within the client's cap
+    a_wr_cap :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(aw_out_r[c]) <= 32'(WR_CAPS[c]));
+  end
+
+  for (genvar c = 0; c < NUM_RD_CLIENTS; c++) begin : g_rd_client
+    a_rd_decision_one :
+    assert property (@(posedge clk) disable iff (!rst_n) !(o_rd_req_pass[c] && o_rd_req_fault[c]));
+    a_rd_decision_taken :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (o_rd_req_pass[c] || o_rd_req_fault[c]) |-> rd_undecided_r[c] != '0);
+    a_rd_decision_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) rd_undecided_r[c] <= PEND_W'(3));
+
+    // Issued reads of each ID stay within the client's cap
+    a_rd_cap :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(ar_out_r[c]) <= 32'(RD_CAPS[c]));
+  end
+
+  // Granted beats are bounded by the writes outstanding
+  a_backlog_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(w_backlog_r) <= (WQ_DEPTH + 2) * (2 ** AXI_LEN_W));
+
+  // The writes other than the ring's leave the ring its reserved share
+  a_wr_others :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(aw_others) <= 32'(MAX_WRITES - RING_RESERVED_WRITES));
+
+  // Read data goes to one client, which has a read of that ID issued
+  a_rd_route_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(o_rd_data_valid));
+  a_rd_route_issued :
+  assert property (@(posedge clk) disable iff (!rst_n) r_take |-> ar_out_r[r_client] != '0);
+  a_wr_resp_issued :
+  assert property (@(posedge clk) disable iff (!rst_n) b_take |-> aw_out_r[wr_done_client] != '0);
 
   // Responses only for known IDs
   a_bid_known :

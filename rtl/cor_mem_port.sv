@@ -23,6 +23,7 @@ module cor_mem_port
     input cor_mem_req_t i_req[NUM_CLIENTS],
     output logic [NUM_CLIENTS-1:0] o_req_fault,
     output logic [NUM_CLIENTS-1:0] o_req_pass,
+    input logic i_others_hold,
 
     // Windows
     input cor_window_t i_window[NUM_OWNERS],
@@ -137,7 +138,7 @@ module cor_mem_port
     for (int c = 0; c < NUM_CLIENTS; c++) begin
       eligible[c] = i_req_valid[c] && (out_client_r[c] < OUT_W'(CAPS[c]));
       if (PRIORITY_FIRST && c != 0) begin
-        eligible[c] = eligible[c] && (out_others_r < OUT_W'(OTHERS_MAX));
+        eligible[c] = eligible[c] && (out_others_r < OUT_W'(OTHERS_MAX)) && !i_others_hold;
       end
     end
   end

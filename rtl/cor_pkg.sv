@@ -184,14 +184,16 @@ package cor_pkg;
   } cor_chan_active_t;
 
   // Memory client counts
-  localparam int NUM_WR_CLIENTS = 6;
-  localparam int NUM_RD_CLIENTS = 3;
+  localparam int NUM_WR_CLIENTS = 7;
+  localparam int NUM_RD_CLIENTS = 4;
   localparam int NUM_OWNERS = NUM_INST + 1;
   localparam int WR_RING = 0;
   localparam int WR_HIST = 5;
+  localparam int WR_TREE = 6;
   localparam int RD_FETCH = 0;
   localparam int RD_HIST = 1;
   localparam int RD_DUMP = 2;
+  localparam int RD_TREE = 3;
   localparam int OWNER_RING_IDX = NUM_INST;
   localparam int SAT_EVENT_W = 4;
   localparam int NUM_SAT_STAGES = NUM_R2_STAGES + 1;
@@ -268,9 +270,11 @@ package cor_pkg;
     CLIENT_FB2 = 4'd3,
     CLIENT_FB3 = 4'd4,
     CLIENT_HIST_WR = 4'd5,
+    CLIENT_TREE_WR = 4'd6,
     CLIENT_FETCH = 4'd8,
     CLIENT_HIST_RD = 4'd9,
-    CLIENT_DUMP = 4'd10
+    CLIENT_DUMP = 4'd10,
+    CLIENT_TREE_RD = 4'd11
   } cor_client_e;
 
   // Window owners

@@ -223,6 +223,10 @@ module cor_top
   logic [NUM_WR_CLIENTS-1:0] wr_resp_valid;
   logic [NUM_WR_CLIENTS-1:0] wr_resp_err;
   logic [NUM_WR_CLIENTS-1:0] wr_req_fault;
+  // Only the tree write client follows each decision on its writes
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_WR_CLIENTS-1:0] wr_req_pass;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_RD_CLIENTS-1:0] rd_req_valid;
   logic [NUM_RD_CLIENTS-1:0] rd_req_ready;
   cor_mem_req_t rd_req[NUM_RD_CLIENTS];
@@ -231,7 +235,7 @@ module cor_top
   logic [NUM_RD_CLIENTS-1:0] rd_last;
   logic [NUM_RD_CLIENTS-1:0] rd_err;
   logic [NUM_RD_CLIENTS-1:0] rd_req_fault;
-  // Only the window fetch follows each decision on its reads
+  // Only the window fetch and the tree read client follow each decision on their reads
   /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_RD_CLIENTS-1:0] rd_req_pass;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -486,6 +490,7 @@ module cor_top
       .o_wr_resp_valid    (wr_resp_valid),
       .o_wr_resp_err      (wr_resp_err),
       .o_wr_req_fault     (wr_req_fault),
+      .o_wr_req_pass      (wr_req_pass),
       .i_rd_req_valid     (rd_req_valid),
       .o_rd_req_ready     (rd_req_ready),
       .i_rd_req           (rd_req),
@@ -705,6 +710,14 @@ module cor_top
   end
   assign window[OWNER_RING_IDX] = ring_window;
   assign window_en[OWNER_RING_IDX] = ring_enable || ring_running;
+
+  // Tree clients stay idle until the engine executes plans
+  assign wr_req_valid[WR_TREE] = 1'b0;
+  assign wr_req[WR_TREE] = '0;
+  assign wr_data_valid[WR_TREE] = 1'b0;
+  assign wr_data[WR_TREE] = '0;
+  assign rd_req_valid[RD_TREE] = 1'b0;
+  assign rd_req[RD_TREE] = '0;
   assign ring_fault = ring_writer_fault || owner_fault[OWNER_RING_IDX];
 
 `ifndef SYNTHESIS

@@ -87,10 +87,12 @@ module cor_top_checks
   localparam logic [1:0] BURST_INCR = 2'd1;
   localparam int RING_MAX_WRITES = 8;
   localparam int FB_MAX_WRITES = 4;
-  localparam int HIST_MAX_WRITES = 2;
+  localparam int HIST_MAX_WRITES = 3;
+  localparam int TREE_MAX_WRITES = 6;
   localparam int SHARED_MAX_WRITES = 6;
-  localparam int HIST_MAX_READS = 2;
+  localparam int HIST_MAX_READS = 3;
   localparam int DUMP_MAX_READS = 2;
+  localparam int TREE_MAX_READS = 14;
 
   typedef logic [COUNT_W-1:0] count_t;
 
@@ -325,7 +327,7 @@ module cor_top_checks
   a_aw_id :
   assert property (@(posedge clk) disable iff (!rst_n)
       i_m_axi_awvalid |-> i_m_axi_awid inside {CLIENT_RING, CLIENT_FB0, CLIENT_FB1, CLIENT_FB2,
-      CLIENT_FB3, CLIENT_HIST_WR});
+      CLIENT_FB3, CLIENT_HIST_WR, CLIENT_TREE_WR});
 
   // Write data: held stable until ready, full strobes
   a_w_hold :
@@ -380,6 +382,7 @@ module cor_top_checks
       write_out_r[CLIENT_FB2] <= count_t'(FB_MAX_WRITES) &&
       write_out_r[CLIENT_FB3] <= count_t'(FB_MAX_WRITES) &&
       write_out_r[CLIENT_HIST_WR] <= count_t'(HIST_MAX_WRITES) &&
+      write_out_r[CLIENT_TREE_WR] <= count_t'(TREE_MAX_WRITES) &&
       shared_writes <= count_t'(SHARED_MAX_WRITES));
 
   // Read address: held stable until ready, full beats, INCR, within a 4 KB page
@@ -406,7 +409,8 @@ module cor_top_checks
   )]) + 32'(i_m_axi_arlen) < PAGE_BEATS);
   a_ar_id :
   assert property (@(posedge clk) disable iff (!rst_n)
-      i_m_axi_arvalid |-> i_m_axi_arid inside {CLIENT_FETCH, CLIENT_HIST_RD, CLIENT_DUMP});
+      i_m_axi_arvalid |-> i_m_axi_arid inside {CLIENT_FETCH, CLIENT_HIST_RD, CLIENT_DUMP,
+      CLIENT_TREE_RD});
 
   // Read data: only for an outstanding read of that ID, last on the burst's final beat
   a_r_hold :
@@ -432,7 +436,8 @@ module cor_top_checks
   assert property (@(posedge clk) disable iff (!rst_n) read_total <= count_t'(MAX_READS) &&
       read_out_r[CLIENT_FETCH] <= count_t'(FETCH_MAX_READS) &&
       read_out_r[CLIENT_HIST_RD] <= count_t'(HIST_MAX_READS) &&
-      read_out_r[CLIENT_DUMP] <= count_t'(DUMP_MAX_READS));
+      read_out_r[CLIENT_DUMP] <= count_t'(DUMP_MAX_READS) &&
+      read_out_r[CLIENT_TREE_RD] <= count_t'(TREE_MAX_READS));
 
   // Control requests: the master holds each request stable until ready
   a_lite_aw_hold :

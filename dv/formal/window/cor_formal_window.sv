@@ -15,6 +15,7 @@ module cor_formal_window
     input logic i_done,
     input logic [2:0] i_done_client,
     input logic i_ax_ready,
+    input logic i_others_hold,
     input logic i_tag
 );
 
@@ -31,10 +32,10 @@ module cor_formal_window
 
   // Caps and priority as the memory manager sets them
   localparam logic [PORT_CLIENTS-1:0][CAP_W-1:0] WR_CAPS = {
-    8'd0, 8'd0, 8'd2, 8'd4, 8'd4, 8'd4, 8'd4, 8'(MAX_WRITES)
+    8'd0, 8'd6, 8'd3, 8'd4, 8'd4, 8'd4, 8'd4, 8'(MAX_WRITES)
   };
   localparam logic [PORT_CLIENTS-1:0][CAP_W-1:0] RD_CAPS = {
-    8'd0, 8'd0, 8'd0, 8'd0, 8'd0, 8'd2, 8'd2, 8'(FETCH_MAX_READS)
+    8'd0, 8'd0, 8'd0, 8'd0, 8'd14, 8'd2, 8'd3, 8'(FETCH_MAX_READS)
   };
 
   logic [NUM_CLIENTS-1:0] req_ready;
@@ -71,6 +72,7 @@ module cor_formal_window
       .i_req(port_req),
       .o_req_fault(req_fault),
       .o_req_pass(req_pass),
+      .i_others_hold(i_others_hold),
       .i_window(i_window),
       .i_window_en(i_window_en),
       .o_owner_fault(owner_fault),
