@@ -51,9 +51,11 @@ module cor_cover_mem
       bins filterbank_2 = {CLIENT_FB2};
       bins filterbank_3 = {CLIENT_FB3};
       bins record_write = {CLIENT_HIST_WR};
+      bins tree_write = {CLIENT_TREE_WR};
       bins window_fetch = {CLIENT_FETCH};
       bins record_read = {CLIENT_HIST_RD};
       bins dump = {CLIENT_DUMP};
+      bins tree_read = {CLIENT_TREE_RD};
     }
   endgroup
 

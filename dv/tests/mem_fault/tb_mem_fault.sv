@@ -9,11 +9,18 @@ module tb_mem_fault;
   localparam int MAX_OFFSET = 4;
   localparam int TRIAL_CLOCKS = 80;
   localparam int REFUSE_AT = 20;
+  localparam int NUM_CASES = 4;
+
+  // Tree client IDs of the interface's memory port table
+  localparam int ID_TREE_WR = 6;
+  localparam int ID_TREE_RD = 11;
+  localparam int ROW_BEATS = 8;
 
   typedef enum int {
     CASE_READ_ERR,
     CASE_WRITE_ERR,
-    CASE_SAME_OWNER
+    CASE_SAME_OWNER,
+    CASE_TREE
   } case_e;
 
   logic clk = 1'b0;
@@ -30,6 +37,7 @@ module tb_mem_fault;
   logic [NUM_WR_CLIENTS-1:0] wr_resp_valid;
   logic [NUM_WR_CLIENTS-1:0] wr_resp_err;
   logic [NUM_WR_CLIENTS-1:0] wr_req_fault;
+  logic [NUM_WR_CLIENTS-1:0] wr_req_pass;
   logic [NUM_RD_CLIENTS-1:0] rd_req_valid;
   logic [NUM_RD_CLIENTS-1:0] rd_req_ready;
   cor_mem_req_t rd_req[NUM_RD_CLIENTS];
@@ -83,6 +91,7 @@ module tb_mem_fault;
       .o_wr_resp_valid(wr_resp_valid),
       .o_wr_resp_err(wr_resp_err),
       .o_wr_req_fault(wr_req_fault),
+      .o_wr_req_pass(wr_req_pass),
       .i_rd_req_valid(rd_req_valid),
       .o_rd_req_ready(rd_req_ready),
       .i_rd_req(rd_req),
@@ -142,13 +151,20 @@ module tb_mem_fault;
     window_en = '1;
   end
 
-  // Responder: answer each burst at the release clock, with SLVERR
+  // Responder: answer each burst at the release clock, or after its last
+  // data beat, with SLVERR on every beat
   longint release_at;
   int reads_seen;
   int writes_seen;
   int write_beats_seen;
+  int read_beat;
   logic [AXI_ID_W-1:0] read_ids[$];
+  int read_beats[$];
+  logic [AXI_ID_W-1:0] aw_ids[$];
   logic [AXI_ID_W-1:0] write_ids[$];
+  logic [AXI_ID_W-1:0] last_arid;
+  logic [AXI_LEN_W-1:0] last_arlen;
+  logic [AXI_LEN_W-1:0] last_awlen;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -157,26 +173,42 @@ module tb_mem_fault;
       reads_seen <= 0;
       writes_seen <= 0;
       write_beats_seen <= 0;
+      read_beat = 0;
       read_ids.delete();
+      read_beats.delete();
+      aw_ids.delete();
       write_ids.delete();
     end else begin
       if (arvalid) begin
         read_ids.push_back(arid);
+        read_beats.push_back(int'(arlen) + 1);
         reads_seen <= reads_seen + 1;
-        if (arlen != '0) $error("read burst of %0d beats, expected 1", arlen + 1);
+        last_arid <= arid;
+        last_arlen <= arlen;
       end
       if (awvalid) begin
-        write_ids.push_back(awid);
+        aw_ids.push_back(awid);
         writes_seen <= writes_seen + 1;
+        last_awlen <= awlen;
       end
-      if (wvalid) write_beats_seen <= write_beats_seen + 1;
+      if (wvalid) begin
+        write_beats_seen <= write_beats_seen + 1;
+        if (wlast && aw_ids.size() > 0) write_ids.push_back(aw_ids.pop_front());
+      end
       rvalid <= 1'b0;
       bvalid <= 1'b0;
       if (cycle >= release_at && read_ids.size() > 0) begin
         rvalid <= 1'b1;
-        rid <= read_ids.pop_front();
+        rid <= read_ids[0];
         rresp <= RESP_SLVERR;
-        rlast <= 1'b1;
+        rlast <= read_beat == read_beats[0] - 1;
+        if (read_beat == read_beats[0] - 1) begin
+          void'(read_ids.pop_front());
+          void'(read_beats.pop_front());
+          read_beat = 0;
+        end else begin
+          read_beat++;
+        end
       end
       if (cycle >= release_at && write_ids.size() > 0) begin
         bvalid <= 1'b1;
@@ -193,6 +225,7 @@ module tb_mem_fault;
   int client_faults;
   int client_passes;
   int client_errors;
+  int client_data_beats;
   logic [NUM_WR_CLIENTS-1:0] write_error_clients;
   logic [AXI_ID_W-1:0] last_awid;
 
@@ -208,32 +241,47 @@ module tb_mem_fault;
       end
       if (owner_fault[0] && owner_fault[1]) together++;
       client_faults += $countones({wr_req_fault, rd_req_fault});
-      client_passes += $countones(rd_req_pass);
+      client_passes += $countones({wr_req_pass, rd_req_pass});
       client_errors += $countones(rd_err & rd_data_valid) + $countones(wr_resp_err & wr_resp_valid);
+      client_data_beats += $countones(rd_data_valid);
+      for (int c = 0; c < NUM_WR_CLIENTS; c++) begin
+        if (wr_req_pass[c] && wr_req_fault[c]) begin
+          $error("write client %0d passed and refused in one clock", c);
+          errors++;
+        end
+      end
+      for (int c = 0; c < NUM_RD_CLIENTS; c++) begin
+        if (rd_req_pass[c] && rd_req_fault[c]) begin
+          $error("read client %0d passed and refused in one clock", c);
+          errors++;
+        end
+      end
     end
   end
 
   // Present one request until the manager takes it
   task automatic read_request(input int client, input logic [AXI_ADDR_W-1:0] addr,
-                              input cor_owner_e owner);
+                              input cor_owner_e owner, input int beats = 1);
     rd_req_valid[client] <= 1'b1;
-    rd_req[client] <= '{addr: addr, len: '0, owner: owner};
+    rd_req[client] <= '{addr: addr, len: AXI_LEN_W'(beats - 1), owner: owner};
     do @(posedge clk); while (!rd_req_ready[client]);
     rd_req_valid[client] <= 1'b0;
   endtask
 
   task automatic write_request(input int client, input logic [AXI_ADDR_W-1:0] addr,
-                               input cor_owner_e owner);
+                               input cor_owner_e owner, input int beats = 1);
     wr_req_valid[client] <= 1'b1;
     wr_data_valid[client] <= 1'b1;
-    wr_req[client] <= '{addr: addr, len: '0, owner: owner};
+    wr_req[client] <= '{addr: addr, len: AXI_LEN_W'(beats - 1), owner: owner};
     fork
       begin
         do @(posedge clk); while (!wr_req_ready[client]);
         wr_req_valid[client] <= 1'b0;
       end
       begin
-        do @(posedge clk); while (!wr_data_ready[client]);
+        for (int beat = 0; beat < beats; beat++) begin
+          do @(posedge clk); while (!wr_data_ready[client]);
+        end
         wr_data_valid[client] <= 1'b0;
       end
     join
@@ -255,6 +303,7 @@ module tb_mem_fault;
     int error_owner;
     string what;
     error_owner = (kind == CASE_SAME_OWNER) ? 0 : 1;
+    client_data_beats = 0;
     $sformat(what, "case %0d offset %0d", int'(kind), offset);
     for (int o = 0; o < NUM_OWNERS; o++) begin
       pulses[o] = 0;
@@ -272,6 +321,9 @@ module tb_mem_fault;
         if (kind == CASE_WRITE_ERR) begin
           write_request(1 + error_owner, (AXI_ADDR_W'(error_owner + 1) << WINDOW_SHIFT) + 'h40,
                         cor_owner_e'(error_owner));
+        end else if (kind == CASE_TREE) begin
+          read_request(RD_TREE, (AXI_ADDR_W'(error_owner + 1) << WINDOW_SHIFT) + 'h200,
+                       cor_owner_e'(error_owner));
         end else begin
           read_request(RD_HIST, (AXI_ADDR_W'(error_owner + 1) << WINDOW_SHIFT) + 'h80,
                        cor_owner_e'(error_owner));
@@ -279,13 +331,17 @@ module tb_mem_fault;
       end
       begin
         repeat (REFUSE_AT - 8) @(posedge clk);
-        read_request(RD_FETCH, (AXI_ADDR_W'(3) << WINDOW_SHIFT) + 'h100, OWNER_INST0);
+        if (kind == CASE_TREE) begin
+          write_request(WR_TREE, (AXI_ADDR_W'(3) << WINDOW_SHIFT) + 'h400, OWNER_INST0);
+        end else begin
+          read_request(RD_FETCH, (AXI_ADDR_W'(3) << WINDOW_SHIFT) + 'h100, OWNER_INST0);
+        end
       end
     join
     repeat (TRIAL_CLOCKS) @(posedge clk);
 
     // Check the causes
-    if (client_faults != 1 || client_errors != 1 || client_passes != (kind == CASE_WRITE_ERR ? 0 : 1)) begin
+    if (client_faults != 1 || client_errors != 1 || client_passes != 1) begin
       $error("%s: %0d refusals, %0d error responses, %0d passed reads at the clients", what,
              client_faults, client_errors, client_passes);
       errors++;
@@ -352,8 +408,100 @@ module tb_mem_fault;
     $display("tb_mem_fault: %s: owner %0d causes %p", what, inst, causes[inst]);
   endtask
 
+  // Row bursts of both tree clients for one instance: one inside the window
+  // answered with SLVERR, and one past the window end, refused and never issued
+  task automatic tree_bursts(input int inst);
+    logic [AXI_ADDR_W-1:0] base;
+    logic [AXI_ADDR_W-1:0] past_end;
+    int reads_before;
+    int writes_before;
+    int beats_before;
+    string what;
+    base = AXI_ADDR_W'(inst + 1) << WINDOW_SHIFT;
+    past_end = base + (AXI_ADDR_W'(1) << WINDOW_SHIFT) - AXI_ADDR_W'(4 * BEAT_BYTES);
+    for (int direction = 0; direction < 2; direction++) begin
+      for (int in_window = 0; in_window < 2; in_window++) begin
+        $sformat(what, "instance %0d tree %s %s the window", inst, direction == 0 ? "read" : "write",
+                 in_window == 1 ? "inside" : "past the end of");
+        for (int o = 0; o < NUM_OWNERS; o++) begin
+          pulses[o] = 0;
+          causes[o].delete();
+        end
+        client_faults = 0;
+        client_passes = 0;
+        client_errors = 0;
+        client_data_beats = 0;
+        write_error_clients = '0;
+        reads_before = reads_seen;
+        writes_before = writes_seen;
+        beats_before = write_beats_seen;
+        release_at = cycle;
+        if (direction == 0) begin
+          read_request(RD_TREE, in_window == 1 ? base + 'h1000 : past_end, cor_owner_e'(inst), ROW_BEATS);
+        end else begin
+          write_request(WR_TREE, in_window == 1 ? base + 'h2000 : past_end, cor_owner_e'(inst),
+                        ROW_BEATS);
+        end
+        repeat (TRIAL_CLOCKS) @(posedge clk);
+
+        // Check the decision, the burst on the port, the client's answer and the fault
+        if (in_window == 1) begin
+          if (client_passes != 1 || client_faults != 0) begin
+            $error("%s: %0d passes and %0d refusals", what, client_passes, client_faults);
+            errors++;
+          end
+          if (direction == 0 && (reads_seen - reads_before != 1 || last_arid != AXI_ID_W'(ID_TREE_RD) ||
+                                 last_arlen != AXI_LEN_W'(ROW_BEATS - 1) ||
+                                 client_data_beats != ROW_BEATS || client_errors != ROW_BEATS)) begin
+            $error("%s: %0d reads issued, ID %0d, length %0d, %0d beats and %0d errors at the client",
+                   what, reads_seen - reads_before, last_arid, last_arlen, client_data_beats,
+                   client_errors);
+            errors++;
+          end
+          if (direction == 1 && (writes_seen - writes_before != 1 || last_awid != AXI_ID_W'(ID_TREE_WR) ||
+                                 last_awlen != AXI_LEN_W'(ROW_BEATS - 1) ||
+                                 write_beats_seen - beats_before != ROW_BEATS ||
+                                 write_error_clients != NUM_WR_CLIENTS'(1) << WR_TREE)) begin
+            $error("%s: %0d writes issued, ID %0d, length %0d, %0d beats, errors on clients %b",
+                   what, writes_seen - writes_before, last_awid, last_awlen,
+                   write_beats_seen - beats_before, write_error_clients);
+            errors++;
+          end
+          if (pulses[inst] < 1) begin
+            $error("%s: no fault of instance %0d", what, inst);
+            errors++;
+          end
+          foreach (causes[inst][index]) begin
+            if (causes[inst][index] != FAULT_AXI_RESP) begin
+              $error("%s: fault cause %0d, expected %0d", what, causes[inst][index], FAULT_AXI_RESP);
+              errors++;
+            end
+          end
+        end else begin
+          if (client_passes != 0 || client_faults != 1 || client_data_beats != 0 ||
+              reads_seen != reads_before || writes_seen != writes_before ||
+              write_beats_seen != beats_before) begin
+            $error("%s: %0d passes, %0d refusals, %0d read beats, %0d reads, %0d writes and %0d beats issued",
+                   what, client_passes, client_faults, client_data_beats, reads_seen - reads_before,
+                   writes_seen - writes_before, write_beats_seen - beats_before);
+            errors++;
+          end
+          expect_only(inst, FAULT_WINDOW, what);
+        end
+        for (int o = 0; o < NUM_OWNERS; o++) begin
+          if (o != inst && pulses[o] != 0) begin
+            $error("%s: owner %0d faulted without a cause of its own", what, o);
+            errors++;
+          end
+        end
+        $display("tb_mem_fault: %s: %0d passes, %0d refusals, causes %p", what, client_passes,
+                 client_faults, causes[inst]);
+      end
+    end
+  endtask
+
   initial begin
-    int met_count[3];
+    int met_count[NUM_CASES];
     bit met;
     rst_n = 1'b0;
     release_at = 0;
@@ -371,7 +519,7 @@ module tb_mem_fault;
     repeat (4) @(posedge clk);
 
     // Sweep the error response across the refusal's clock
-    for (int kind = 0; kind < 3; kind++) begin
+    for (int kind = 0; kind < NUM_CASES; kind++) begin
       met_count[kind] = 0;
       $display("tb_mem_fault: case %0d, error response swept over offsets %0d to %0d", kind,
                MIN_OFFSET, MAX_OFFSET);
@@ -384,14 +532,19 @@ module tb_mem_fault;
         errors++;
       end
     end
-    if (reads_seen != 2 * (MAX_OFFSET - MIN_OFFSET + 1) || writes_seen != MAX_OFFSET - MIN_OFFSET + 1 ||
+    if (reads_seen != 3 * (MAX_OFFSET - MIN_OFFSET + 1) || writes_seen != MAX_OFFSET - MIN_OFFSET + 1 ||
         write_beats_seen != writes_seen) begin
       $error("%0d reads and %0d writes issued, %0d write beats", reads_seen, writes_seen,
              write_beats_seen);
       errors++;
     end
-    $display("tb_mem_fault: faults met in one clock in %0d, %0d and %0d trials", met_count[0],
-             met_count[1], met_count[2]);
+    $display("tb_mem_fault: faults met in one clock in %0d, %0d, %0d and %0d trials", met_count[0],
+             met_count[1], met_count[2], met_count[3]);
+
+    // Row bursts of the tree clients, passed and refused
+    for (int inst = 0; inst < NUM_INST; inst++) begin
+      tree_bursts(inst);
+    end
 
     // Answer one write of each filterbank writer with an error
     for (int inst = 0; inst < NUM_INST; inst++) begin

@@ -41,6 +41,7 @@ module tb_ring_mem;
   logic [NUM_WR_CLIENTS-1:0] wr_resp_valid;
   logic [NUM_WR_CLIENTS-1:0] wr_resp_err;
   logic [NUM_WR_CLIENTS-1:0] wr_req_fault;
+  logic [NUM_WR_CLIENTS-1:0] wr_req_pass;
   logic [NUM_RD_CLIENTS-1:0] rd_req_valid;
   logic [NUM_RD_CLIENTS-1:0] rd_req_ready;
   cor_mem_req_t rd_req[NUM_RD_CLIENTS];
@@ -49,9 +50,11 @@ module tb_ring_mem;
   logic [NUM_RD_CLIENTS-1:0] rd_last;
   logic [NUM_RD_CLIENTS-1:0] rd_err;
   logic [NUM_RD_CLIENTS-1:0] rd_req_fault;
+  logic [NUM_RD_CLIENTS-1:0] rd_req_pass;
   cor_window_t window[NUM_OWNERS];
   logic [NUM_OWNERS-1:0] window_en;
   logic [NUM_OWNERS-1:0] owner_fault;
+  cor_fault_e owner_fault_cause[NUM_OWNERS];
 
   // Ring client and direct clients merged
   logic ring_req_valid;
@@ -163,6 +166,7 @@ module tb_ring_mem;
       .o_wr_resp_valid(wr_resp_valid),
       .o_wr_resp_err(wr_resp_err),
       .o_wr_req_fault(wr_req_fault),
+      .o_wr_req_pass(wr_req_pass),
       .i_rd_req_valid(rd_req_valid),
       .o_rd_req_ready(rd_req_ready),
       .i_rd_req(rd_req),
@@ -171,9 +175,11 @@ module tb_ring_mem;
       .o_rd_last(rd_last),
       .o_rd_err(rd_err),
       .o_rd_req_fault(rd_req_fault),
+      .o_rd_req_pass(rd_req_pass),
       .i_window(window),
       .i_window_en(window_en),
       .o_owner_fault(owner_fault),
+      .o_owner_fault_cause(owner_fault_cause),
       .o_m_axi_awvalid(awvalid),
       .i_m_axi_awready(awready),
       .o_m_axi_awid(awid),
@@ -384,7 +390,7 @@ module tb_ring_mem;
 
   // Write grants against a plain arbiter model, the ring first and then the others in turn
   localparam int OTHERS_MAX_WRITES = MAX_WRITES - 2;
-  localparam int WRITE_CAP[NUM_WR_CLIENTS] = '{MAX_WRITES, 4, 4, 4, 4, 2};
+  localparam int WRITE_CAP[NUM_WR_CLIENTS] = '{MAX_WRITES, 4, 4, 4, 4, 3, 6};
 
   bit order_checking = 1'b0;
   int order_checked = 0;
@@ -513,12 +519,27 @@ module tb_ring_mem;
     repeat (clocks) @(posedge clk);
   endtask
 
+  // Owner and address region of each direct write client
+  function automatic cor_owner_e writer_owner(input int client);
+    if (client == WR_HIST) return OWNER_INST0;
+    if (client == WR_TREE) return OWNER_INST2;
+    return cor_owner_e'(client - 1);
+  endfunction
+
+  function automatic logic [AXI_ADDR_W-1:0] writer_base(input int client);
+    if (client == WR_HIST) return INST_BASE[0] + 40'hC000;
+    if (client == WR_TREE) return INST_BASE[2] + 40'h4000;
+    return INST_BASE[client-1] + 40'h8000;
+  endfunction
+
   // One write burst from a direct client, returns 1 on a fault, 2 on an error response
   task automatic client_write(input int client, input cor_owner_e owner,
                               input logic [AXI_ADDR_W-1:0] addr, input int beats,
                               output int outcome, input bit now = 1'b0);
     int pulled;
     int waited;
+    int passes;
+    int refusals;
     bit took;
 
     // Drive on falling edges and sample on rising ones, so concurrent tasks never race
@@ -533,11 +554,15 @@ module tb_ring_mem;
     pulled = 0;
     outcome = -1;
     waited = 0;
+    passes = 0;
+    refusals = 0;
     while ((pulled < beats || outcome < 0) && waited < 2000) begin
       @(posedge clk);
       waited++;
       took = wr_data_ready[client] && wr_data_valid[client];
       if (took) pulled++;
+      if (wr_req_pass[client]) passes++;
+      if (wr_req_fault[client]) refusals++;
       if (wr_req_fault[client]) outcome = 1;
       if (wr_resp_valid[client]) outcome = wr_resp_err[client] ? 2 : 0;
       @(negedge clk);
@@ -550,6 +575,14 @@ module tb_ring_mem;
     if (pulled != beats)
       fail($sformatf("client %0d: %0d of %0d beats pulled", client, pulled, beats));
     if (outcome < 0) fail($sformatf("client %0d: no response", client));
+    if (passes + refusals != 1 || (refusals == 1) != (outcome == 1))
+      fail($sformatf(
+           "client %0d: %0d passes and %0d refusals for one write with outcome %0d",
+           client,
+           passes,
+           refusals,
+           outcome
+           ));
   endtask
 
   // One read burst, returns 1 on a fault, 2 on an error beat
@@ -558,6 +591,7 @@ module tb_ring_mem;
                              output int outcome);
     int received;
     int waited;
+    int passes;
     @(negedge clk);
     rd_req[client] = '{addr: addr, len: AXI_LEN_W'(beats - 1), owner: owner};
     rd_req_valid[client] = 1'b1;
@@ -567,9 +601,11 @@ module tb_ring_mem;
     received = 0;
     outcome = -1;
     waited = 0;
+    passes = 0;
     while (outcome < 0 && waited < 2000) begin
       @(posedge clk);
       waited++;
+      if (rd_req_pass[client]) passes++;
       if (rd_req_fault[client]) outcome = 1;
       if (rd_data_valid[client]) begin
         if (rd_err[client]) outcome = 2;
@@ -582,6 +618,8 @@ module tb_ring_mem;
       end
     end
     if (outcome < 0) fail($sformatf("read client %0d: no data", client));
+    if (passes != int'(outcome != 1))
+      fail($sformatf("read client %0d: %0d passes for a read with outcome %0d", client, passes, outcome));
   endtask
 
   // Keep a client requesting one-beat bursts for a while, return the grants it got
@@ -590,8 +628,8 @@ module tb_ring_mem;
     logic [AXI_ADDR_W-1:0] addr;
     int pulled;
     int responses;
-    owner = (client == WR_HIST) ? OWNER_INST0 : cor_owner_e'(client - 1);
-    addr = INST_BASE[int'(owner)] + ((client == WR_HIST) ? 40'hC000 : 40'h8000);
+    owner = writer_owner(client);
+    addr = writer_base(client);
     grants = 0;
     pulled = 0;
     responses = 0;
@@ -642,8 +680,8 @@ module tb_ring_mem;
     int offset;
     int beats;
     int outcome;
-    owner  = (client == WR_HIST) ? OWNER_INST0 : cor_owner_e'(client - 1);
-    base   = INST_BASE[int'(owner)] + ((client == WR_HIST) ? 40'hC000 : 40'h8000);
+    owner  = writer_owner(client);
+    base   = writer_base(client);
     offset = 0;
     background_active++;
     while (background_run) begin
@@ -881,6 +919,691 @@ module tb_ring_mem;
     expect_value("pins after a clear", $countones(table_pinned), 0);
   endtask
 
+  // Phase 6, the tree clients. IDs and caps are those of the interface's
+  // memory port tables.
+  localparam int ID_TREE_WR = 6;
+  localparam int ID_TREE_RD = 11;
+  localparam int ID_HIST_WR = 5;
+  localparam int ID_HIST_RD = 9;
+  localparam int ID_FETCH = 8;
+  localparam int ID_DUMP = 10;
+  localparam int CAP_TREE_WR = 6;
+  localparam int CAP_TREE_RD = 14;
+  localparam int CAP_HIST_WR = 3;
+  localparam int CAP_HIST_RD = 3;
+  localparam int CAP_FETCH = 14;
+  localparam int CAP_DUMP = 2;
+  localparam int CAP_FB = 4;
+  localparam int CAP_OTHER_WRITES = 6;
+  localparam int K_ROW = 24;
+  localparam int K_ROOT = 56;
+  localparam int RECORD_BEATS_SPEC = 5;
+  localparam int ENTRIES_PER_BURST = 32;
+
+  typedef enum int {
+    PAT_ROW_SPLIT,
+    PAT_ROW_JOINED,
+    PAT_RECORD,
+    PAT_PLAIN,
+    PAT_TILE
+  } pattern_e;
+
+  typedef struct {
+    logic [AXI_ADDR_W-1:0] addr;
+    int beats;
+  } burst_t;
+
+  // Outstanding bursts of every ID at the port, and their peaks
+  int id_writes[16];
+  int id_reads[16];
+  int id_writes_peak[16];
+  int id_reads_peak[16];
+  int others_writes_peak;
+  int reads_total_peak;
+  int ar_count[16];
+  int port_write_beats = 0;
+
+  always @(posedge clk) begin
+    int others;
+    int total;
+    if (!rst_n) begin
+      foreach (id_writes[id]) begin
+        id_writes[id] = 0;
+        id_reads[id]  = 0;
+      end
+    end else begin
+      if (awvalid && awready) id_writes[awid]++;
+      if (bvalid && bready) id_writes[bid]--;
+      if (arvalid && arready) id_reads[arid]++;
+      if (arvalid && arready) ar_count[arid]++;
+      if (wvalid && wready) port_write_beats++;
+      if (rvalid && rready && rlast) id_reads[rid]--;
+      others = 0;
+      total  = 0;
+      foreach (id_writes[id]) begin
+        if (id_writes[id] > id_writes_peak[id]) id_writes_peak[id] = id_writes[id];
+        if (id_reads[id] > id_reads_peak[id]) id_reads_peak[id] = id_reads[id];
+        if (id != 0) others += id_writes[id];
+        total += id_reads[id];
+      end
+      if (others > others_writes_peak) others_writes_peak = others;
+      if (total > reads_total_peak) reads_total_peak = total;
+    end
+  end
+
+  function automatic void clear_peaks();
+    foreach (id_writes_peak[id]) begin
+      id_writes_peak[id] = 0;
+      id_reads_peak[id]  = 0;
+    end
+    others_writes_peak = 0;
+    reads_total_peak   = 0;
+  endfunction
+
+  // Owner faults and their causes
+  int fault_pulses[NUM_OWNERS];
+  int fault_wrong_cause[NUM_OWNERS];
+  cor_fault_e fault_cause_seen[NUM_OWNERS];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int o = 0; o < NUM_OWNERS; o++) begin
+        if (owner_fault[o]) begin
+          fault_pulses[o]++;
+          if (fault_pulses[o] == 1) fault_cause_seen[o] = owner_fault_cause[o];
+          else if (owner_fault_cause[o] != fault_cause_seen[o]) fault_wrong_cause[o]++;
+        end
+      end
+    end
+  end
+
+  function automatic void clear_faults();
+    for (int o = 0; o < NUM_OWNERS; o++) begin
+      fault_pulses[o] = 0;
+      fault_wrong_cause[o] = 0;
+      fault_cause_seen[o] = FAULT_NONE;
+    end
+  endfunction
+
+  // Expect faults of one owner only, every one with the given cause
+  task automatic expect_faults(input string what, input int owner, input cor_fault_e cause,
+                               input int pulses);
+    for (int o = 0; o < NUM_OWNERS; o++) begin
+      if (o == owner) begin
+        if (fault_pulses[o] != pulses || fault_cause_seen[o] != cause || fault_wrong_cause[o] != 0)
+          fail($sformatf(
+               "%s: owner %0d faulted %0d times with cause %0d, expected %0d times with cause %0d",
+               what,
+               o,
+               fault_pulses[o],
+               int'(fault_cause_seen[o]),
+               pulses,
+               int'(cause)
+               ));
+        else $display("tb: %s: owner %0d faulted with cause %0d as expected", what, o, int'(cause));
+      end else if (fault_pulses[o] != 0) begin
+        fail($sformatf("%s: owner %0d faulted without a cause of its own", what, o));
+      end
+    end
+    clear_faults();
+  endtask
+
+  // A client table as the tree executor keeps it: an entry enters at the
+  // grant and leaves at its refusal or at the response of its passed burst
+  int table_wr_taken = 0;
+  int table_wr_pass = 0;
+  int table_wr_refused = 0;
+  int table_wr_answered = 0;
+  int table_rd_taken = 0;
+  int table_rd_pass = 0;
+  int table_rd_refused = 0;
+  int table_rd_answered = 0;
+  int table_order_errors = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      table_wr_taken = 0;
+      table_wr_pass = 0;
+      table_wr_refused = 0;
+      table_wr_answered = 0;
+      table_rd_taken = 0;
+      table_rd_pass = 0;
+      table_rd_refused = 0;
+      table_rd_answered = 0;
+    end else begin
+      if (wr_req_valid[WR_TREE] && wr_req_ready[WR_TREE]) table_wr_taken++;
+      if (wr_req_pass[WR_TREE]) table_wr_pass++;
+      if (wr_req_fault[WR_TREE]) table_wr_refused++;
+      if (wr_resp_valid[WR_TREE]) table_wr_answered++;
+      if (rd_req_valid[RD_TREE] && rd_req_ready[RD_TREE]) table_rd_taken++;
+      if (rd_req_pass[RD_TREE]) table_rd_pass++;
+      if (rd_req_fault[RD_TREE]) table_rd_refused++;
+      if (rd_data_valid[RD_TREE] && rd_last[RD_TREE]) table_rd_answered++;
+      if (wr_req_pass[WR_TREE] && wr_req_fault[WR_TREE]) table_order_errors++;
+      if (rd_req_pass[RD_TREE] && rd_req_fault[RD_TREE]) table_order_errors++;
+      if (table_wr_pass + table_wr_refused > table_wr_taken || table_wr_answered > table_wr_pass ||
+          table_rd_pass + table_rd_refused > table_rd_taken || table_rd_answered > table_rd_pass)
+        table_order_errors++;
+    end
+  end
+
+  task automatic expect_table_empty(input string what);
+    if (table_wr_taken != table_wr_pass + table_wr_refused || table_wr_pass != table_wr_answered ||
+        table_rd_taken != table_rd_pass + table_rd_refused || table_rd_pass != table_rd_answered ||
+        table_order_errors != 0) begin
+      fail($sformatf(
+           "%s: tree writes %0d taken, %0d passed, %0d refused, %0d answered; reads %0d taken, %0d passed, %0d refused, %0d answered; %0d order errors",
+           what, table_wr_taken, table_wr_pass, table_wr_refused, table_wr_answered, table_rd_taken,
+           table_rd_pass, table_rd_refused, table_rd_answered, table_order_errors));
+    end else begin
+      $display("tb: %s: tree table empty, writes %0d passed and %0d refused, reads %0d passed and %0d refused",
+               what, table_wr_pass, table_wr_refused, table_rd_pass, table_rd_refused);
+    end
+  endtask
+
+  // Burst sequences of the client streams. A row entry reads an 8-beat
+  // slot and a 9-beat source, joined in one page or split over two, and one
+  // 8-beat plan burst every 32 entries. A record is 5 beats at 320-byte steps,
+  // split at a 4 KB boundary.
+  function automatic void next_bursts(input pattern_e pattern, input logic [AXI_ADDR_W-1:0] base,
+                                      input int unit, ref burst_t bursts[$]);
+    logic [AXI_ADDR_W-1:0] addr;
+    int first;
+    unique case (pattern)
+      PAT_ROW_SPLIT, PAT_ROW_JOINED: begin
+        bursts.push_back('{addr: base + AXI_ADDR_W'((unit % 8) * 512), beats: 8});
+        if (pattern == PAT_ROW_SPLIT) begin
+          addr = base + 40'h1000 + AXI_ADDR_W'((unit % 2) * 4096) + 40'h1000 - 40'h100;
+          bursts.push_back('{addr: addr, beats: 4});
+          bursts.push_back('{addr: addr + 40'h100, beats: 5});
+        end else begin
+          bursts.push_back('{addr: base + 40'h1000 + AXI_ADDR_W'((unit % 7) * 512), beats: 9});
+        end
+        if (unit % ENTRIES_PER_BURST == 0) begin
+          bursts.push_back('{addr: base + 40'h3000 + AXI_ADDR_W'((unit / 32 % 8) * 512), beats: 8});
+        end
+      end
+      PAT_RECORD: begin
+        addr = base + AXI_ADDR_W'((unit % 48) * RECORD_BEATS_SPEC * BEAT_BYTES);
+        first = (4096 - int'(addr[11:0])) / BEAT_BYTES;
+        if (first >= RECORD_BEATS_SPEC) begin
+          bursts.push_back('{addr: addr, beats: RECORD_BEATS_SPEC});
+        end else begin
+          bursts.push_back('{addr: addr, beats: first});
+          bursts.push_back('{addr: addr + AXI_ADDR_W'(first * BEAT_BYTES),
+                             beats: RECORD_BEATS_SPEC - first});
+        end
+      end
+      PAT_TILE: begin
+        bursts.push_back('{addr: base + AXI_ADDR_W'((unit % 4) * 4096), beats: 64});
+      end
+      default: begin
+        bursts.push_back('{addr: base + AXI_ADDR_W'((unit % 16) * 1024), beats: 8});
+      end
+    endcase
+  endfunction
+
+  // Streams keep a client asking, each after its own gap, and check every
+  // read beat against the pattern at its address in the client's own order
+  bit stream_run = 1'b0;
+  int streams_active = 0;
+  int stream_read_beats[NUM_RD_CLIENTS];
+  int stream_read_bursts[NUM_RD_CLIENTS];
+  int stream_write_beats[NUM_WR_CLIENTS];
+  int stream_write_answers[NUM_WR_CLIENTS];
+  int stream_data_errors = 0;
+
+  task automatic read_stream(input int client, input cor_owner_e owner, input pattern_e pattern,
+                             input logic [AXI_ADDR_W-1:0] base, input int gap);
+    burst_t plan[$];
+    burst_t pending[$];
+    burst_t current;
+    int unit;
+    int beat;
+    int wait_left;
+    bit took;
+    streams_active++;
+    unit = 0;
+    beat = 0;
+    wait_left = 0;
+    next_bursts(pattern, base, unit++, plan);
+    current = plan.pop_front();
+    @(negedge clk);
+    rd_req[client] = '{addr: current.addr, len: AXI_LEN_W'(current.beats - 1), owner: owner};
+    rd_req_valid[client] = stream_run;
+    while (stream_run || rd_req_valid[client] || pending.size() != 0) begin
+      @(posedge clk);
+      took = rd_req_valid[client] && rd_req_ready[client];
+      if (took) pending.push_back(current);
+      if (rd_req_fault[client]) begin
+        stream_data_errors++;
+        fail($sformatf("stream of read client %0d refused", client));
+      end
+      if (rd_data_valid[client]) begin
+        if (pending.size() == 0) begin
+          stream_data_errors++;
+          fail($sformatf("read client %0d got a beat with no read outstanding", client));
+        end else begin
+          if (rd_err[client] ||
+              rd_data != client_data(pending[0].addr + AXI_ADDR_W'(beat * BEAT_BYTES)) ||
+              rd_last[client] != (beat == pending[0].beats - 1)) begin
+            stream_data_errors++;
+            if (stream_data_errors <= 5)
+              fail($sformatf(
+                   "read client %0d: beat %0d of the burst at %h is wrong", client, beat,
+                   pending[0].addr));
+          end
+          stream_read_beats[client]++;
+          beat++;
+          if (rd_last[client]) begin
+            void'(pending.pop_front());
+            stream_read_bursts[client]++;
+            beat = 0;
+          end
+        end
+      end
+      @(negedge clk);
+      if (took) begin
+        if (plan.size() == 0) next_bursts(pattern, base, unit++, plan);
+        current = plan.pop_front();
+        rd_req[client] = '{addr: current.addr, len: AXI_LEN_W'(current.beats - 1), owner: owner};
+        wait_left = gap;
+      end else if (wait_left > 0) begin
+        wait_left--;
+      end
+      rd_req_valid[client] = stream_run && (wait_left == 0);
+    end
+    streams_active--;
+  endtask
+
+  task automatic write_stream(input int client, input pattern_e pattern,
+                              input logic [AXI_ADDR_W-1:0] base, input int gap);
+    burst_t plan[$];
+    burst_t granted[$];
+    burst_t current;
+    cor_owner_e owner;
+    int unit;
+    int pulled;
+    int taken;
+    int answered;
+    int wait_left;
+    bit took;
+    streams_active++;
+    owner = writer_owner(client);
+    unit = 0;
+    pulled = 0;
+    taken = 0;
+    answered = 0;
+    wait_left = 0;
+    next_bursts(pattern, base, unit++, plan);
+    current = plan.pop_front();
+    @(negedge clk);
+    cl_req[client] = '{addr: current.addr, len: AXI_LEN_W'(current.beats - 1), owner: owner};
+    cl_req_valid[client] = stream_run;
+    cl_data_valid[client] = 1'b0;
+    while (stream_run || cl_req_valid[client] || granted.size() != 0 || answered < taken) begin
+      @(posedge clk);
+      took = cl_req_valid[client] && wr_req_ready[client];
+      if (took) begin
+        granted.push_back(current);
+        taken++;
+      end
+      if (wr_data_valid[client] && wr_data_ready[client]) begin
+        stream_write_beats[client]++;
+        pulled++;
+        if (pulled == granted[0].beats) begin
+          void'(granted.pop_front());
+          pulled = 0;
+        end
+      end
+      if (wr_resp_valid[client]) begin
+        answered++;
+        stream_write_answers[client]++;
+        if (wr_resp_err[client]) fail($sformatf("stream of write client %0d got an error", client));
+      end
+      if (wr_req_fault[client]) fail($sformatf("stream of write client %0d refused", client));
+      @(negedge clk);
+      if (took) begin
+        if (plan.size() == 0) next_bursts(pattern, base, unit++, plan);
+        current = plan.pop_front();
+        cl_req[client] = '{addr: current.addr, len: AXI_LEN_W'(current.beats - 1), owner: owner};
+        wait_left = gap;
+      end else if (wait_left > 0) begin
+        wait_left--;
+      end
+      cl_req_valid[client]  = stream_run && (wait_left == 0);
+      cl_data_valid[client] = granted.size() != 0;
+      if (granted.size() != 0)
+        cl_data[client] = client_data(granted[0].addr + AXI_ADDR_W'(pulled * BEAT_BYTES));
+    end
+    cl_req_valid[client]  = 1'b0;
+    cl_data_valid[client] = 1'b0;
+    streams_active--;
+  endtask
+
+  // Regions of the read streams, filled with the pattern
+  localparam logic [AXI_ADDR_W-1:0] TREE_READ_BASE = INST_BASE[2];
+  localparam logic [AXI_ADDR_W-1:0] FETCH_READ_BASE = INST_BASE[1];
+  localparam logic [AXI_ADDR_W-1:0] RECORD_BASE = INST_BASE[0] + 40'hC000;
+  localparam logic [AXI_ADDR_W-1:0] DUMP_READ_BASE = INST_BASE[3];
+
+  task automatic fill_patterns();
+    for (int offset = 0; offset < 32'h4000; offset += BEAT_BYTES) begin
+      u_memory.poke(TREE_READ_BASE + AXI_ADDR_W'(offset), client_data(TREE_READ_BASE + AXI_ADDR_W'(offset)));
+      u_memory.poke(FETCH_READ_BASE + AXI_ADDR_W'(offset), client_data(FETCH_READ_BASE + AXI_ADDR_W'(offset)));
+      u_memory.poke(RECORD_BASE + AXI_ADDR_W'(offset), client_data(RECORD_BASE + AXI_ADDR_W'(offset)));
+      u_memory.poke(DUMP_READ_BASE + AXI_ADDR_W'(offset), client_data(DUMP_READ_BASE + AXI_ADDR_W'(offset)));
+    end
+  endtask
+
+  function automatic void clear_stream_counts();
+    foreach (stream_read_beats[c]) begin
+      stream_read_beats[c]  = 0;
+      stream_read_bursts[c] = 0;
+    end
+    foreach (stream_write_beats[c]) begin
+      stream_write_beats[c]   = 0;
+      stream_write_answers[c] = 0;
+    end
+  endfunction
+
+  task automatic stop_streams();
+    stream_run = 1'b0;
+    while (streams_active != 0) @(posedge clk);
+    idle(50);
+  endtask
+
+  task automatic expect_at_most(input string what, input int got, input int limit);
+    if (got > limit) fail($sformatf("%s: %0d, limit %0d", what, got, limit));
+    else $display("tb: %s = %0d, limit %0d", what, got, limit);
+  endtask
+
+  // Phase 6a, window checks, decisions and error responses of the tree clients
+  task automatic tree_window_checks();
+    int outcome;
+    int aw_before;
+    int ar_before;
+    int beats_before;
+    logic [AXI_ADDR_W-1:0] row;
+    u_memory.set_latency(100, 100, 0);
+    u_memory.set_backpressure(90, 90);
+    clear_faults();
+    row = INST_BASE[2] + 40'hD000;
+    if (u_memory.peek(row) != '0) fail("tree row slot not empty before its write");
+
+    // A row write inside the window lands with the tree write ID
+    aw_before = aw_count[ID_TREE_WR];
+    client_write(WR_TREE, OWNER_INST2, row, 8, outcome);
+    expect_value("tree row write inside the window", outcome, 0);
+    expect_value("tree row write bursts with ID 6", aw_count[ID_TREE_WR] - aw_before, 1);
+    for (int beat = 0; beat < 8; beat++) begin
+      if (u_memory.peek(row + AXI_ADDR_W'(beat * BEAT_BYTES)) !=
+          client_data(row + AXI_ADDR_W'(beat * BEAT_BYTES)))
+        fail($sformatf("tree row write: beat %0d not in memory", beat));
+    end
+    expect_faults("tree row write inside the window", OWNER_INST2, FAULT_NONE, 0);
+
+    // A row burst whose last beats pass the window end is refused, drained and
+    // never issued, and faults its instance
+    aw_before = aw_count[ID_TREE_WR];
+    beats_before = port_write_beats;
+    client_write(WR_TREE, OWNER_INST2, INST_BASE[2] + INST_SIZE - 40'h100, 8, outcome);
+    expect_value("tree row write past the window end refused", outcome, 1);
+    idle(20);
+    expect_value("AW issued for the refused tree write", aw_count[ID_TREE_WR] - aw_before, 0);
+    expect_value("W beats sent for the refused tree write", port_write_beats - beats_before, 0);
+    if (u_memory.peek(INST_BASE[2] + INST_SIZE - 40'h100) != '0)
+      fail("refused tree write reached memory");
+    expect_faults("tree row write past the window end", OWNER_INST2, FAULT_WINDOW, 1);
+
+    // A row in another instance's window is refused and faults the owner named
+    client_write(WR_TREE, OWNER_INST2, INST_BASE[3] + 40'h2000, 8, outcome);
+    expect_value("tree row write into another window refused", outcome, 1);
+    idle(20);
+    expect_faults("tree row write into another window", OWNER_INST2, FAULT_WINDOW, 1);
+
+    // Reads of the row just written, a 9-beat source and a one-beat plan read
+    ar_before = ar_count[ID_TREE_RD];
+    client_read(RD_TREE, OWNER_INST2, row, 8, outcome);
+    expect_value("tree row read inside the window", outcome, 0);
+    client_read(RD_TREE, OWNER_INST2, INST_BASE[2] + 40'h3040, 9, outcome);
+    expect_value("tree 9-beat source read", outcome, 0);
+    client_read(RD_TREE, OWNER_INST2, INST_BASE[2] + 40'h3400, 1, outcome);
+    expect_value("tree one-beat plan read", outcome, 0);
+    expect_value("tree reads issued with ID 11", ar_count[ID_TREE_RD] - ar_before, 3);
+    expect_faults("tree reads inside the window", OWNER_INST2, FAULT_NONE, 0);
+
+    // Reads past the window end or across 4 KB are refused and never issued
+    ar_before = ar_count[ID_TREE_RD];
+    client_read(RD_TREE, OWNER_INST2, INST_BASE[2] + INST_SIZE - 40'h200, 9, outcome);
+    expect_value("tree read past the window end refused", outcome, 1);
+    client_read(RD_TREE, OWNER_INST2, INST_BASE[2] + 40'h3F00, 8, outcome);
+    expect_value("tree read across 4 KB refused", outcome, 1);
+    window_en[OWNER_INST2] = 1'b0;
+    client_read(RD_TREE, OWNER_INST2, row, 8, outcome);
+    expect_value("tree read of a disabled window refused", outcome, 1);
+    window_en[OWNER_INST2] = 1'b1;
+    idle(20);
+    expect_value("AR issued for the refused tree reads", ar_count[ID_TREE_RD] - ar_before, 0);
+    expect_faults("refused tree reads", OWNER_INST2, FAULT_WINDOW, 3);
+
+    // Error responses on each tree client fault the burst's owner
+    u_memory.add_error_rule(1, ID_TREE_WR, INST_BASE[1] + 40'h2800, INST_BASE[1] + 40'h2FFF, 2'b10,
+                            0, 1);
+    client_write(WR_TREE, OWNER_INST1, INST_BASE[1] + 40'h2800, 8, outcome);
+    expect_value("tree row write with SLVERR", outcome, 2);
+    idle(20);
+    expect_faults("tree row write with SLVERR", OWNER_INST1, FAULT_AXI_RESP, 1);
+    u_memory.add_error_rule(0, ID_TREE_RD, INST_BASE[3] + 40'h2800, INST_BASE[3] + 40'h2FFF, 2'b11,
+                            0, 1);
+    client_read(RD_TREE, OWNER_INST3, INST_BASE[3] + 40'h2800, 8, outcome);
+    expect_value("tree read with DECERR", outcome, 2);
+    idle(40);
+    if (fault_pulses[OWNER_INST3] == 0) fail("tree read with DECERR: no owner fault");
+    expect_faults("tree read with DECERR", OWNER_INST3, FAULT_AXI_RESP, fault_pulses[OWNER_INST3]);
+    u_memory.clear_error_rules();
+    expect_table_empty("after the window checks");
+  endtask
+
+  // Phase 6b, each tree client and record client alone reaches its cap and no more
+  task automatic tree_caps_alone();
+    u_memory.set_latency(200, 200, 0);
+    u_memory.set_backpressure(100, 100);
+    clear_peaks();
+    stream_run = 1'b1;
+    fork
+      write_stream(WR_TREE, PAT_PLAIN, writer_base(WR_TREE), 0);
+    join_none
+    idle(1500);
+    stop_streams();
+    expect_value("tree writes outstanding at most, alone", id_writes_peak[ID_TREE_WR], CAP_TREE_WR);
+    clear_peaks();
+    stream_run = 1'b1;
+    fork
+      read_stream(RD_TREE, OWNER_INST2, PAT_ROW_SPLIT, TREE_READ_BASE, 0);
+    join_none
+    idle(1500);
+    stop_streams();
+    expect_value("tree reads outstanding at most, alone", id_reads_peak[ID_TREE_RD], CAP_TREE_RD);
+    clear_peaks();
+    stream_run = 1'b1;
+    fork
+      write_stream(WR_HIST, PAT_RECORD, RECORD_BASE, 0);
+      read_stream(RD_HIST, OWNER_INST0, PAT_RECORD, RECORD_BASE, 0);
+    join_none
+    idle(1500);
+    stop_streams();
+    expect_value("record writes outstanding at most, alone", id_writes_peak[ID_HIST_WR], CAP_HIST_WR);
+    expect_value("record reads outstanding at most, alone", id_reads_peak[ID_HIST_RD], CAP_HIST_RD);
+    expect_table_empty("after the caps alone");
+  endtask
+
+  // Phase 6c, every client floods beside the ring: the ring keeps pace, no cap
+  // is passed, and read data reaches its own client with responses reordered
+  task automatic tree_flood();
+    int drops_before;
+    int ring_before;
+    u_memory.set_latency(100, 100, 40);
+    u_memory.set_backpressure(100, 100);
+    u_memory.set_reorder(1'b1);
+    clear_peaks();
+    clear_stream_counts();
+    drops_before = drops;
+    ring_before = aw_count[0];
+    ring_enable <= 1'b1;
+    idle(1200);
+    stream_run = 1'b1;
+    fork
+      write_stream(WR_TREE, PAT_PLAIN, writer_base(WR_TREE), 0);
+      write_stream(WR_HIST, PAT_RECORD, RECORD_BASE, K_ROOT);
+      write_stream(1, PAT_TILE, writer_base(1), 1000);
+      write_stream(2, PAT_TILE, writer_base(2), 1000);
+      write_stream(3, PAT_TILE, writer_base(3), 1000);
+      write_stream(4, PAT_TILE, writer_base(4), 1000);
+      read_stream(RD_TREE, OWNER_INST2, PAT_ROW_SPLIT, TREE_READ_BASE, 0);
+      read_stream(RD_FETCH, OWNER_INST1, PAT_PLAIN, FETCH_READ_BASE, 0);
+      read_stream(RD_HIST, OWNER_INST0, PAT_RECORD, RECORD_BASE, 0);
+      read_stream(RD_DUMP, OWNER_INST3, PAT_PLAIN, DUMP_READ_BASE, 0);
+    join_none
+    idle(300);
+    for (int index = 0; index < 16; index++) send_frame(1100 + index, 9, 1024);
+    idle(400);
+    stop_streams();
+    idle(400);
+    ring_enable <= 1'b0;
+    idle(600);
+    expect_value("ring drops with the tree clients flooding", drops - drops_before, 0);
+    expect_value("ring bursts with the tree clients flooding", aw_count[0] - ring_before, 64);
+    if (ring_fault) fail("ring fault with the tree clients flooding");
+    expect_at_most("tree writes outstanding, flooding", id_writes_peak[ID_TREE_WR], CAP_TREE_WR);
+    expect_at_most("record writes outstanding, flooding", id_writes_peak[ID_HIST_WR], CAP_HIST_WR);
+    for (int client = 1; client <= NUM_INST; client++)
+      expect_at_most($sformatf("filterbank %0d writes outstanding, flooding", client - 1),
+                     id_writes_peak[client], CAP_FB);
+    expect_at_most("writes other than the ring's outstanding, flooding", others_writes_peak,
+                   CAP_OTHER_WRITES);
+    expect_at_most("tree reads outstanding, flooding", id_reads_peak[ID_TREE_RD], CAP_TREE_RD);
+    expect_at_most("fetch reads outstanding, flooding", id_reads_peak[ID_FETCH], CAP_FETCH);
+    expect_at_most("record reads outstanding, flooding", id_reads_peak[ID_HIST_RD], CAP_HIST_RD);
+    expect_at_most("dump reads outstanding, flooding", id_reads_peak[ID_DUMP], CAP_DUMP);
+    expect_at_most("reads outstanding, flooding", reads_total_peak, MAX_READS);
+    $display("tb: flooding moved %0d tree read beats, %0d fetch, %0d record and %0d dump beats",
+             stream_read_beats[RD_TREE], stream_read_beats[RD_FETCH], stream_read_beats[RD_HIST],
+             stream_read_beats[RD_DUMP]);
+    $display("tb: flooding answered %0d tree writes and %0d record writes",
+             stream_write_answers[WR_TREE], stream_write_answers[WR_HIST]);
+    if (stream_read_beats[RD_TREE] == 0 || stream_read_beats[RD_FETCH] == 0 ||
+        stream_read_beats[RD_HIST] == 0 || stream_read_beats[RD_DUMP] == 0 ||
+        stream_write_answers[WR_TREE] == 0 || stream_write_answers[WR_HIST] == 0)
+      fail("a client moved nothing while flooding");
+    expect_value("read beats wrong or misrouted", stream_data_errors, 0);
+    expect_table_empty("after the flood");
+  endtask
+
+  // Phase 6d, the pace the caps allow at 100 clocks of memory latency, with
+  // the ring at 16 B per clock and the filterbank writers at their full rate
+  // Every run is measured before a miss fails the test
+  int pace_misses = 0;
+
+  task automatic tree_pace(input bit roots, input bit filterbank, input pattern_e row_pattern);
+    longint start;
+    longint clocks;
+    int read_beats;
+    int row_writes;
+    int record_read_beats;
+    int record_write_beats;
+    real beats_per_entry;
+    real per_read;
+    real per_write;
+    real per_record_read;
+    real per_record_write;
+    string what;
+    int drops_before;
+    drops_before = drops;
+    u_memory.set_latency(100, 100, 0);
+    u_memory.set_backpressure(100, 100);
+    u_memory.set_reorder(1'b1);
+    clear_peaks();
+    ring_enable <= 1'b1;
+    idle(1200);
+    stream_run = 1'b1;
+    if (filterbank) begin
+      fork
+        write_stream(1, PAT_TILE, writer_base(1), 1000);
+        write_stream(2, PAT_TILE, writer_base(2), 1000);
+        write_stream(3, PAT_TILE, writer_base(3), 1000);
+        write_stream(4, PAT_TILE, writer_base(4), 1000);
+      join_none
+    end
+    fork
+      read_stream(RD_TREE, OWNER_INST2, row_pattern, TREE_READ_BASE, 0);
+      read_stream(RD_DUMP, OWNER_INST3, PAT_PLAIN, DUMP_READ_BASE, 0);
+    join_none
+    if (roots) begin
+      fork
+        write_stream(WR_HIST, PAT_RECORD, RECORD_BASE, 0);
+        read_stream(RD_HIST, OWNER_INST0, PAT_RECORD, RECORD_BASE, 0);
+      join_none
+    end else begin
+      fork
+        write_stream(WR_TREE, PAT_PLAIN, writer_base(WR_TREE), 0);
+      join_none
+    end
+    for (int index = 0; index < 4; index++) send_frame(1200 + index, 9, 1024);
+    clear_stream_counts();
+    start = cycle;
+    for (int index = 0; index < 40; index++) send_frame(1204 + index, 9, 1024);
+    idle(1);
+    clocks = cycle - start - 1;
+    read_beats = stream_read_beats[RD_TREE];
+    row_writes = stream_write_answers[WR_TREE];
+    record_read_beats = stream_read_beats[RD_HIST];
+    record_write_beats = stream_write_beats[WR_HIST];
+    stop_streams();
+    idle(400);
+    ring_enable <= 1'b0;
+    idle(600);
+
+    // Clocks per entry that each stream allows
+    beats_per_entry = 17.0 + 8.0 / ENTRIES_PER_BURST;
+    per_read = real'(clocks) * beats_per_entry / real'(read_beats);
+    what = roots ? "root" : "row";
+    $display("tb: %s pace over %0d clocks, %s sources, filterbank writers %s: %.1f clocks per entry by the tree reads",
+             what, clocks, row_pattern == PAT_ROW_SPLIT ? "split" : "joined",
+             filterbank ? "at full rate" : "idle", per_read);
+    if (roots) begin
+      per_record_read = real'(clocks) * RECORD_BEATS_SPEC / real'(record_read_beats);
+      per_record_write = real'(clocks) * RECORD_BEATS_SPEC / real'(record_write_beats);
+      $display("tb: root pace: %.1f clocks per record read, %.1f per record write, K_root %0d",
+               per_record_read, per_record_write, K_ROOT);
+      if (per_read > K_ROOT || per_record_read > K_ROOT || per_record_write > K_ROOT) begin
+        pace_misses++;
+        $display("tb: MISS roots slower than one per %0d clocks", K_ROOT);
+      end
+    end else begin
+      per_write = real'(clocks) / real'(row_writes);
+      $display("tb: row pace: %.1f clocks per row write, K_row %0d, %0d writes outstanding at most",
+               per_write, K_ROW, id_writes_peak[ID_TREE_WR]);
+      if (per_read > K_ROW || per_write > K_ROW) begin
+        pace_misses++;
+        $display("tb: MISS rows slower than one per %0d clocks", K_ROW);
+      end
+    end
+    expect_value("ring drops beside the tree pace run", drops - drops_before, 0);
+    expect_value("read beats wrong or misrouted", stream_data_errors, 0);
+  endtask
+
+  task automatic tree_phase();
+    $display("tb: phase 6, the tree clients");
+    fill_patterns();
+    tree_window_checks();
+    tree_caps_alone();
+    tree_flood();
+    expect_table_empty("after phase 6");
+    if (u_memory.error_count != 0)
+      fail($sformatf("memory model saw %0d protocol errors", u_memory.error_count));
+  endtask
+
   initial begin
     int outcome;
     int next_frame;
@@ -931,6 +1654,22 @@ module tb_ring_mem;
     idle(5);
     @(negedge clk);
     rst_n = 1'b1;
+
+    // The pace runs are a test of their own
+    if ($test$plusargs("tree_pace")) begin
+      $display("tb: tree pace at 100 clocks of memory latency");
+      fill_patterns();
+      tree_pace(1'b0, 1'b1, PAT_ROW_JOINED);
+      tree_pace(1'b0, 1'b1, PAT_ROW_SPLIT);
+      tree_pace(1'b0, 1'b0, PAT_ROW_SPLIT);
+      tree_pace(1'b1, 1'b1, PAT_ROW_SPLIT);
+      if (pace_misses != 0) fail($sformatf("%0d of 4 pace runs missed their charge", pace_misses));
+      if (u_memory.error_count != 0)
+        fail($sformatf("memory model saw %0d protocol errors", u_memory.error_count));
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED %0d errors", errors);
+      $finish;
+    end
 
     // Phase 1
     $display("tb: phase 1, ring traffic at 16 B per clock");
@@ -1030,7 +1769,7 @@ module tb_ring_mem;
     expect_value("write to a disabled window refused", outcome, 1);
     window_en[OWNER_INST2] = 1'b1;
 
-    // Five clients asking at once share the writes in turn
+    // Six clients asking at once share the writes in turn
     begin
       int grants[NUM_WR_CLIENTS];
       int total;
@@ -1041,6 +1780,7 @@ module tb_ring_mem;
         hammer(3, 1500, grants[3]);
         hammer(4, 1500, grants[4]);
         hammer(5, 1500, grants[5]);
+        hammer(6, 1500, grants[6]);
       join
       total = 0;
       for (int client = 1; client < NUM_WR_CLIENTS; client++) total += grants[client];
@@ -1130,6 +1870,7 @@ module tb_ring_mem;
         hammer(3, 3000, grants[3]);
         hammer(4, 3000, grants[4]);
         hammer(5, 3000, grants[5]);
+        hammer(6, 3000, grants[6]);
         begin
           for (int index = 0; index < 10; index++) send_frame(1010 + index, 8, 1024);
           idle(400);
@@ -1202,6 +1943,8 @@ module tb_ring_mem;
       if (ring_fault) fail($sformatf("ring fault after stop %0d", delay));
     end
     $display("tb: ring enabled again and wrote from its base after 13 stops");
+
+    tree_phase();
 
     $display("tb: done at cycle %0d", cycle);
     if (errors == 0) $display("TEST PASSED");
