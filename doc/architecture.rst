@@ -381,6 +381,31 @@ beat, two reads of 64 beats give at most 128 beats per memory latency plus 64
 clocks. The ``ring_dump`` test measures 0.75 beats per clock at 100 clocks of
 memory latency with ``tready`` held high.
 
+Memory manager
+--------------
+
+The memory manager (``cor_mem``) serves seven write clients and four read
+clients, each with an AXI ID of its own (see the memory port table in the
+interface specification). The tree row write and the tree read client belong
+to the engine and carry the owner of the tree job that issues the burst.
+Each direction has one arbiter and window check (``cor_mem_port``) in three
+stages. The grant reserves a place under the client's cap and the port's
+limit, the next stage forms the burst's end and its owner's window limits, and
+the third compares them and either loads the address register or refuses the
+burst.
+
+Every taken request is answered to its client exactly once, in the clock after
+its decision: as passed (``o_wr_req_pass``, ``o_rd_req_pass``) when its
+address is issued, or as refused (``o_wr_req_fault``, ``o_rd_req_fault``).
+A client's answers come in the order its requests were taken. A refused burst
+frees its place at once, faults its owner and never reaches the port. The
+beats of a refused write are still taken from the client and dropped, so the
+client's data queue stays in step. The tree executor frees an entry of its
+table of unanswered row writes at the refusal, or at the write response of a
+passed write, so a refused row never holds a later read. Write responses and
+read data go to the client named by the ID, and responses of one ID come back
+in order.
+
 Modes and restarts
 ------------------
 

@@ -1716,18 +1716,25 @@ ID    Client                     Direction  Window  Bursts
 1..4  filterbank writer of       write      own     row tile pieces
       instance 0 to 3
 5     boxcar record write-back   write      own     record pieces
+6     tree row write             write      own     8 beats (one row slot)
 8     window fetch               read       own     8 beats, or up to 16 of
                                                     consecutive row tiles when
                                                     C is 16 or 32
 9     boxcar record prefetch     read       own     record pieces
 10    dump reader                read       ring    segment pieces
+11    tree read                  read       own     plan entries, up to 8
+                                                    beats, and state row
+                                                    sources of 8 or 9 beats,
+                                                    in one or two pieces
 ====  =========================  =========  ======  =============================
+
+The tree clients' owner is the instance whose tree job issues the burst.
 
 These rules hold at the port.
 
 * At most 16 reads and 8 writes are outstanding, and each client stays within
-  its own cap below. While the window fetch holds its 14 reads, the record
-  prefetch and the dump reader share the other 2, taking turns as reads
+  its own cap below. While the window fetch or the tree read client holds 14
+  reads, the other read clients share the other 2, taking turns as reads
   complete.
 * No burst crosses a 4 KB boundary, and a request whose address is not
   beat-aligned is refused like a window violation.
@@ -1735,8 +1742,11 @@ These rules hold at the port.
   ``[WIN_BASE, WIN_BASE + WIN_SIZE)`` or the ring window. A burst that would not
   is never issued, and its owner faults.
 * Ring writes have priority over the other writes, which share the rest in
-  round-robin order. At 100 clocks of memory latency the ring writes keep
-  pace with 16 bytes per clock.
+  round-robin order. The other writers are granted only while fewer than 16
+  beats of granted writes wait for the write data channel, so their bursts
+  wait for the data channel before their grant and hold no outstanding write
+  meanwhile. At 100 clocks of memory latency the ring writes keep pace with
+  16 bytes per clock.
 * Write data follows the order of the write addresses, and a write address is
   issued only when the client holds the whole burst.
 * Responses may return in any order across IDs, and read data of different IDs
@@ -1745,17 +1755,34 @@ These rules hold at the port.
 * A record prefetch waits for the write response of the previous write-back of
   the same record.
 
-=============================================  ===============
-Client                                         Outstanding cap
-=============================================  ===============
-ring writer                                    8 writes
-filterbank writer, each instance               4 writes
-boxcar record write-back                       2 writes
-all writers other than the ring writer         6 writes
-window fetch                                   14 reads
-boxcar record prefetch                         2 reads
-dump reader                                    2 reads
-=============================================  ===============
+The caps are set for 100 clocks of memory latency. A burst holds its place
+from its grant until its write response or its last read beat, about 110
+clocks for a short burst.
+
+======================================  ===============  =====================================================
+Client                                  Outstanding cap  Reason
+======================================  ===============  =====================================================
+ring writer                             8 writes         2 of them reserved, so a 1 KB burst every 64 clocks
+                                                         always finds a place
+filterbank writer, each instance        4 writes         tile pieces of up to 64 beats at up to 0.0625 beats
+                                                         per clock, with room to catch up after a stall
+boxcar record write-back                3 writes         a 5-beat record, sometimes in two pieces, every 56
+                                                         clocks of tree roots holds about 2.2 writes
+tree row write                          6 writes         an 8-beat row every 24 clocks holds about 5 writes,
+                                                         more while its data waits behind longer bursts
+all writers other than the ring writer  6 writes         leaves the ring writer its 2 reserved writes
+window fetch                            14 reads         8-beat reads at 0.96 beats per clock
+boxcar record prefetch                  3 reads          a 5-beat record, sometimes in two pieces, every 56
+                                                         clocks of tree roots holds about 2.2 reads
+dump reader                             2 reads          two reads of up to 64 beats fill its 128-beat buffer
+tree read                               14 reads         17 beats in 2 or 3 bursts every 24 clocks of tree
+                                                         rows hold 10 to 14 reads, and 2 reads stay for the
+                                                         record prefetch and the dump reader
+======================================  ===============  =====================================================
+
+A tree job and a direct job never compute at once, but the window fetch
+loads the tree executor's leaves while its tree reads run, and the two then
+share the 16 reads in turn.
 
 Control port
 ------------

@@ -75,9 +75,27 @@ Unit tests
        change, nothing dropped at 100 clocks of latency, window refusal, 4 KB
        rule, error response, reset in mid-traffic, a stop 0 to 12 clocks after
        a segment move followed by a new enable that writes from the ring
-       base.
+       base. Every request of a direct client gets one decision, passed or
+       refused. The tree clients: row writes and reads inside the window
+       with the IDs of the port table, bursts past the window end, in another
+       window, across 4 KB and in a disabled window refused, never issued and
+       faulting their owner with the window cause, a refused write's beats
+       taken and dropped, error responses on each, a client table that
+       empties, each of the tree and record clients alone reaching its cap,
+       and every client flooding beside the ring at 16 B per clock with the
+       ring losing nothing, no cap passed and every read beat checked at its
+       own client while the memory returns IDs in random order.
      - ring writer, memory manager
      - 1, 2
+   * - ``ring_mem_pace``
+     - The pace that the caps allow at 100 clocks of memory latency, with the
+       ring at 16 B per clock and the dump reader flooding: row entries
+       (17 read beats in 2 or 3 bursts, one plan burst per 32 entries, one
+       8-beat row write) with the filterbank writers at 0.25 beats per clock
+       and idle, against K_row = 24 clocks per entry, and roots (the same
+       reads and a 5-beat record read and write-back) against K_root = 56.
+     - tree clients, record clients
+     - 1
    * - ``ring_trig``
      - The ring with the memory manager and a trigger driver. Every refusal
        reason in order, the segment count at M = 768 and 4,096 on both sides
@@ -107,9 +125,14 @@ Unit tests
      - Fault cause per owner. A window refusal of one instance and an error
        response of another (on a read and on a write), and both for one
        instance, are swept across each other's clock, and each owner's causes
-       are checked, with at least one trial in which they meet. Then one
-       write of each filterbank writer gets an error response, which must
-       carry the writer's ID and fault only its own instance.
+       are checked, with at least one trial in which they meet, also for a
+       tree write refusal against a tree read error. Row bursts of both tree
+       clients for every instance, inside the window with an error response
+       and past its end, must be passed or refused once, carry the tree ID
+       and length or never reach the port, and fault only their instance with
+       the right cause. Then one write of each filterbank writer gets an error
+       response, which must carry the writer's ID and fault only its own
+       instance.
      - memory manager faults
      - 1
    * - ``regs``
