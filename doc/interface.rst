@@ -1414,7 +1414,8 @@ Per entry, a state row source takes 8 read beats, or 9 when its shift is not a
 multiple of 256, a leaf source is read through the window fetch, the entry
 itself a quarter of a beat, and the row write 8 beats. A root entry also
 reads and writes its trial's 5-beat boxcar record. While tree jobs run, the
-dump reader gets less read bandwidth.
+dump reader gets less read bandwidth. The tree clients and their caps are in
+the memory port tables (see Memory port).
 
 Building and loading a plan
 '''''''''''''''''''''''''''

@@ -97,11 +97,23 @@ Design shortfalls
 * F0 after a mode change can be a later frame than the first new-mode frame,
   when the old stream's last sample is still being passed on as that frame
   arrives (possible from 4,096 to 768 channels at N_f = 1).
-* While the fetcher holds 14 reads, the record prefetch and the dump reader
-  share the other 2. The prefetch keeps 8 records in flight but only 2 reads
-  outstanding, so at 100 clocks of latency one that has fallen behind catches
-  up at about one record per 52 clocks. The dump bandwidth has not been
-  measured again at the top level since the fetcher's share grew.
+* While the fetcher or the tree read client holds 14 reads, the record
+  prefetch and the dump reader share the other 2. The prefetch keeps 8
+  records in flight and 3 reads outstanding, and ``ring_mem_pace`` measures
+  one record per 39.9 clocks read and one per 50.7 clocks written back at
+  100 clocks of latency beside flooding tree reads. The dump bandwidth has not
+  been measured again at the top level since the fetcher's share grew.
+* Tree rows miss K_row = 24 clocks per entry on the memory side when the
+  filterbank writers run at their full 0.25 beats per clock (``ring_mem_pace``,
+  a listed known failure). The 8-beat row writes then take 30.2 clocks each,
+  because the port's 8 writes, of which the ring keeps 2, turn over too
+  slowly at 100 clocks of write latency to carry the ring, the filterbank
+  rings and the rows at once. With the filterbank writers idle they take 21.3
+  clocks. Rows whose 9-beat source is read as two bursts take 24.2 clocks of
+  reads with the dump reader flooding its 2 reads, and leaf loads of the
+  window fetch were not run beside them. The tree executor is not yet in the
+  engine, so no plan-level figure exists, and either K_row or the write
+  latency assumed for it needs a decision.
 * The boxcar stage takes a trial in 16 clocks while its record prefetch keeps
   up. At a job switch that the prefetch did not predict (a block of more than
   64 trials split by another instance's job, or a restart) the drain waits
