@@ -111,10 +111,11 @@ Design shortfalls
 * F0 after a mode change can be a later frame than the first new-mode frame,
   when the old stream's last sample is still being passed on as that frame
   arrives (possible from 4,096 to 768 channels at N_f = 1).
-* While the fetcher holds 14 reads, the record prefetch and the dump reader
-  share the other 2. The prefetch keeps 8 records in flight but only 2 reads
-  outstanding, so at 100 clocks of latency one that has fallen behind catches
-  up at about one record per 52 clocks. No read has priority, so a dump
+* While the fetcher or the tree read client holds 14 reads, the record
+  prefetch and the dump reader share the other 2. The prefetch keeps 8
+  records in flight and 3 reads outstanding, and ``ring_mem_pace`` measures
+  one record per 39.9 clocks read and one per 50.7 clocks written back at
+  100 clocks of latency beside flooding tree reads. No read has priority, so a dump
   takes read bandwidth that the search needs. In ``top_search_mix`` seed 2
   (a fetch-heavy mix at 99.68% of the load limit, a pinned span of 39
   segments of 64 KB, ``tready`` high) the dump streams 40.8 to 42.2 bytes a
@@ -125,6 +126,13 @@ Design shortfalls
   clocks (2.8 block periods) and catch up after the dump, with no sample
   dropped. This is a listed known failure. With a light fetch (seed 1) the
   dump streams 46.0 to 46.7 bytes a clock.
+* At 100 clocks of memory latency, with the ring at 16 B per clock and the
+  filterbank writers at their full 0.25 beats per clock, a tree row's 8-beat
+  write takes 30.2 clocks (``ring_mem_pace``), because the port's 8 writes, 2
+  of them kept for the ring, turn over slowly at that latency. K_row is 32
+  clocks for that reason. With the filterbank writers idle a row write takes
+  21.3 clocks, and rows whose 9-beat source is read as two bursts take 24.2
+  clocks of reads with the dump reader flooding its 2 reads.
 * The boxcar stage takes a trial in 16 clocks while its record prefetch keeps
   up. At a job switch that the prefetch did not predict (a block of more than
   64 trials split by another instance's job, or a restart) the drain waits
