@@ -65,7 +65,8 @@ module cor_regs_admit
   // Scale 8 W + N_f E by 2^10 so that 2^20 stands for N_DM / (N_f N_t) = 1, the unit of LOAD_LIMIT.
   // A block costs W x C/32 + E x M/256 clocks in a period of 64 N_t M clocks.
   localparam int LOAD_SHIFT = 10;
-  localparam int LOAD_NUM_W = SUM_W + LOAD_SHIFT;
+  // The tree load's numerator at M = 256 needs one bit more than the direct one
+  localparam int LOAD_NUM_W = SUM_W + LOAD_SHIFT + 1;
   localparam int SHORTEST_BLOCK = 64;
   localparam int RING_BYTES_LOG2 = 14;
   localparam int TRIAL_CLOCKS_LOG2 = 7;
@@ -318,8 +319,9 @@ module cor_regs_admit
   assign compute_low = PART_W'(jobs_quot) << TRIAL_CLOCKS_LOG2;
   assign compute_high = PART_W'(jobs_quot + 1'b1) << TRIAL_CLOCKS_LOG2;
 
-  // Scale the work by 2^13, saturating values only an out-of-range request reaches
-  assign load_num = (work_r >= WORK_W'(1 << SUM_W)) ? '1 : {work_r[SUM_W-1:0], LOAD_SHIFT'(0)};
+  // Scale the work by 2^10, saturating values only an out-of-range request reaches
+  assign load_num = (work_r >= WORK_W'(1 << SUM_W)) ? '1 :
+      LOAD_NUM_W'({work_r[SUM_W-1:0], LOAD_SHIFT'(0)});
 
   assign jobs_start = (state_r == ST_I_BOUNDS);
   assign load_start = (state_r == ST_I_DIVIDE);
