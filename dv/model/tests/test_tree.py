@@ -492,19 +492,20 @@ def test_jobs(checks):
 
     # Check the largest job and its limit
     job = tree.split_jobs(256, 64)[0]
-    checks.check("64 roots after 192 rows make the largest job, 12,288 clocks, stopped at 49,152",
-                 (job.count, job.roots, job.nominal, job.limit) == (256, 64, 12288, 49152))
+    largest = 192 * tree.K_ROW + 64 * tree.K_ROOT + tree.K_BLOCK
+    checks.check(f"64 roots after 192 rows make the largest job, {largest:,} clocks, stopped at {4 * largest:,}",
+                 (job.count, job.roots, job.nominal, job.limit) == (256, 64, largest, 4 * largest))
     jobs = tree.split_jobs(300, 64)
     got = [(job.count, job.roots, job.nominal) for job in jobs]
     checks.check("R 300 and N_DM 64 split into 236 rows with 20 roots, then 44 roots",
-                 got == [(256, 20, 236 * 24 + 20 * 56 + 4096), (44, 44, 44 * 56)], f"{got}")
+                 got == [(256, 20, 236 * tree.K_ROW + 20 * tree.K_ROOT + tree.K_BLOCK), (44, 44, 44 * tree.K_ROOT)], f"{got}")
 
 
 def test_load(checks):
     got = tree.load(21493, 2048, 4, 4096)
     checks.check("load of C 1,024, N_DM 2,048, R 21,493, N_t 4 at M 4,096 is 11,856,384", got == 11856384,
                  f"{got}, {got / (1 << 24):.1%} of the engine")
-    exact = (21493 - 2048) * 24 + 2048 * 56 + 4096
+    exact = (21493 - 2048) * tree.K_ROW + 2048 * tree.K_ROOT + tree.K_BLOCK
     block_period = 64 * 4 * 4096
     checks.check("load is the engine share of a block period", got == -(-exact * (1 << 24) // block_period))
 
@@ -534,7 +535,7 @@ def test_load(checks):
 
 def test_scheduler(checks):
     M = 256
-    slow = search.SearchConfig(ndm=1024, nf=1, nt=15, nsk=256)
+    slow = search.SearchConfig(ndm=1024, nf=1, nt=20, nsk=256)
     fast = search.SearchConfig(ndm=1, nf=16, nt=1, nsk=256)
     entries = 7421
     period = 64 * fast.nt * M
@@ -567,12 +568,14 @@ def test_scheduler(checks):
     first = result.tree_jobs[0]
     later = [grant for grant in result.grants if grant[0] == 0 and grant[2] > first.grant]
     checks.check("a job at five times its charge is stopped at 4 N and faults with rule 6",
-                 len(result.faults) == 1 and result.faults[0][3] == tree.RULE_TIME and first.job.nominal == 10240
-                 and first.faulted and first.end == first.grant + 40960 and not later,
+                 len(result.faults) == 1 and result.faults[0][3] == tree.RULE_TIME and first.job.nominal == 256 * tree.K_ROW + tree.K_BLOCK
+                 and first.faulted and first.end == first.grant + 4 * first.job.nominal and not later,
                  f"fault {result.faults}, job {first.job.nominal} clocks granted at {first.grant}")
     fast_blocks = sum(1 for record in result.blocks if record.inst == 1)
-    checks.check("the direct instance runs on after the fault", fast_blocks >= 55
-                 and not result.overruns and result.worst_wait(1) <= 2.5, f"{fast_blocks} blocks")
+    bound = first.job.limit / period + 0.25
+    checks.check("the direct instance runs on after the fault, waiting at most the stopped job", fast_blocks >= 55
+                 and not result.overruns and result.worst_wait(1) <= bound,
+                 f"{fast_blocks} blocks, worst wait {result.worst_wait(1):.2f} of {bound:.2f} blocks")
     edge = [search_sched.Stream(slow, 0, True, search_sched.TreeJobs(entries, lambda b, j: j.limit - 400))]
     result = search_sched.simulate(edge, M, 2 * 64 * slow.nt * M)
     checks.check("a job that ends just before its limit does not fault", not result.faults

@@ -1289,7 +1289,7 @@ def tree_rules(s, rng):
         s.program(0, **base_tree)
         s.commit(0, OK)
     s.emit("S", 11, 0 | (300 << 32))
-    base_tree.update(plan=0xFFFFFFC0, state=0xFFFFF000, entries=0x1FFFF)
+    base_tree.update(plan=0xFFFFFFC0, state=0xFFFFF000, entries=0x1FFFF, nt=32)
     s.program(0, **base_tree)
     deferred_commit(s, 0)
     s.emit("S", 11, 0 | (511 << 32))

@@ -619,7 +619,8 @@ module tb_ring_mem;
     end
     if (outcome < 0) fail($sformatf("read client %0d: no data", client));
     if (passes != int'(outcome != 1))
-      fail($sformatf("read client %0d: %0d passes for a read with outcome %0d", client, passes, outcome));
+      fail($sformatf(
+           "read client %0d: %0d passes for a read with outcome %0d", client, passes, outcome));
   endtask
 
   // Keep a client requesting one-beat bursts for a while, return the grants it got
@@ -935,7 +936,7 @@ module tb_ring_mem;
   localparam int CAP_DUMP = 2;
   localparam int CAP_FB = 4;
   localparam int CAP_OTHER_WRITES = 6;
-  localparam int K_ROW = 24;
+  localparam int K_ROW = 32;
   localparam int K_ROOT = 56;
   localparam int RECORD_BEATS_SPEC = 5;
   localparam int ENTRIES_PER_BURST = 32;
@@ -1093,11 +1094,21 @@ module tb_ring_mem;
         table_order_errors != 0) begin
       fail($sformatf(
            "%s: tree writes %0d taken, %0d passed, %0d refused, %0d answered; reads %0d taken, %0d passed, %0d refused, %0d answered; %0d order errors",
-           what, table_wr_taken, table_wr_pass, table_wr_refused, table_wr_answered, table_rd_taken,
-           table_rd_pass, table_rd_refused, table_rd_answered, table_order_errors));
+           what,
+           table_wr_taken,
+           table_wr_pass,
+           table_wr_refused,
+           table_wr_answered,
+           table_rd_taken,
+           table_rd_pass,
+           table_rd_refused,
+           table_rd_answered,
+           table_order_errors
+           ));
     end else begin
-      $display("tb: %s: tree table empty, writes %0d passed and %0d refused, reads %0d passed and %0d refused",
-               what, table_wr_pass, table_wr_refused, table_rd_pass, table_rd_refused);
+      $display(
+          "tb: %s: tree table empty, writes %0d passed and %0d refused, reads %0d passed and %0d refused",
+          what, table_wr_pass, table_wr_refused, table_rd_pass, table_rd_refused);
     end
   endtask
 
@@ -1120,18 +1131,19 @@ module tb_ring_mem;
           bursts.push_back('{addr: base + 40'h1000 + AXI_ADDR_W'((unit % 7) * 512), beats: 9});
         end
         if (unit % ENTRIES_PER_BURST == 0) begin
-          bursts.push_back('{addr: base + 40'h3000 + AXI_ADDR_W'((unit / 32 % 8) * 512), beats: 8});
+          bursts.push_back('{addr: base + 40'h3000 + AXI_ADDR_W'((unit / 32 % 8) * 512), beats: 8
+                           });
         end
       end
       PAT_RECORD: begin
-        addr = base + AXI_ADDR_W'((unit % 48) * RECORD_BEATS_SPEC * BEAT_BYTES);
+        addr  = base + AXI_ADDR_W'((unit % 48) * RECORD_BEATS_SPEC * BEAT_BYTES);
         first = (4096 - int'(addr[11:0])) / BEAT_BYTES;
         if (first >= RECORD_BEATS_SPEC) begin
           bursts.push_back('{addr: addr, beats: RECORD_BEATS_SPEC});
         end else begin
           bursts.push_back('{addr: addr, beats: first});
           bursts.push_back('{addr: addr + AXI_ADDR_W'(first * BEAT_BYTES),
-                             beats: RECORD_BEATS_SPEC - first});
+                           beats: RECORD_BEATS_SPEC - first});
         end
       end
       PAT_TILE: begin
@@ -1184,14 +1196,17 @@ module tb_ring_mem;
           stream_data_errors++;
           fail($sformatf("read client %0d got a beat with no read outstanding", client));
         end else begin
-          if (rd_err[client] ||
-              rd_data != client_data(pending[0].addr + AXI_ADDR_W'(beat * BEAT_BYTES)) ||
-              rd_last[client] != (beat == pending[0].beats - 1)) begin
+          if (rd_err[client] || rd_data != client_data(
+                  pending[0].addr + AXI_ADDR_W'(beat * BEAT_BYTES)
+              ) || rd_last[client] != (beat == pending[0].beats - 1)) begin
             stream_data_errors++;
             if (stream_data_errors <= 5)
               fail($sformatf(
-                   "read client %0d: beat %0d of the burst at %h is wrong", client, beat,
-                   pending[0].addr));
+                   "read client %0d: beat %0d of the burst at %h is wrong",
+                   client,
+                   beat,
+                   pending[0].addr
+                   ));
           end
           stream_read_beats[client]++;
           beat++;
@@ -1289,10 +1304,14 @@ module tb_ring_mem;
 
   task automatic fill_patterns();
     for (int offset = 0; offset < 32'h4000; offset += BEAT_BYTES) begin
-      u_memory.poke(TREE_READ_BASE + AXI_ADDR_W'(offset), client_data(TREE_READ_BASE + AXI_ADDR_W'(offset)));
-      u_memory.poke(FETCH_READ_BASE + AXI_ADDR_W'(offset), client_data(FETCH_READ_BASE + AXI_ADDR_W'(offset)));
-      u_memory.poke(RECORD_BASE + AXI_ADDR_W'(offset), client_data(RECORD_BASE + AXI_ADDR_W'(offset)));
-      u_memory.poke(DUMP_READ_BASE + AXI_ADDR_W'(offset), client_data(DUMP_READ_BASE + AXI_ADDR_W'(offset)));
+      u_memory.poke(TREE_READ_BASE + AXI_ADDR_W'(offset), client_data(
+                    TREE_READ_BASE + AXI_ADDR_W'(offset)));
+      u_memory.poke(FETCH_READ_BASE + AXI_ADDR_W'(offset), client_data(
+                    FETCH_READ_BASE + AXI_ADDR_W'(offset)));
+      u_memory.poke(RECORD_BASE + AXI_ADDR_W'(offset), client_data(RECORD_BASE + AXI_ADDR_W'(offset)
+                    ));
+      u_memory.poke(DUMP_READ_BASE + AXI_ADDR_W'(offset), client_data(
+                    DUMP_READ_BASE + AXI_ADDR_W'(offset)));
     end
   endtask
 
@@ -1337,8 +1356,11 @@ module tb_ring_mem;
     expect_value("tree row write inside the window", outcome, 0);
     expect_value("tree row write bursts with ID 6", aw_count[ID_TREE_WR] - aw_before, 1);
     for (int beat = 0; beat < 8; beat++) begin
-      if (u_memory.peek(row + AXI_ADDR_W'(beat * BEAT_BYTES)) !=
-          client_data(row + AXI_ADDR_W'(beat * BEAT_BYTES)))
+      if (u_memory.peek(
+              row + AXI_ADDR_W'(beat * BEAT_BYTES)
+          ) != client_data(
+              row + AXI_ADDR_W'(beat * BEAT_BYTES)
+          ))
         fail($sformatf("tree row write: beat %0d not in memory", beat));
     end
     expect_faults("tree row write inside the window", OWNER_INST2, FAULT_NONE, 0);
@@ -1433,7 +1455,8 @@ module tb_ring_mem;
     join_none
     idle(1500);
     stop_streams();
-    expect_value("record writes outstanding at most, alone", id_writes_peak[ID_HIST_WR], CAP_HIST_WR);
+    expect_value("record writes outstanding at most, alone", id_writes_peak[ID_HIST_WR],
+                 CAP_HIST_WR);
     expect_value("record reads outstanding at most, alone", id_reads_peak[ID_HIST_RD], CAP_HIST_RD);
     expect_table_empty("after the caps alone");
   endtask
@@ -1449,7 +1472,7 @@ module tb_ring_mem;
     clear_peaks();
     clear_stream_counts();
     drops_before = drops;
-    ring_before = aw_count[0];
+    ring_before  = aw_count[0];
     ring_enable <= 1'b1;
     idle(1200);
     stream_run = 1'b1;
@@ -1568,11 +1591,12 @@ module tb_ring_mem;
     beats_per_entry = 17.0 + 8.0 / ENTRIES_PER_BURST;
     per_read = real'(clocks) * beats_per_entry / real'(read_beats);
     what = roots ? "root" : "row";
-    $display("tb: %s pace over %0d clocks, %s sources, filterbank writers %s: %.1f clocks per entry by the tree reads",
-             what, clocks, row_pattern == PAT_ROW_SPLIT ? "split" : "joined",
-             filterbank ? "at full rate" : "idle", per_read);
+    $display(
+        "tb: %s pace over %0d clocks, %s sources, filterbank writers %s: %.1f clocks per entry by the tree reads",
+        what, clocks, row_pattern == PAT_ROW_SPLIT ? "split" : "joined",
+        filterbank ? "at full rate" : "idle", per_read);
     if (roots) begin
-      per_record_read = real'(clocks) * RECORD_BEATS_SPEC / real'(record_read_beats);
+      per_record_read  = real'(clocks) * RECORD_BEATS_SPEC / real'(record_read_beats);
       per_record_write = real'(clocks) * RECORD_BEATS_SPEC / real'(record_write_beats);
       $display("tb: root pace: %.1f clocks per record read, %.1f per record write, K_root %0d",
                per_record_read, per_record_write, K_ROOT);
