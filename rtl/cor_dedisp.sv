@@ -101,14 +101,54 @@ module cor_dedisp
   logic [ACC_ADDR_W-1:0] drain_rd_addr;
   logic [ACC_ROW_W-1:0] drain_rd_data;
 
+  cor_inst_cfg_t inst_cfg_r[NUM_INST];
+  logic [LOAD_W-1:0] inst_load_r[NUM_INST];
+  logic [NUM_INST-1:0] cfg_moved;
+  logic cfg_moved_r;
+  logic sched_job_ready;
+
+  // Register the configurations and loads at the boundary, so that the
+  // scheduler's wide cones start at registers and the port paths stay short
+  // enough to take hold buffers. The restarts, states and channel mode stay
+  // unregistered, because kills and a stream's mode and delay bank are taken
+  // in the clock in which they arrive.
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < NUM_INST; i++) begin
+      inst_cfg_r[i]  <= i_inst_cfg[i];
+      inst_load_r[i] <= i_inst_load[i];
+    end
+  end
+
+  // Flag a configuration that changes at the ports
+  always_comb begin
+    for (int i = 0; i < NUM_INST; i++) begin
+      cfg_moved[i] = i_inst_cfg[i] != inst_cfg_r[i];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cfg_moved_r <= 1'b0;
+    end else begin
+      cfg_moved_r <= |cfg_moved;
+    end
+  end
+
+  // Grant nothing in the clock in which a changed configuration reaches the
+  // scheduler. A commit that arrives in the clock before a block's first
+  // grant then still makes the block be prepared again, as it did without
+  // the register, and one that arrives in the grant's own clock does not. A
+  // job already offered keeps the fetcher's handshake.
+  assign sched_job_ready = job_ready && (job_valid || !cfg_moved_r);
+
   // Scheduler
   cor_dedisp_sched u_sched (
       .clk(clk),
       .rst_n(rst_n),
-      .i_inst_cfg(i_inst_cfg),
+      .i_inst_cfg(inst_cfg_r),
       .i_inst_state(i_inst_state),
       .i_inst_restart(i_inst_restart),
-      .i_inst_load(i_inst_load),
+      .i_inst_load(inst_load_r),
       .i_mode(i_chan_active.mode),
       .i_delay_bank(i_chan_active.delay_bank),
       .i_ring_samples(i_ring_samples),
@@ -116,7 +156,7 @@ module cor_dedisp
       .o_kill(kill),
       .o_kill_held(kill_held),
       .o_stream_bank(stream_bank),
-      .i_job_ready(job_ready),
+      .i_job_ready(sched_job_ready),
       .o_job_valid(job_valid),
       .o_job(job),
       .o_block_cfg(o_block_cfg),
@@ -288,6 +328,10 @@ module cor_dedisp
   end
 
 `ifndef SYNTHESIS
+  // No job is granted as a changed configuration reaches the scheduler
+  a_no_grant_on_move :
+  assert property (@(posedge clk) disable iff (!rst_n) cfg_moved_r && !job_valid |=> !job_valid);
+
   // A kill is a restart or a held kill
   a_kill_parts :
   assert property (@(posedge clk) disable iff (!rst_n) kill == (kill_held | i_inst_restart));
