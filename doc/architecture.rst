@@ -307,7 +307,11 @@ configuration, from the active configuration before it grants the block's
 first job. It hands that copy to the boxcar stage and the sifter with the
 block start, so the engine, the boxcar stage and the sifter search each block
 with one DM grid and one set of thresholds. A commit that becomes active after
-the load and before the first grant loads the descriptor again.
+the load and before the first grant loads the descriptor again. The engine
+registers the instance configurations and loads at its inputs for timing, and
+it grants no job in the clock in which a changed configuration reaches its
+scheduler, so a commit that becomes active in the clock before a first grant
+still loads the descriptor again.
 
 The fetcher loads one channel block of 32 channels into one half of the window
 buffer while the accumulator works from the other half, and the accumulator

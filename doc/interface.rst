@@ -910,7 +910,8 @@ Scheduler
 
 The engine computes one job at a time. It decides the next job as soon as the
 current job has issued the reads of its last channel block, so the next job's
-first window loads while the current job computes. The engine serves the
+first window loads while the current job computes. In the clock after an
+instance's active configuration changes, the engine decides no job. The engine serves the
 running instances by deficit round-robin on credits.
 
 * Every running instance has a signed credit in engine clocks, which is 0 when
