@@ -9,21 +9,25 @@ Layout
 ------
 
 ``make pnr`` lays out each unit of ``cor_top`` on its own (see the README for
-the figures). Eleven of the twelve units pass, every one routed with no
-violation and proved equal to its RTL. ``cor_dedisp`` misses on hold.
+the figures). All twelve units pass, each on the commit that its row names,
+every one routed with no violation and proved equal to its RTL.
 
-* ``cor_dedisp`` (full size) routes with no violation, meets setup at both
-  corners (+33.5 ps at WC) and is proved equal to its RTL, but misses hold
-  by -89.6 ps at WC and -59.1 ps at BC on 4 endpoints, the scheduler's
-  fraction registers behind the instance load inputs (``i_inst_load``). Those
-  inputs get 50 to 600 ps of delay counted from the unit's first clock sink,
-  while the unit's clock arrivals spread from about 280 to 820 ps, so the
-  hold repair cannot pad them without breaking setup. On earlier RTL of the
-  engine two attempts missed by -29.7 ps of setup (an input-to-output path
-  that the RTL has since removed) and by -70.7 ps of setup with a 40 ps hold
-  margin. A second run on the released RTL under the fanout limit of the SDC
-  met setup (+55.7 ps at WC) but missed hold by -212.6 ps on 1,170 endpoints
-  behind the configuration inputs, so the first run's figures stand.
+* ``cor_dedisp`` (full size) passes on fe0559a, with +66.3 ps of hold slack
+  at WC and +16.7 ps at BC. On the released RTL it missed hold by -89.6 ps at
+  WC and -59.1 ps at BC on 4 endpoints, the scheduler's fraction registers
+  behind the instance load inputs (``i_inst_load``), and a second run under
+  the fanout limit of the SDC met setup (+55.7 ps at WC) but missed hold by
+  -212.6 ps on 1,170 endpoints behind the configuration inputs. Two changes
+  made it pass. The engine now registers ``i_inst_cfg`` and ``i_inst_load``
+  at its boundary, so every path from those ports is a wire to one register,
+  and its clock tree is built with a skew limit of 100 ps (``CTS_ARGS`` in
+  ``syn/config.mk``). Without the limit the unit's clock arrivals spread
+  from about 280 to 820 ps, and because the port delays count their minimum
+  from the earliest sink, a port path to a late register needed hundreds of
+  picoseconds of hold buffers. With it the routed tree's arrivals lie within
+  502 to 591 ps at WC and 277 to 339 ps at BC, with the macro clock pins at
+  the early end of each range. Which of the two changes is needed alone has
+  not been measured.
 * ``cor_normalize`` missed setup by -4,636.4 ps in its first run on the
   released RTL, on a net of 257 adder inputs in the zero-DM sum that the
   resizer left unbuffered after placement. A fanout limit of 32 in the SDC
@@ -52,8 +56,10 @@ violation and proved equal to its RTL. ``cor_dedisp`` misses on hold.
   top level is not modelled, the glue in ``cor_top`` between units is timed
   by no layout run, and ``cor_top`` as a whole has not been laid out. The
   four normalizers are laid out as one (``INST = 0``).
-* The clock tree leaves 138 to 821 ps of spread between the macro clock pins
-  and the flops, which makes most of the hold buffers.
+* The clock tree of every unit but the engine is built without a skew limit,
+  and leaves 138 to 821 ps of spread between the macro clock pins and the
+  flops, which makes most of the hold buffers. Those units pass without the
+  limit and have not been laid out again with it.
 * The router is limited to 10 passes, so a run that does not converge ends
   with its violation count.
 * The equivalence step proves the routed netlist equal to the RTL with
@@ -195,9 +201,8 @@ carry chains that synthesis builds as ripple adders because the estimate meets
 the clock, and 16 x 16 multiplies. These figures move by some tens of
 picoseconds, and the count of failing endpoints by several times, from one
 run to the next after small changes of the text. Only a routed design can
-settle them. Every unit with such paths has been routed, and all but
-``cor_dedisp`` and ``cor_normalize`` meet setup and hold at both corners (see
-Layout).
+settle them. Every unit with such paths has been routed, and every one meets
+setup and hold at both corners (see Layout).
 
 * The reset port is a false path before placement only. The layout steps set
   ``COR_RESET_TIMED``, so every routed unit times it under the port delays.
@@ -293,6 +298,12 @@ Verification
   and 21) only. Seed 21, a change one clock after the grant, also passes on
   the design before the fix, because the unit bench has no boxcar stage, and
   no top-level test commits a grid at that clock.
+* The engine registers its configuration inputs and grants no job in the
+  clock in which a changed configuration reaches its scheduler, so that a
+  commit in the clock before a block's first grant still prepares the block
+  again. No test places a commit in that clock. The assertion
+  ``a_no_grant_on_move`` checks the paused grant at every configuration
+  change of the tests.
 * ``TRIG_INST_OFF``, ``TRIG_FIFO_FULL``, window faults, two owners faulting
   in one clock with different causes, and an overrun are reached in unit
   tests only (``ring_trig``, ``mem_fault``, ``normalize_overrun``). At the top

@@ -75,11 +75,11 @@ export SETUP_SLACK_MARGIN ?= 10
 export HOLD_SLACK_MARGIN ?= $(if $(filter cor_dedisp,$(UNIT)),40,10)
 export POST_CTS_TCL = $(SYN_DIR)/pnr_hold.tcl
 
-# Limit the clock skew of the engine's tree. Without a limit the tree leaves
-# the macro clock pins far earlier than the flops, and the port delays, which
-# count their minimum from the earliest sink and their maximum from the
-# latest, then need hold buffers on every input path to a late flop. The other
-# units meet hold with the tree as it is built without a limit.
+# Limit the clock skew of the engine's tree. Without a limit its clock
+# arrivals spread over about 540 ps, and the port delays, which count their
+# minimum from the earliest sink and their maximum from the latest, then need
+# hundreds of picoseconds of hold buffers on every input path to a late
+# register. The other units meet hold with the tree built without a limit.
 ifeq ($(UNIT),cor_dedisp)
   export CTS_ARGS = -max_skew 100
 endif

@@ -117,7 +117,7 @@ there.
 | CI on 8 cores | 30 minutes | 2,904 s (48 minutes) on a clean clone with an empty HOME, on a machine that also ran synthesis, three layouts and the netlist runs at a load of 12 to 20; missed | `.ci/run` |
 | CI on 2 cores | 120 minutes | not measured; the builds and runs of that run's `make test` add up to 19,320 s, about 161 minutes at 2 jobs under its load, so a 2-core machine is not shown to fit | `.ci/run` |
 | Full-design synthesis at the slow corner | one 450 MHz clock (2,222 ps) | 1,059,746 cells, 213,421 registers, 2,842 macros, 991,615 um2; worst slack +25 ps by the layout estimate, -1,032.9 ps before buffering (see `doc/known_issues.rst`) | `make synth` |
-| Layout of every unit at WC and BC, routed netlist equal to its RTL | no violation, no negative slack | 11 of 12 units pass, routed with no violation and proved equal to their RTL; `cor_dedisp` routes clean and is proved equal but misses hold by -89.6 ps at WC on 4 input paths (see Layout) | `make pnr` |
+| Layout of every unit at WC and BC, routed netlist equal to its RTL | no violation, no negative slack | 12 of 12 units pass, each on the commit that its row names, routed with no violation and proved equal to their RTL (see Layout) | `make pnr` |
 | Synthesized top in the simulator, started from random flop and macro contents | `top_smoke` passes | passes in 68 s (seed 1): 17 frames, the 5 valid ones against the model, and the counters | `make gate-smoke` |
 | Synthesized top started from unknown values | every control output known after reset | passes, 65 clocks checked, no unknown control output | `make gate-reset` |
 
@@ -140,7 +140,8 @@ flow's sign-off reports. The layout reads the platform's 1R1W register-file
 abstracts through copies whose M4 obstruction covers the whole body
 (`syn/widen_obstructions.py`), because the platform's abstracts leave open M4
 beside their pins where the router left violations. An obstruction only takes
-routing room away.
+routing room away. The engine's clock tree is built with a skew limit of
+100 ps, and every other unit's without a limit (see `doc/known_issues.rst`).
 
 | Unit | Sizes | Cells synthesized / routed | Macros | WC setup | WC hold | BC setup | BC hold | Router violations | Equivalence | Result | Commit |
 |---|---|---|---|---|---|---|---|---|---|---|---|
@@ -153,7 +154,7 @@ routing room away.
 | `cor_regs` | full | 35,204 / 43,678 | 0 | +126.1 | +25.8 | +873.8 | +7.9 | 0 | equivalent | pass | 4126b1d |
 | `cor_detect` | full | 29,810 / 44,706 | 64 | +205.7 | +35.3 | +718.2 | +2.7 | 0 | equivalent | pass | ce41e63 |
 | `cor_normalize` | full | 65,980 / 145,353 | 420 | +46.3 | +47.4 | +593.2 | +5.4 | 0 | equivalent | pass | 5410e3a |
-| `cor_dedisp` | full | 82,128 / 166,523 | 280 | +33.5 | -89.6 (4 endpoints) | +558.1 | -59.1 (4 endpoints) | 0 | equivalent | miss | 5dc3cc8 |
+| `cor_dedisp` | full | 87,527 / 157,937 | 280 | +178.0 | +66.3 | +774.0 | +16.7 | 0 | equivalent | pass | fe0559a |
 | `cor_boxcar` | full | 116,858 / 160,016 | 20 | +54.6 | +38.2 | +671.3 | +3.9 | 0 | equivalent | pass | 86bb5dd |
 | `cor_sifter` | 4 clusters, 16-entry queues | 64,102 / 83,342 | 0 | +343.8 | +27.1 | +1,099.0 | +8.7 | 0 | equivalent | pass | 5410e3a |
 
