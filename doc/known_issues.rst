@@ -26,8 +26,18 @@ every one routed with no violation and proved equal to its RTL.
   from the earliest sink, a port path to a late register needed hundreds of
   picoseconds of hold buffers. With it the routed tree's arrivals lie within
   502 to 591 ps at WC and 277 to 339 ps at BC, with the macro clock pins at
-  the early end of each range. Which of the two changes is needed alone has
-  not been measured.
+  the early end of each range. The skew limit alone also passes: the steps
+  of ``make pnr UNIT=cor_dedisp`` on the released RTL with the limit gave
+  +115.5 ps of setup and +73.7 ps of hold slack at WC, +668.1 and +9.7 ps at
+  BC, no router violation and a routed netlist proved equal to its RTL
+  (83,913 cells synthesized, 147,385 routed). Its worst WC setup path runs
+  from ``i_inst_load`` to the fraction registers, which the boundary
+  registers take off the ports. The boundary registers alone also meet
+  timing: the same steps on fe0559a without the limit gave +82.9 ps of setup
+  and +14.3 ps of hold slack at WC, +548.6 and +21.6 ps at BC and no router
+  violation, with 183,821 cells routed, because the hold repair padded the
+  port paths with about 40,800 buffers after the clock tree. The boundary
+  registers add 1,357 registers and about 3,600 cells.
 * ``cor_normalize`` missed setup by -4,636.4 ps in its first run on the
   released RTL, on a net of 257 adder inputs in the zero-DM sum that the
   resizer left unbuffered after placement. A fanout limit of 32 in the SDC
