@@ -35,9 +35,9 @@ every one routed with no violation and proved equal to its RTL.
   registers take off the ports. The boundary registers alone also meet
   timing: the same steps on fe0559a without the limit gave +82.9 ps of setup
   and +14.3 ps of hold slack at WC, +548.6 and +21.6 ps at BC and no router
-  violation, with 183,821 cells routed, because the hold repair padded the
-  port paths with about 40,800 buffers after the clock tree. The boundary
-  registers add 1,357 registers and about 3,600 cells.
+  violation, with 183,821 cells routed, because the hold repairs after the
+  clock tree added 69,764 buffers, against 44,644 with the limit. The
+  boundary registers add 1,357 registers and about 3,600 cells.
 * ``cor_normalize`` missed setup by -4,636.4 ps in its first run on the
   released RTL, on a net of 257 adder inputs in the zero-DM sum that the
   resizer left unbuffered after placement. A fanout limit of 32 in the SDC
