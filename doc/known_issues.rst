@@ -34,8 +34,9 @@ every one routed with no violation and proved equal to its RTL.
   from ``i_inst_load`` to the fraction registers, which the boundary
   registers take off the ports. The boundary registers alone also meet
   timing: the same steps on fe0559a without the limit gave +82.9 ps of setup
-  and +14.3 ps of hold slack at WC, +548.6 and +21.6 ps at BC and no router
-  violation, with 183,821 cells routed, because the hold repairs after the
+  and +14.3 ps of hold slack at WC, +548.6 and +21.6 ps at BC, no router
+  violation and a routed netlist proved equal to its RTL, with 183,821 cells
+  routed, because the hold repairs after the
   clock tree added 69,764 buffers, against 44,644 with the limit. The
   boundary registers add 1,357 registers and about 3,600 cells.
 * ``cor_normalize`` missed setup by -4,636.4 ps in its first run on the
