@@ -131,11 +131,18 @@ module cor_top_checks
   logic w_len_known;
   logic w_leads;
   logic [AXI_LEN_W-1:0] w_len;
+  count_t aw_ahead;
+  count_t w_b_ahead;
+  count_t aw_b_ahead;
 
+  // Compare the counts by their difference, which stays right when they wrap
+  assign aw_ahead = aw_count_r - w_count_r;
+  assign w_b_ahead = w_count_r - b_count_r;
+  assign aw_b_ahead = aw_count_r - b_count_r;
   assign w_burst_slot = w_count_r[BURST_PTR_W-1:0];
   assign aw_burst_slot = aw_count_r[BURST_PTR_W-1:0];
-  assign w_len_known = aw_count_r > w_count_r;
-  assign w_leads = aw_count_r < w_count_r;
+  assign w_len_known = (aw_ahead != '0) && !aw_ahead[COUNT_W-1];
+  assign w_leads = aw_ahead[COUNT_W-1];
   assign w_len = aw_len_q[w_burst_slot];
 
   always_ff @(posedge clk) begin
@@ -371,7 +378,8 @@ module cor_top_checks
       i_m_axi_bvalid |-> write_out_r[i_m_axi_bid] != '0);
   a_b_after_data :
   assert property (@(posedge clk) disable iff (!rst_n)
-      i_m_axi_bvalid |-> b_count_r < w_count_r && b_count_r < aw_count_r);
+      i_m_axi_bvalid |-> (w_count_r - b_count_r) != '0 && !w_b_ahead[COUNT_W-1] &&
+      (aw_count_r - b_count_r) != '0 && !aw_b_ahead[COUNT_W-1]);
 
   // Write caps of the memory port and of each client
   a_write_caps :
@@ -475,10 +483,10 @@ module cor_top_checks
   assert property (@(posedge clk) disable iff (!rst_n) i_s_axil_rvalid |-> i_s_axil_rresp == RESP_OKAY);
   a_lite_b_outstanding :
   assert property (@(posedge clk) disable iff (!rst_n)
-      i_s_axil_bvalid |-> lite_b_count_r < lite_aw_count_r && lite_b_count_r < lite_w_count_r);
+      i_s_axil_bvalid |-> lite_aw_count_r != lite_b_count_r && lite_w_count_r != lite_b_count_r);
   a_lite_r_outstanding :
   assert property (@(posedge clk) disable iff (!rst_n)
-      i_s_axil_rvalid |-> lite_r_count_r < lite_ar_count_r);
+      i_s_axil_rvalid |-> lite_ar_count_r != lite_r_count_r);
   a_lite_one_each :
   assert property (@(posedge clk) disable iff (!rst_n)
       lite_ar_count_r - lite_r_count_r <= count_t'(1) &&
