@@ -56,12 +56,24 @@ class Test:
         self.plusargs = self.keys.get("plusargs", "")
         self.sims = self.keys.get("sims", "").split() or None
         self.release = self.keys.get("release", "").split()
+        self.release_seeds = [int(seed) for seed in self.keys.get("release_seeds", "").split()]
         if self.top and not self.files:
             raise ValueError(f"{cfg_path}: top= needs files=")
         if not self.top and not self.check:
             raise ValueError(f"{cfg_path}: neither top= nor check=")
         if not self.seeds:
             raise ValueError(f"{cfg_path}: no seeds")
+        if self.release_seeds and not self.top:
+            raise ValueError(f"{cfg_path}: release_seeds= needs top=")
+        unknown = [seed for seed in self.release_seeds if seed not in self.seeds]
+        if unknown:
+            raise ValueError(f"{cfg_path}: release_seeds= names seeds not in seeds=: {' '.join(map(str, unknown))}")
+        if self.top and not [seed for seed in self.seeds if seed not in self.release_seeds]:
+            raise ValueError(f"{cfg_path}: release_seeds= leaves the test no seed in CI")
+
+    def in_release(self, sim, seed):
+        """Whether the release keys move this run out of CI into the release target."""
+        return bool(self.top) and (sim in self.release or seed in self.release_seeds)
 
 
 def resolve_sims(names, simulators):
@@ -187,29 +199,42 @@ class Scheduler:
 
 
 def run_command(command, log_path, timeout, env=None):
-    """Run a shell command from the repository root, return (exit code, log text)."""
+    """Run a shell command from the repository root, return (exit code, log text, processor seconds)."""
     start = time.monotonic()
     # Run in a session of its own, so that a time-out stops the simulator and
     # not only the shell that started it
     process = subprocess.Popen(command, shell=True, cwd=ROOT, env=env, stdout=subprocess.PIPE,
                                stderr=subprocess.STDOUT, start_new_session=True)
-    try:
-        output, _ = process.communicate(timeout=timeout)
-        text = output.decode(errors="replace")
-        code = process.returncode
-    except subprocess.TimeoutExpired:
+    timed_out = threading.Event()
+
+    def stop():
+        timed_out.set()
         try:
             os.killpg(process.pid, signal.SIGKILL)
         except ProcessLookupError:
             pass
-        output, _ = process.communicate()
-        text = (output or b"").decode(errors="replace")
+
+    timer = threading.Timer(timeout, stop)
+    timer.start()
+    try:
+        output = process.stdout.read()
+        # Reap the shell here, since its usage holds that of every child it waited for
+        _, status, usage = os.wait4(process.pid, 0)
+    finally:
+        timer.cancel()
+        process.stdout.close()
+    code = os.waitstatus_to_exitcode(status)
+    process.returncode = code
+    cpu = usage.ru_utime + usage.ru_stime
+    text = output.decode(errors="replace")
+    if timed_out.is_set():
         text += f"\nrunner: timed out after {timeout} s\n"
         code = -1
     elapsed = time.monotonic() - start
     log_path.parent.mkdir(parents=True, exist_ok=True)
-    log_path.write_text(f"$ {command}\n{text}\nrunner: exit {code} after {elapsed:.1f} s\n")
-    return code, text
+    log_path.write_text(f"$ {command}\n{text}\nrunner: exit {code} after {elapsed:.1f} s, "
+                        f"{cpu:.1f} s of processor time\n")
+    return code, text, cpu
 
 
 def python_env():
@@ -235,11 +260,13 @@ class Runner:
         self.builds = {}
         self.generated = {}
         self.seconds = 0.0
+        self.cpu = 0.0
+        self.run_seeds = {}
         self.failed_tests = set()
         self.skipped = []
         self.widest_build = 0
 
-    def record(self, test, sim, seed, passed, detail, log_path, seconds=0.0):
+    def record(self, test, sim, seed, passed, detail, log_path, seconds=0.0, cpu=0.0):
         label = f"{test.name} [{sim} seed {seed}]"
         where = os.path.relpath(log_path, ROOT) if log_path else "-"
         if passed:
@@ -251,13 +278,14 @@ class Runner:
             detail = f"{detail}; listed: {self.known[test.name]}"
         else:
             state = "FAIL"
-        line = f"{state:<5} {label} {seconds:.0f} s"
+        line = f"{state:<5} {label} {seconds:.0f} s, {cpu:.0f} s cpu"
         if not passed:
             line += f": {detail} (log {where})"
         report(line)
         with self.results_lock:
             self.results.append((test.name, sim, seed, passed))
             self.seconds += seconds
+            self.cpu += cpu
             if not passed and test.name not in self.known:
                 self.failed_tests.add(test.name)
 
@@ -291,41 +319,45 @@ class Runner:
         return values
 
     def generate(self, test, seed, outdir, log_dir):
+        """Run the seed's generator, return (passed, detail, processor seconds)."""
         if not test.gen:
-            return True, ""
+            return True, "", 0.0
         if not test.top:
-            code = self.run_generator(test, seed, outdir, log_dir)
-            return code == 0, f"generator exited {code}"
+            code, cpu = self.run_generator(test, seed, outdir, log_dir)
+            return code == 0, f"generator exited {code}", cpu
 
         # The simulators of a seed share one generator run, copied into each run's folder
         with self.results_lock:
             entry = self.generated.setdefault((test.name, seed), [threading.Lock(), None])
         gen_dir = self.build_root / test.name / "gen" / f"seed{seed}"
+        cpu = 0.0
         with entry[0]:
             if entry[1] is None:
                 shutil.rmtree(gen_dir, ignore_errors=True)
                 gen_dir.mkdir(parents=True)
-                entry[1] = self.run_generator(test, seed, gen_dir, gen_dir)
+                # The run that generates is charged with the generator's time
+                entry[1], cpu = self.run_generator(test, seed, gen_dir, gen_dir)
         code = entry[1]
         for path in gen_dir.iterdir():
             if path.is_dir():
                 shutil.copytree(path, outdir / path.name, dirs_exist_ok=True)
             else:
                 shutil.copyfile(path, outdir / path.name)
-        return code == 0, f"generator exited {code}"
+        return code == 0, f"generator exited {code}", cpu
 
     @staticmethod
     def run_generator(test, seed, outdir, log_dir):
         command = f"{shlex.quote(sys.executable)} {shlex.quote(test.gen)} {shlex.quote(str(outdir))} {seed}"
-        code, _ = run_command(command, log_dir / "gen.log", test.timeout, python_env())
-        return code
+        code, _, cpu = run_command(command, log_dir / "gen.log", test.timeout, python_env())
+        return code, cpu
 
     def check(self, test, seed, outdir, log_dir):
+        """Run the seed's check script, return (passed, detail, processor seconds)."""
         if not test.check:
-            return True, ""
+            return True, "", 0.0
         command = f"{shlex.quote(sys.executable)} {shlex.quote(test.check)} {shlex.quote(str(outdir))} {seed}"
-        code, _ = run_command(command, log_dir / "check.log", test.timeout, python_env())
-        return code == 0, f"check exited {code}"
+        code, _, cpu = run_command(command, log_dir / "check.log", test.timeout, python_env())
+        return code == 0, f"check exited {code}", cpu
 
     def build_threads(self, test):
         """The widest build gets half the jobs, every other build --build-jobs threads."""
@@ -340,10 +372,11 @@ class Runner:
         start = time.monotonic()
         outdir = self.build_root / test.name / CHECK_ONLY / f"seed{seed}"
         outdir.mkdir(parents=True, exist_ok=True)
-        ok, detail = self.generate(test, seed, outdir, outdir)
+        ok, detail, cpu = self.generate(test, seed, outdir, outdir)
         if ok:
-            ok, detail = self.check(test, seed, outdir, outdir)
-        self.record(test, CHECK_ONLY, seed, ok, detail, outdir / "check.log", time.monotonic() - start)
+            ok, detail, check_cpu = self.check(test, seed, outdir, outdir)
+            cpu += check_cpu
+        self.record(test, CHECK_ONLY, seed, ok, detail, outdir / "check.log", time.monotonic() - start, cpu)
 
     def build_dir(self, test, sim):
         """Tests with the same top and file list share one build per simulator."""
@@ -362,16 +395,17 @@ class Runner:
                 values = self.format_map(test, sim, 0, build_dir, build_dir)
                 report(f"build {test.top} [{sim}] on {values['build_jobs']} threads")
                 start = time.monotonic()
-                code, _ = run_command(config["build"].format(**values), build_dir / "build.log",
-                                      self.args.build_timeout)
+                code, _, cpu = run_command(config["build"].format(**values), build_dir / "build.log",
+                                           self.args.build_timeout)
                 seconds = time.monotonic() - start
-                report(f"built {test.top} [{sim}] in {seconds:.0f} s")
+                report(f"built {test.top} [{sim}] in {seconds:.0f} s, {cpu:.0f} s cpu")
                 with self.results_lock:
                     self.seconds += seconds
+                    self.cpu += cpu
                 entry[1] = code
         code = entry[1]
         if code != 0:
-            for seed in test.seeds:
+            for seed in self.run_seeds[test.name][sim]:
                 self.record(test, sim, seed, False, f"build exited {code}", build_dir / "build.log")
             return False
         return True
@@ -385,7 +419,7 @@ class Runner:
         outdir = self.build_root / test.name / sim / f"seed{seed}"
         outdir.mkdir(parents=True, exist_ok=True)
         (outdir / COVERAGE_DATA).unlink(missing_ok=True)
-        ok, detail = self.generate(test, seed, outdir, outdir)
+        ok, detail, cpu = self.generate(test, seed, outdir, outdir)
         log_path = outdir / "sim.log"
         if ok:
             values = self.format_map(test, sim, seed, outdir, build_dir)
@@ -393,16 +427,18 @@ class Runner:
             status_path = Path(config["status"].format(**values)) if config["status"] else None
             if status_path:
                 status_path.unlink(missing_ok=True)
-            code, text = run_command(config["run"].format(**values), log_path, test.timeout)
+            code, text, sim_cpu = run_command(config["run"].format(**values), log_path, test.timeout)
+            cpu += sim_cpu
             status = None
             if status_path and status_path.is_file():
                 status = status_path.read_text(errors="replace")
             ok, detail = self.judge(config, code, text, status)
         if ok:
-            ok, detail = self.check(test, seed, outdir, outdir)
+            ok, detail, check_cpu = self.check(test, seed, outdir, outdir)
+            cpu += check_cpu
             if not ok:
                 log_path = outdir / "check.log"
-        self.record(test, sim, seed, ok, detail, log_path, time.monotonic() - start)
+        self.record(test, sim, seed, ok, detail, log_path, time.monotonic() - start, cpu)
 
     @staticmethod
     def judge(config, code, text, status=None):
@@ -441,8 +477,8 @@ def main():
     parser.add_argument("--fail-fast", action="store_true",
                         help="skip the remaining runs of a test once one of its runs has failed")
     parser.add_argument("--release", action="store_true",
-                        help="run only the runs that the tests' release= keys keep out of CI, which are "
-                             "otherwise left out unless --test names the test")
+                        help="run only the runs that the tests' release= and release_seeds= keys keep out of "
+                             "CI, which are otherwise left out unless --test names the test")
     parser.add_argument("--list", action="store_true", help="list tests and simulators, run nothing")
     args = parser.parse_args()
 
@@ -499,28 +535,43 @@ def main():
             kind = "check only" if not test.top else f"top {test.top}"
             only = f", {' '.join(test.sims)} only" if test.top and test.sims else ""
             release = f", release target on {' '.join(test.release)}" if test.top and test.release else ""
+            if test.release_seeds:
+                release += f", release target for seeds {' '.join(map(str, test.release_seeds))}"
             print(f"{test.name}: {kind}, seeds {' '.join(map(str, test.seeds))}{only}{release}")
         print(f"simulators: {' '.join(sims)}")
-        return 0
+        return 1 if errors else 0
 
     # Run every test on every simulator and seed, or on those its sims= key names. The
-    # simulators that its release= key names run it in the release target instead.
+    # simulators that its release= key names and the seeds that its release_seeds= key
+    # names run it in the release target instead.
     runner = Runner(args, simulators, known)
     test_sims = {test.name: [sim for sim in sims if not test.sims or sim in test.sims] for test in tests}
     release_runs = 0
     for test in list(tests):
-        if args.release:
-            test_sims[test.name] = [sim for sim in test_sims[test.name] if sim in test.release]
-            if not test.top or not test_sims[test.name]:
+        if not test.top:
+            runner.run_seeds[test.name] = {CHECK_ONLY: list(test.seeds)}
+            if args.release:
                 tests.remove(test)
             continue
-        # A test named by --test runs on all its simulators, as the mutation runner needs
-        moved = [sim for sim in test_sims[test.name] if sim in test.release] if test.top and not args.test else []
-        if moved:
-            print(f"note  {test.name} runs on {', '.join(moved)} in the release target only (release= in its "
-                  f"test.cfg)", flush=True)
-            release_runs += len(moved) * len(test.seeds)
-            test_sims[test.name] = [sim for sim in test_sims[test.name] if sim not in moved]
+        seeds = {sim: list(test.seeds) for sim in test_sims[test.name]}
+        if args.release:
+            seeds = {sim: [seed for seed in test.seeds if test.in_release(sim, seed)] for sim in seeds}
+        elif not args.test:
+            # A test named by --test runs every run, as the mutation runner needs
+            moved = {sim: [seed for seed in test.seeds if test.in_release(sim, seed)] for sim in seeds}
+            for sim, moved_seeds in moved.items():
+                if not moved_seeds:
+                    continue
+                which = "every seed" if moved_seeds == test.seeds else \
+                    f"seed{'s' if len(moved_seeds) > 1 else ''} {' '.join(map(str, moved_seeds))}"
+                print(f"note  {test.name} runs {which} on {sim} in the release target only (release keys in "
+                      f"its test.cfg)", flush=True)
+                release_runs += len(moved_seeds)
+                seeds[sim] = [seed for seed in seeds[sim] if seed not in moved_seeds]
+        runner.run_seeds[test.name] = {sim: chosen for sim, chosen in seeds.items() if chosen}
+        test_sims[test.name] = list(runner.run_seeds[test.name])
+        if args.release and not test_sims[test.name]:
+            tests.remove(test)
     coverage = ", coverage on" if args.coverage else ""
     scope = " of the release target" if args.release else ""
     print(f"running {len(tests)} tests{scope} on {', '.join(sims)} with {args.jobs} jobs{coverage}", flush=True)
@@ -549,12 +600,12 @@ def main():
     def build_group(members, sim):
         for test in members:
             if runner.build(test, sim):
-                for seed in test.seeds:
+                for seed in runner.run_seeds[test.name][sim]:
                     scheduler.submit(run_priority(test, seed), 1, runner.run_seed, test, sim, seed)
 
     for (_, sim), members in groups.items():
         size = source_bytes(members[0].files)
-        runs = sum(len(test.seeds) for test in members)
+        runs = sum(len(runner.run_seeds[test.name][sim]) for test in members)
         scheduler.submit((0, -size, -runs), runner.build_threads(members[0]), build_group, members, sim)
     for test in tests:
         if not test.top:
@@ -563,7 +614,7 @@ def main():
             continue
         for sim in test_sims[test.name]:
             if not simulators[sim]["build"]:
-                for seed in test.seeds:
+                for seed in runner.run_seeds[test.name][sim]:
                     scheduler.submit(run_priority(test, seed), 1, runner.run_seed, test, sim, seed)
     errors += scheduler.run()
 
@@ -575,7 +626,8 @@ def main():
     failing_names = {result[0] for result in failed_runs}
     fixed = sorted({result[0] for result in runner.results if result[0] in known and result[0] not in failing_names})
     elapsed = time.monotonic() - start
-    print(f"finished in {elapsed:.0f} s, {runner.seconds:.0f} s of builds and runs")
+    print(f"finished in {elapsed:.0f} s, {runner.seconds:.0f} s of builds and runs, "
+          f"{runner.cpu:.0f} s of processor time")
     if release_runs:
         print(f"{release_runs} runs left to the release target (make release-test)")
     for name in sorted({result[0] for result in known_runs}):

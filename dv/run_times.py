@@ -1,5 +1,10 @@
 #!/usr/bin/env python3
-"""Sum the build and run times that dv/run.py logged, per test and simulator."""
+"""Sum the build and run times that dv/run.py logged, per test and simulator.
+
+The runner logs wall and processor seconds of each build and run. The sums use
+the processor seconds where the log holds them, since on a loaded machine the
+wall time of a run says more about the load than about the run.
+"""
 
 import argparse
 import re
@@ -7,8 +12,9 @@ import sys
 from collections import defaultdict
 from pathlib import Path
 
-RUN_LINE = re.compile(r"^(PASS|FAIL|KNOWN FAIL)\S*(?: \(listed as known failure\))? +(\S+) \[(\S+) seed (\d+)\] (\d+) s")
-BUILD_LINE = re.compile(r"^built (\S+) \[(\S+)\] in (\d+) s")
+RUN_LINE = re.compile(r"^(PASS|FAIL|KNOWN FAIL)\S*(?: \(listed as known failure\))? +(\S+) \[(\S+) seed (\d+)\] "
+                      r"(\d+) s(?:, (\d+) s cpu)?")
+BUILD_LINE = re.compile(r"^built (\S+) \[(\S+)\] in (\d+) s(?:, (\d+) s cpu)?")
 FINISH_LINE = re.compile(r"^finished in (\d+) s, (\d+) s of builds and runs")
 
 
@@ -22,14 +28,17 @@ def main():
     runs = defaultdict(lambda: defaultdict(list))
     builds = {}
     finish = None
+    wall_only = 0
     for line in Path(args.log).read_text(errors="replace").splitlines():
         match = RUN_LINE.match(line)
         if match:
-            runs[match.group(2)][match.group(3)].append(int(match.group(5)))
+            runs[match.group(2)][match.group(3)].append(int(match.group(6) or match.group(5)))
+            wall_only += match.group(6) is None
             continue
         match = BUILD_LINE.match(line)
         if match:
-            builds[f"{match.group(1)} [{match.group(2)}]"] = int(match.group(3))
+            builds[f"{match.group(1)} [{match.group(2)}]"] = int(match.group(4) or match.group(3))
+            wall_only += match.group(4) is None
             continue
         match = FINISH_LINE.match(line)
         if match:
@@ -39,6 +48,8 @@ def main():
         return 1
 
     # Report runs per test and builds
+    if wall_only:
+        print(f"{wall_only} builds and runs logged no processor time, their wall time is used")
     simulators = sorted({sim for test in runs.values() for sim in test})
     print(f"{'test':<24}" + "".join(f" {sim + ' s':>12} {'longest':>8}" for sim in simulators))
     totals = defaultdict(int)
