@@ -37,7 +37,10 @@ def main():
             continue
         match = BUILD_LINE.match(line)
         if match:
-            builds[f"{match.group(1)} [{match.group(2)}]"] = int(match.group(4) or match.group(3))
+            # Two builds of one top with different file lists are both counted
+            name = f"{match.group(1)} [{match.group(2)}]"
+            count = sum(1 for key in builds if key.split(" #")[0] == name)
+            builds[name + (f" #{count + 1}" if count else "")] = int(match.group(4) or match.group(3))
             wall_only += match.group(4) is None
             continue
         match = FINISH_LINE.match(line)
