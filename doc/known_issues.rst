@@ -299,20 +299,30 @@ boxcar stage. One row is waived as equivalent.
 Verification
 ------------
 
-* ``.ci/run`` took 3,221 s on an otherwise idle 8-core machine in its last
-  whole run, on a clean clone with an empty ``HOME``, against the 30 minutes
-  it should take. Since then the other simulator's runs of the nineteen
-  longest top-level tests moved to ``make release-test``, and the generators
-  of the top-level search tests take about a quarter of their former
-  processor time. From summed times, ``.ci/run`` is estimated at 35 to 37
-  minutes on an idle 8-core machine and at 124 to 131 minutes on 2 cores,
-  both over their limits before the tests of the tree dedispersion mode add
-  about 15% to the top-level simulation. Neither was measured after the
-  changes. About a third of the top-level work that stays in CI would have
-  to go as well (a quarter without the room for the tree mode), and the
-  Verilator runs of the later seeds of the tests with three or more seeds
-  are the next candidates, once ``make coverage`` is shown to reach its
-  targets without them (``doc/test_plan.rst``, Run time).
+* ``.ci/run`` has not been run as a whole with the runs of CI as they are
+  now. Its last whole run took 3,221 s on an otherwise idle 8-core machine,
+  against the 30 minutes it should take. Since then the other simulator's
+  runs of the nineteen longest top-level tests and the later seeds of the
+  top-level tests whose seeds repeat a case that CI already runs moved to
+  ``make release-test``, and the generators got faster. From the processor
+  times of a ``make test`` on a loaded machine, ``.ci/run`` is estimated at
+  about 24 minutes on an idle 8-core machine (26 with the tree mode's tests)
+  and at about 75 minutes on 2 cores (81 with them). These are
+  estimates, not measured runs (``doc/test_plan.rst``, Run time).
+* CI checks the search target of ``top_search_pulse`` on seeds 1 to 5 and 11
+  only, the mode change while the engine computes or drains
+  (``top_mode_inflight`` seeds 2 and 3) and the record read and window fetch
+  faults of ``top_iso_fault`` (seeds 2 and 4) only in ``make
+  release-test``, as well as the other moved seeds listed in
+  ``doc/test_plan.rst``. A fault that only those runs would catch is found
+  at a release, not in CI.
+* The generator of ``top_search_mix`` stops on both seeds: its own load
+  formula gives 3,244,032 for instance 0 against the model's 3,309,568
+  (``search.load``), so the test simulates nothing.
+  It is listed in ``dv/known_failures.txt`` for another reason (the block
+  rate of seed 2), so the runner reports it as a known failure and CI does
+  not fail. Its dump bandwidth and block rate checks run nowhere until the
+  generator follows the model.
 * ``make coverage`` reaches every cover point of the test plan except
   ``cover_credit_top`` and ``cover_credit_bottom``, which are listed with their
   reasons in ``dv/coverage_unreached.txt``. Whether an admitted mix can bring a

@@ -566,7 +566,7 @@ Target              Check                                                       
 ``make elab``       synthesis reads the whole design and finds no unintended       built
                     latch, loop, undriven or multiply driven net
 ``make test``       every test above in both simulators, with coverage counted     built
-                    in Verilator
+                    in Verilator, except the runs of the release target
 ``make coverage``   90% of lines and branches of the RTL, and every cover point    built
                     below (see Coverage)
 ``make mutants``    one-line faults from ``dv/mutants/mutants.tsv``, each caught   built
@@ -624,9 +624,11 @@ per row. Module files without any point, which hold only wiring or
 assertions (``cor_top_checks.sv``, for example) or are compiled by no
 coverage build, are named by the report.
 
-``make coverage`` on the Verilator runs of the whole ``make test`` (160
-runs) measured 98.4% of lines (3,272 of 3,325) and 96.9% of branches (2,309
-of 2,383), and every cover point of the table below was reached except
+``make coverage`` on the Verilator runs of ``make test`` (the 153 that
+simulated in the CI run described under Run time, where ``top_search_mix``
+simulated nothing, and the 149 of them that are in CI now)
+measured 98.5% of lines (3,424 of 3,477) and 97.0% of branches (2,403 of
+2,477), and every cover point of the table below was reached except
 ``cover_credit_top`` and ``cover_credit_bottom``, which are listed with their
 reasons in ``dv/coverage_unreached.txt``. The report prints a listed point as
 not reached without failing, and fails on a listed point that is hit, so the
@@ -683,75 +685,136 @@ compile about five times faster at ``-O1``, and the runs take about as long.
 Release target
 ~~~~~~~~~~~~~~
 
-The key ``release=`` of a test's ``test.cfg`` names simulators, by section or
-by role, whose runs of that test leave ``make test`` and run in ``make
-release-test`` instead. A release runs ``make release-test`` together with
-``make synth`` and ``make pnr``, outside CI. A test without the key runs every
-run in CI, a test named by ``--test`` runs on every simulator, and the runner
-fails a test whose key would leave it no simulator in CI. ``make test`` prints
-a note for every test with runs in the release target and the number of such
-runs at its end.
+Two keys of a test's ``test.cfg`` move runs out of ``make test`` into ``make
+release-test``. ``release=`` names simulators, by section or by role, and
+moves every run of the test on them. ``release_seeds=`` names seeds and moves
+their runs on every simulator. A run moves if either key names it. A release
+runs ``make release-test`` together with ``make synth`` and ``make pnr``,
+outside CI, so every run that leaves CI still runs there. A test without
+either key runs every run in CI, and a test named by ``--test`` runs every
+run, which the mutation runner relies on. The runner fails a test whose keys
+would leave it no simulator or no seed in CI, and one whose
+``release_seeds=`` names a seed that ``seeds=`` lacks. ``make test`` prints a
+note for every test and simulator with runs in the release target and the
+number of such runs at its end (81 today, against 257 runs in CI).
 
-The other simulator's runs of the nineteen top-level tests that stream about
-100,000 ADC beats or more run in the release target. Each of these tests
-keeps every seed in CI on Verilator, with its checks, assertions and
-coverage, so ``make coverage`` counts the same runs as before. The
-channelizer, ring and reset tests at the top level and ``top_search_warmup``
-(about 67,000 beats a seed), whose streams are shorter, stay on both
-simulators in CI. ``top_search_rate_4096``, which runs on the other simulator
-only, stays in CI as well. The times in the table are run times from
-before these changes. Those of ``top_search_pulse``, ``top_mode_inflight``
-and ``top_search_rate_4096`` come from an otherwise idle 8-core machine, the
-Verilator times of ``top_search_sk``, ``top_iso_fault``, ``top_dump_faults``
-and ``top_dump_edges`` from a loaded one, and the runs without a time are not
-yet measured one by one.
+The runs that stay in CI were chosen by these rules:
+
+* Every unit test and every check-only test keeps every seed in CI.
+* The other simulator's runs of the 19 top-level tests that stream about
+  100,000 ADC beats or more run in the release target.
+* A top-level test with several seeds keeps its first seed in CI, and its
+  later seeds run in the release target, unless a seed is a case of its own
+  (in the test plan or in its generator) that no other run in CI reaches.
+  Those seeds stay in CI:
+  every channel count of ``top_chan_accuracy`` (the -60 dBc target at each
+  size), M = 768 and 4,096 of ``top_reconstruct``, both mixes of
+  ``top_search_rate`` (review findings 3 and 4), both dump cases of
+  ``top_search_mix``, the pulse widths 1 to 16 (seeds 1 to 5) and 32 to 128
+  (seed 11) of ``top_search_pulse``, and the fault kinds of
+  ``top_iso_fault`` that only it reaches (seed 3, the only error response on
+  a record write, and seed 5, the only stale row at a fault).
+* A moved seed must not take a line, a branch or a cover point out of CI.
+  This was checked on the data of the CI run described below, with the
+  moved seeds of ``top_iso_fault`` and ``top_mode_inflight`` taken out
+  (``dv/coverage.py`` on a copy of the run folders without them): the
+  totals and the list of lines and branches not hit stayed the same, and so
+  did every cover point. With ``top_iso_fault`` seed 3 or seed 5 taken out,
+  a cover point drops to 0, so both stay.
+
+``top_mode_inflight`` keeps seed 1 (the mode change while the job still
+fetches) in CI. Seed 2 (while it computes its last channel blocks) and seed
+3 (while it drains) run in the release target. Seed 1 alone reaches every
+line, branch and cover point that the three reach, and the restart with a job
+in progress (review finding 13) is checked in CI by ``dedisp`` seeds 15 and
+16, ``boxcar`` seeds 5 to 8, ``normalize`` and ``top_iso_mode``, and the
+delay table across the bank swap by ``dedisp`` seeds 22 and 23. Seed 2 of
+``top_iso_fault`` (a record read error) and seed 4 (a window fetch error)
+run in the release target: ``mem_fault`` reaches the record read error, and
+seed 5 and ``top_dump_faults`` the window fetch error.
+
+The times in the table are processor seconds of the CI run described below
+(``make test JOBS=4``), each covering the generator, the simulation and the
+check. A generator runs once for a seed and is counted in the run that ran
+it. Times of runs that are now in the release target were measured only
+where they are given (the Verilator seeds of ``top_iso_fault`` and
+``top_mode_inflight`` ran in that run before they moved).
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 12 27 27
+   :widths: 26 10 36 28
 
    * - Test
      - Seeds
-     - In CI
+     - In CI (processor seconds)
      - Release target
-   * - ``top_search_pulse``
-     - 1 to 5, 11, 12
-     - Verilator (630 s for each of seeds 11 and 12)
-     - other simulator (370 s for each of seeds 11 and 12)
    * - ``top_mode_inflight``
      - 1 to 3
-     - Verilator (about 500 s a seed)
-     - other simulator (about 500 s a seed)
-   * - ``top_search_sk``
-     - 1, 2
-     - Verilator (215 and 218 s)
-     - other simulator
+     - Verilator seed 1 (415 s)
+     - Verilator seeds 2 and 3 (447 and 433 s), other simulator
+   * - ``top_search_pulse``
+     - 1 to 5, 11, 12
+     - Verilator seeds 1 to 5 (93, 86, 96, 105, 113 s) and 11 (456 s)
+     - Verilator seed 12, other simulator
    * - ``top_iso_fault``
      - 1 to 5
-     - Verilator (137 to 212 s a seed)
-     - other simulator
-   * - ``top_dump_faults``, ``top_dump_edges``
+     - Verilator seeds 1, 3 and 5 (83, 82, 100 s)
+     - Verilator seeds 2 and 4 (90 and 101 s), other simulator
+   * - ``top_search_rate``
      - 1, 2
-     - Verilator (153 to 177 s a seed)
+     - Verilator (52 and 53 s)
      - other simulator
-   * - ``top_dump_span``, ``top_dump_tokens``, ``top_iso_config``, ``top_iso_flood``, ``top_iso_mode``, ``top_mode_search``, ``top_search_admission``, ``top_search_four``, ``top_search_history``, ``top_search_pins``, ``top_search_queue``, ``top_search_rate``, ``top_search_reset``
+   * - ``top_iso_mode``, ``top_search_sk``, ``top_iso_config``,
+       ``top_dump_tokens``, ``top_dump_faults``, ``top_dump_span``,
+       ``top_dump_edges``, ``top_iso_flood``, ``top_mode_search``,
+       ``top_search_history``, ``top_search_four``, ``top_search_reset``,
+       ``top_search_admission``, ``top_search_pins``, ``top_search_queue``
      - 1, 2
-     - Verilator
-     - other simulator
+     - Verilator seed 1 (242, 172, 160, 145, 114, 114, 112, 105, 74, 73, 65,
+       62, 60, 57 and 48 s in this order)
+     - Verilator seed 2, other simulator
+   * - ``top_chan_accuracy``
+     - 1 to 8
+     - both simulators (Verilator 4 to 54 s, 174 s in all; other simulator
+       16 to 44 s, 233 s in all)
+     - none
+   * - ``top_reconstruct``
+     - 1, 2
+     - both simulators (Verilator 13 and 56 s, other simulator 24 and 44 s)
+     - none
+   * - ``top_search_mix``
+     - 1, 2
+     - both simulators (the generator stops, see ``doc/known_issues.rst``)
+     - none
+   * - ``top_search_warmup``
+     - 1 to 3
+     - both simulators, seed 1 (35 and 49 s)
+     - both simulators, seeds 2 and 3
+   * - ``top_smoke``, ``top_cw_overflow``, ``top_gaps``, ``top_reset``,
+       ``top_ring``
+     - 1, 2
+     - both simulators, seed 1 (Verilator 5, 5, 8, 10 and 12 s, other
+       simulator 16, 17, 24, 23 and 27 s)
+     - both simulators, seed 2
+   * - ``top_mode_change``, ``top_output_drops``, ``top_ring_fault``
+     - 1
+     - both simulators (Verilator 68, 55 and 9 s, other simulator 57, 41 and
+       25 s)
+     - none
    * - ``top_search_rate_4096``
      - 1
-     - other simulator (189 s)
+     - other simulator (378 s)
      - none
-   * - every other test
+   * - every unit and check-only test
      - all
-     - both simulators
+     - every run (886 s in all)
      - none
 
 Measurements
 ~~~~~~~~~~~~
 
-Before these changes, the last whole ``.ci/run`` on a clean clone with an
-empty ``HOME``, on an otherwise idle 8-core machine, passed in 3,221 seconds,
+Before the release target and the faster generators, the last whole
+``.ci/run`` on a clean clone with an empty ``HOME``, on an otherwise idle 8-core machine, passed in 3,221 seconds,
 of which ``make test`` took 2,835 seconds. Its 320 test runs added up to
 20,378 seconds, the 147 top-level runs to 19,205 seconds of that, and the
 builds to 820 seconds.
@@ -833,36 +896,101 @@ mode changes stayed the same, bit for bit. The check of
 ``top_mode_inflight`` reads the played beat file back instead of drawing the
 stream's 4,096 tones again.
 
+CI run of the chosen runs
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make test JOBS=4`` ran on the shared 8-core machine at a load average of 7
+to 28 (other work than this run included), on a fresh build folder, with the
+release keys as they are now except that seeds 2 and 3 of
+``top_mode_inflight`` and seeds 2 and 4 of ``top_iso_fault`` still ran in it.
+It passed 256 runs with 5 known failures in 3,042 seconds of wall time. The
+runner logs the processor time of every build and run (user and system time
+of the command and every process that it waited for), which on a loaded
+machine says more than the wall time. ``python3 dv/run_times.py`` summed
+them:
+
+===============================================  =================
+Part (processor seconds)                         ``make test``
+===============================================  =================
+17 Verilator builds                              1,766 s
+of which ``tb_main`` (2 threads)                 482 s
+74 top-level runs                                5,845 s
+of which the 4 runs that moved after the run     1,071 s
+187 unit and check-only runs                     886 s
+Builds and runs                                  8,497 s
+===============================================  =================
+
+``make coverage`` then passed on those runs: 98.5% of lines (3,424 of
+3,477), 97.0% of branches (2,403 of 2,477), and every cover point but the two
+listed in ``dv/coverage_unreached.txt``. The runs of ``top_search_mix`` added
+nothing, because its generator stopped (see ``doc/known_issues.rst``).
+Without the four runs that moved after the run, ``dv/coverage.py`` on a copy
+of the run folders gave the same totals, the same lines and branches not hit
+and every cover point again.
+
+The other targets of ``.ci/run`` ran one after another on the same machine
+right after, each with ``JOBS=4``, at a load average of about 10 to 20:
+
+=======================  ==========  ==================
+Target                   Wall time   Processor time
+=======================  ==========  ==================
+``make lint``            104 s       68 s
+``make elab``            11 s        5 s
+``make gen-check``       7 s         4 s
+``make coverage``        4 s         3 s
+``make formal``          99 s        226 s
+``make mutants``         273 s       636 s
+=======================  ==========  ==================
+
+The longest formal task took 99 seconds, so ``make formal`` takes at least
+that long at any job count on this machine.
+
 Estimates
 ~~~~~~~~~
 
-These are estimates from summed times, not measured runs. The 19 tests whose
-other-simulator runs moved to the release target held most of the 19,205
-seconds of top-level runs. The other simulator took about 0.6 of Verilator's
-time in the two cases measured on an idle machine (189 against 309 seconds
-for ``top_search_rate_4096``, 370 against 630 for ``top_search_pulse`` seed
-11), so about 6,500 seconds of runs leave CI. The faster generators and
-checks take 8 to 15% off most of the runs that stay (the Verilator runs of
-``top_iso_config`` and ``top_search_four`` measured above) and up to about 30% off the long
-search tests, whose generators and checks spend minutes in the models. The
-top-level runs in CI then come to about 10,800 to 11,700 seconds. With the
-unit runs (1,173 seconds) and the builds (820 seconds) at the 7.5 busy jobs
-of the last run, ``make test`` takes about 1,710 to 1,830 seconds on an idle
-8-core machine, and ``.ci/run`` about 2,090 to 2,210 seconds (35 to 37
-minutes), over the 30 minutes. The tests of the tree dedispersion mode would
-add about 220 seconds more. On 2 cores the same work comes to about 124 to
-131 minutes, with ``make formal`` and ``make mutants`` at about four times
-their 8-core times, also over the 120 minutes at which CI stops.
+These are estimates from the processor times above, not measured runs. The
+runs in CI now came to 7,426 seconds of builds and runs in that run (8,497
+less the four runs that moved after it): 1,766 of builds, 4,774 of top-level
+runs and 886 of unit and check-only runs. ``top_search_mix`` simulated
+nothing, so about 400 seconds are added for its four runs once its generator
+works again (100 seconds a run, more than the 73 and 53 seconds of the
+Verilator runs of ``top_search_history`` and ``top_search_rate``, whose
+streams are about as long), which gives about 7,800 seconds. Processor time on the
+loaded machine is not much above the wall time of a run on an idle one:
+``top_mode_inflight`` took 415 to 447 seconds here against about 500 seconds
+of wall time a seed on an idle machine, ``top_search_pulse`` seed 11 456
+against 630 (both with the slower generators and checks of the time).
 
-To fit with that room, about a third of the top-level work that stays in CI
-must go as well, and about a quarter without it. The next candidates are the
-Verilator runs of the later seeds of the tests with three or more seeds
-(``top_search_pulse``, ``top_iso_fault``, ``top_mode_inflight``), which
-would leave their first seed in CI. Whether ``make coverage`` still reaches
-every cover point from the runs that stay has not been checked, so none of
-them was moved.
+On an idle 8-core machine, the last whole ``.ci/run`` kept 7.5 jobs busy on
+average in ``make test`` and spent 386 seconds outside it (``make lint`` 54
+s, ``make elab`` and ``make gen-check`` 8 s, ``make coverage`` 6 s, ``make
+formal`` 70 s, ``make mutants`` 171 s, and 77 s besides). ``make test`` then
+takes about 7,800 / 7.5 = 1,040 seconds. Its longest chain, the ``tb_main``
+build (238 seconds of wall time on 4 threads on an idle machine) and then
+``top_search_pulse`` seed 11 (456 seconds), is about 700 seconds, shorter
+than that. ``.ci/run`` comes to about 1,430 seconds (24 minutes) on 8
+cores, at the 24 minutes aimed at. The tests of the tree dedispersion mode,
+15% more top-level simulation (about 780 seconds), would add about 100
+seconds, to about 26 minutes, within the 30.
 
-The whole runs after these changes are still to be made, each on a clean
+On 2 cores with ``JOBS=2``, ``make test`` keeps both jobs busy and takes
+about 7,800 / 2 = 3,900 seconds. The other targets take about their
+processor time divided by two where they run in parallel and all of it where
+they run one step at a time: ``make lint`` 68 s, ``make elab``, ``make
+gen-check`` and ``make coverage`` 12 s, ``make formal`` 113 s (226 / 2,
+longer than its longest task) and ``make mutants`` 318 s (636 / 2), with
+about 80 seconds of start, about 590 seconds in all. ``.ci/run`` comes to
+about 4,490 seconds (75 minutes), under the 100 minutes aimed at, and with
+the tree tests (about 390 seconds more) to about 81 minutes, under the 120
+at which CI stops.
+
+If the estimates prove short, the next runs to move are the Verilator runs
+of ``top_search_pulse`` seeds 2 to 5 (400 seconds): without them ``make
+coverage`` on the same data gave the same totals, the same lines and
+branches not hit and every cover point, but CI would then check the search
+target for pulse widths 1 and 32 to 128 only.
+
+The whole runs with the runs of CI as they are now are still to be made, each on a clean
 clone with an empty ``HOME``. You measure 8 cores with ``bash .ci/run`` on an
 otherwise idle machine of 8 cores, and 2 cores with ``taskset -c 0,1 env
 JOBS=2 bash .ci/run``, which keeps every job on two cores. ``python3

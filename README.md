@@ -79,11 +79,13 @@ make lint elab gen-check test coverage formal mutants
 ends with one line `N passed, N failed`. `make test` runs every unit and
 top-level test on fixed seeds, with line and branch coverage counted in the
 Verilator runs, and `make coverage` merges and checks that coverage. Every
-test runs in both simulators, except that the other simulator's runs of the
-nineteen longest top-level tests are kept for `make release-test` (the tests
-whose `test.cfg` holds `release=`, listed in `doc/test_plan.rst` under Run
-time). `make formal` runs the SymbiYosys proofs, and `make mutants` runs the
-mutation table in `dv/mutants/mutants.tsv`.
+test runs in both simulators, except the runs kept for `make release-test`:
+the other simulator's runs of the nineteen longest top-level tests
+(`release=` in their `test.cfg`) and the later seeds of the top-level tests
+whose seeds repeat a case that CI already runs (`release_seeds=`). Every unit
+test keeps every seed in CI. The runs of each test are listed in
+`doc/test_plan.rst` under Run time. `make formal` runs the SymbiYosys proofs,
+and `make mutants` runs the mutation table in `dv/mutants/mutants.tsv`.
 
 A release also runs `make release-test`, `make synth` (the whole design at
 full size, timed at the slow corner) and `make pnr` (each unit placed, routed,
@@ -101,8 +103,8 @@ there.
 |---|---|---|---|
 | Channel output against the double-precision model | -60 dBc or better | worst frame -77.5, -74.5, -70.1, -71.4, -67.1, -68.5, -64.3 and -65.6 dBc at M = 256, 512, 768, 1,024, 1,536, 2,048, 3,072 and 4,096 | `top_chan_accuracy` |
 | Reconstruction by a NumPy 4/3 synthesis bank from the 8-bit output | 40 dB in band | 42.1 to 42.2 dB at M = 768, 41.4 to 41.8 dB at M = 4,096 | `top_reconstruct` |
-| Dispersed pulses at a matched-filter S/N of 10, each width searched on its own grid | within one DM trial, S/N loss at most 5% | 25 of 26 pulses of widths 1 to 128 frames within one trial (worst of those 0.81 trials); one 1-frame pulse at 1.36 trials, the same in the floating-point model; S/N within 0.59% of the floating-point model on all 26 | `top_search_pulse` |
-| Pulses at S/N 10 in the first searched block after the warm-up | integer S/N within 5% of the floating-point model | within 0.3%, and every pulse's S/N between 4 and 13 in the floating-point model, 3 seeds | `top_search_warmup` |
+| Dispersed pulses at a matched-filter S/N of 10, each width searched on its own grid | within one DM trial, S/N loss at most 5% | 25 of 26 pulses of widths 1 to 128 frames within one trial (worst of those 0.81 trials); one 1-frame pulse at 1.36 trials, the same in the floating-point model; S/N within 0.59% of the floating-point model on all 26 | `top_search_pulse` (seed 12 in `make release-test`) |
+| Pulses at S/N 10 in the first searched block after the warm-up | integer S/N within 5% of the floating-point model | within 0.3%, and every pulse's S/N between 4 and 13 in the floating-point model, 3 seeds | `top_search_warmup` (seeds 2 and 3 in `make release-test`) |
 | Full input rate at admitted load with ring writes | zero dropped samples | no frame, ring or sample drop, 1,808 of 1,808 frames | `top_search_rate` |
 | Full input rate at M = 4,096, four instances at 99.9% of the load limit, ring writes and dumps on | zero dropped samples | no frame or ring drop, 1,808 of 1,808 frames, every block searched | `top_search_rate_4096` |
 | One instance flooded at 100 times its candidate quota | others' candidate latency grows by at most one block, nothing lost | latency of the other three grows by at most 10 clocks against a block period of 16,384 clocks or more, nothing lost | `top_iso_flood` |
@@ -111,14 +113,14 @@ there.
 | Engine time per job run against admission charge | within charge | within charge on all 25 seeds, worst 0.968 (seed 28) | `dedisp_charge` |
 | Mode change 4,096 to 768 and back | exactly 12 invalid frames | 12, later frames match the model | `top_mode_change` |
 | Delay table across a mode change's bank swap | old-stream rows with the old table, new-stream rows with the new one | 0 wrong of 144 old-stream and 896 new-stream beats | `dedisp` seeds 22, 23 |
-| Mode change while the engine searches an old-stream block | old blocks searched with the old table or stale as specified, new stream matches the model | 3 of 3 placements (job fetching, computing, draining) | `top_mode_inflight` |
+| Mode change while the engine searches an old-stream block | old blocks searched with the old table or stale as specified, new stream matches the model | 3 of 3 placements (job fetching, computing, draining) | `top_mode_inflight` (seeds 2 and 3 in `make release-test`) |
 | Last old-mode sample at a mode change | written to the search ring | tiles 8 to 19 of the old stream and every new-stream tile match the model, the last one holding the last old-mode sample | `top_mode_search` |
 | Output FIFO at M = 4,096 with single-clock stalls | no drop | no drop | `top_output_drops` |
 | Formal proofs | the five acceptance properties | 8 proofs and 5 cover tasks pass, every proof unbounded | `make formal` |
-| Line and branch coverage | 90% each, every cover point | 98.4% of lines (3,345 of 3,398), 97.0% of branches (2,360 of 2,434); every cover point but two credit bounds, listed with reasons | `make coverage` |
+| Line and branch coverage | 90% each, every cover point | 98.5% of lines (3,424 of 3,477), 97.0% of branches (2,403 of 2,477) on the Verilator runs of CI; every cover point but two credit bounds, listed with reasons | `make coverage` |
 | Mutants | every one killed, at most two waived | 35 of 36 killed, 1 waived as equivalent (deliberate test bugs, applied to copies) | `make mutants` |
-| CI on 8 cores | 30 minutes | 3,221 s (54 minutes) before the release target and the faster models, on a clean clone with an empty HOME on an otherwise idle machine; now estimated at 35 to 37 minutes, not yet measured; missed by the estimate (see `doc/test_plan.rst`, Run time) | `.ci/run` |
-| CI on 2 cores | 120 minutes | not measured; estimated at 124 to 131 minutes with 2 jobs, so a 2-core machine is not shown to fit | `.ci/run` |
+| CI on 8 cores | 30 minutes | not yet measured with the runs of CI as they are now; estimated at about 24 minutes on an otherwise idle machine from the processor times of a `make test` on a loaded one, and about 26 minutes with the tree mode's tests (see `doc/test_plan.rst`, Run time). The last whole run, before the release target, took 3,221 s (54 minutes) | `.ci/run` |
+| CI on 2 cores | 120 minutes | not yet measured; estimated at about 75 minutes with 2 jobs, about 81 with the tree mode's tests | `.ci/run` |
 | Full-design synthesis at the slow corner | one 450 MHz clock (2,222 ps) | 1,059,746 cells, 213,421 registers, 2,842 macros, 991,615 um2; worst slack +25 ps by the layout estimate, -1,032.9 ps before buffering (see `doc/known_issues.rst`) | `make synth` |
 | Layout of every unit at WC and BC, routed netlist equal to its RTL | no violation, no negative slack | 11 of 12 units pass, routed with no violation and proved equal to their RTL; `cor_dedisp` routes clean and is proved equal but misses hold by -89.6 ps at WC on 4 input paths (see Layout) | `make pnr` |
 | Synthesized top in the simulator, started from random flop and macro contents | `top_smoke` passes | passes in 68 s (seed 1): 17 frames, the 5 valid ones against the model, and the counters | `make gate-smoke` |
