@@ -152,8 +152,9 @@ gen-check:
 
 # Run every test on both simulators, counting coverage in Verilator. The
 # coverage build of the top testbench took over 20 minutes on a loaded
-# machine, so builds get an hour. The runs that a test's release= key names
-# run in release-test instead, which a release runs beside synth and pnr.
+# machine, so builds get an hour. The runs that a test's release= key
+# (simulators) or release_seeds= key (seeds) names run in release-test
+# instead, which a release runs beside synth and pnr.
 test:
 	$(PYTHON) dv/run.py -j $(JOBS) --coverage --build-timeout 3600 --build-dir $(BUILD)/tests
 
