@@ -935,7 +935,7 @@ module tb_ring_mem;
   localparam int CAP_DUMP = 2;
   localparam int CAP_FB = 4;
   localparam int CAP_OTHER_WRITES = 6;
-  localparam int K_ROW = 24;
+  localparam int K_ROW = 32;
   localparam int K_ROOT = 56;
   localparam int RECORD_BEATS_SPEC = 5;
   localparam int ENTRIES_PER_BURST = 32;
