@@ -91,6 +91,12 @@ module cor_mem
   localparam int HIST_MAX_WRITES = 3;
   localparam int TREE_MAX_WRITES = 6;
   localparam int RING_RESERVED_WRITES = 2;
+  // The dump reader goes behind the engine's reads. It is served while the
+  // engine holds fewer than 4 reads, one more than the record prefetch's cap,
+  // and after 1,024 clocks of waiting in any case, which keeps its 64-beat
+  // reads to at most 1/16 of the read data channel when the engine is busy.
+  localparam int DUMP_GATE_READS = HIST_MAX_READS + 1;
+  localparam int DUMP_WAIT_CLOCKS = 1024;
   localparam int BACKLOG_BEATS = 16;
   localparam int BACKLOG_W = 13;
   localparam int PORT_CLIENTS = 8;
@@ -380,7 +386,10 @@ module cor_mem
       .CAPS(RD_CAPS),
       .PRIORITY_FIRST(1'b0),
       .OTHERS_MAX(MAX_READS),
-      .ID_BASE(RD_ID_BASE)
+      .ID_BASE(RD_ID_BASE),
+      .LOW_CLIENTS(PORT_CLIENTS'(1) << RD_DUMP),
+      .LOW_GATE(DUMP_GATE_READS),
+      .LOW_WAIT(DUMP_WAIT_CLOCKS)
   ) u_read (
       .clk(clk),
       .rst_n(rst_n),

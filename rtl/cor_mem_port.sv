@@ -11,8 +11,12 @@ module cor_mem_port
     parameter bit PRIORITY_FIRST = 1'b0,
     parameter int OTHERS_MAX = 16,
     parameter int ID_BASE = 8,
+    parameter logic [MAX_PORT_CLIENTS-1:0] LOW_CLIENTS = '0,
+    parameter int LOW_GATE = MAX_OUT + 1,
+    parameter int LOW_WAIT = 0,
     localparam int CLIENT_W = $clog2(NUM_CLIENTS),
-    localparam int OUT_W = $clog2(MAX_OUT + 1)
+    localparam int OUT_W = $clog2(MAX_OUT + 1),
+    localparam int LOW_WAIT_W = $clog2(LOW_WAIT + 2)
 ) (
     input logic clk,
     input logic rst_n,
@@ -63,7 +67,18 @@ module cor_mem_port
   logic [OUT_W-1:0] out_total_r;
   logic [OUT_W-1:0] out_others_r;
   logic [OUT_W-1:0] out_client_r[NUM_CLIENTS];
+  logic [OUT_W-1:0] out_high_r;
   logic [CLIENT_W-1:0] last_grant_r;
+
+  // Low clients and their wait
+  logic [CLIENT_SLOTS-1:0] low_pad;
+  logic [CLIENT_SLOTS-1:0] under_cap;
+  logic high_waiting;
+  logic low_waiting;
+  logic low_open;
+  logic low_taken;
+  logic [LOW_WAIT_W-1:0] low_wait_r;
+  logic low_due_r;
 
   // Index arrays padded to a power of two, so that no read passes their end
   logic [CLIENT_SLOTS-1:0] eligible;
@@ -134,11 +149,30 @@ module cor_mem_port
 
   // Pick clients under their caps
   always_comb begin
+    under_cap = '0;
+    for (int c = 0; c < NUM_CLIENTS; c++) begin
+      under_cap[c] = i_req_valid[c] && (out_client_r[c] < OUT_W'(CAPS[c]));
+      if (PRIORITY_FIRST && c != 0) begin
+        under_cap[c] = under_cap[c] && (out_others_r < OUT_W'(OTHERS_MAX)) && !i_others_hold;
+      end
+    end
+  end
+
+  // Serve a low client only when no other client asks and the others hold
+  // fewer than LOW_GATE places, unless it has waited LOW_WAIT clocks. A due
+  // low client then holds the others back until it is granted.
+  assign low_pad = CLIENT_SLOTS'(LOW_CLIENTS);
+  assign high_waiting = (under_cap & ~low_pad) != '0;
+  assign low_waiting = (under_cap & low_pad) != '0;
+  assign low_open = out_high_r < OUT_W'(LOW_GATE);
+
+  always_comb begin
     eligible = '0;
     for (int c = 0; c < NUM_CLIENTS; c++) begin
-      eligible[c] = i_req_valid[c] && (out_client_r[c] < OUT_W'(CAPS[c]));
-      if (PRIORITY_FIRST && c != 0) begin
-        eligible[c] = eligible[c] && (out_others_r < OUT_W'(OTHERS_MAX)) && !i_others_hold;
+      if (low_pad[c]) begin
+        eligible[c] = under_cap[c] && (low_due_r || (low_open && !high_waiting));
+      end else begin
+        eligible[c] = under_cap[c] && !(low_due_r && low_waiting);
       end
     end
   end
@@ -167,6 +201,21 @@ module cor_mem_port
   end
 
   assign take = rst_n && alive_r && grant_any && s1_ready && (out_total_r < OUT_W'(MAX_OUT));
+  assign low_taken = take && low_pad[grant_client];
+
+  // Count the clocks a low request waits, from its first clock under its cap
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      low_wait_r <= '0;
+      low_due_r  <= 1'b0;
+    end else if ((LOW_WAIT == 0) || low_taken || !low_waiting) begin
+      low_wait_r <= '0;
+      low_due_r  <= 1'b0;
+    end else if (!low_due_r) begin
+      low_wait_r <= low_wait_r + 1'b1;
+      low_due_r  <= low_wait_r == LOW_WAIT_W'(LOW_WAIT - 1);
+    end
+  end
 
   always_comb begin
     o_req_ready = '0;
@@ -283,6 +332,7 @@ module cor_mem_port
     if (!rst_n) begin
       out_total_r  <= '0;
       out_others_r <= '0;
+      out_high_r   <= '0;
       for (int c = 0; c < NUM_CLIENTS; c++) begin
         out_client_r[c] <= '0;
       end
@@ -290,6 +340,9 @@ module cor_mem_port
       out_total_r <= out_total_r + OUT_W'(take) - OUT_W'(release_done) - OUT_W'(release_fault);
       out_others_r <= out_others_r + OUT_W'(take && grant_client != '0) -
           OUT_W'(release_done && i_done_client != '0) - OUT_W'(release_fault && s2_client_r != '0);
+      out_high_r <= out_high_r + OUT_W'(take && !low_pad[grant_client]) -
+          OUT_W'(release_done && !low_pad[i_done_client]) -
+          OUT_W'(release_fault && !low_pad[s2_client_r]);
       for (int c = 0; c < NUM_CLIENTS; c++) begin
         out_client_r[c] <= out_client_r[c] + OUT_W'(take && grant_client == CLIENT_W'(c)) -
             OUT_W'(release_done && i_done_client == CLIENT_W'(c)) -
@@ -359,6 +412,25 @@ module cor_mem_port
     a_client_bound :
     assert property (@(posedge clk) disable iff (!rst_n) out_client_r[c] <= OUT_W'(CAPS[c]));
   end
+  a_high_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) out_high_r <= out_total_r);
+
+  // A low client goes behind the others, or when it is due
+  a_low_behind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      low_taken && !low_due_r |-> !high_waiting && (out_high_r < OUT_W'(LOW_GATE)));
+  a_low_first_when_due :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take && !low_taken |-> !(low_due_r && low_waiting));
+
+  // A due low client is granted at the first free place
+  a_low_due_grant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      low_due_r && low_waiting && alive_r && s1_ready && (out_total_r < OUT_W'(MAX_OUT)) |-> low_taken);
+  a_low_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(low_wait_r) <= LOW_WAIT);
+  a_low_due_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) low_due_r |-> 32'(low_wait_r) == LOW_WAIT);
 `endif
 
 endmodule

@@ -63,7 +63,10 @@ module cor_formal_window
       .CAPS(WRITE_SIDE ? WR_CAPS : RD_CAPS),
       .PRIORITY_FIRST(WRITE_SIDE),
       .OTHERS_MAX(WRITE_SIDE ? MAX_WRITES - 2 : MAX_READS),
-      .ID_BASE(ID_BASE)
+      .ID_BASE(ID_BASE),
+      .LOW_CLIENTS(WRITE_SIDE ? PORT_CLIENTS'(0) : PORT_CLIENTS'(1) << RD_DUMP),
+      .LOW_GATE(WRITE_SIDE ? MAX_OUT + 1 : 4),
+      .LOW_WAIT(WRITE_SIDE ? 0 : 1024)
   ) u_port (
       .clk(clk),
       .rst_n(rst_n),
