@@ -54,27 +54,29 @@ def load_of(cfg):
     jobs = -(-cfg.ndm // 64)
     sizes = [cfg.ndm // jobs + (1 if j < cfg.ndm % jobs else 0) for j in range(jobs)]
     work = sum(max(128 * size, 9 * tiles) for size in sizes)
-    return -(-(work << 13) // (cfg.nf * cfg.nt))
+    first = sum(max(0, min(128 * size, 9 * tiles) - 64) for size in sizes)
+    return -(-((work << 13) + ((cfg.nf * first) << 10)) // (cfg.nf * cfg.nt))
 
 
 def mix(seed):
     """Instance 0 searches one trial, the others fetch windows of 273 row tiles.
 
-    Instances 1 and 3 charge 9 T = 2,457 clocks per channel block against 1,792 of compute,
-    and instance 2 runs two jobs per block at the same delays. The one-trial instance's
-    delay fills the load to just below the limit.
+    Instances 1 to 3 search 14, 14 and 9 trials, so each charges 9 T = 2,457 or 2,448
+    clocks per channel block against at most 1,792 of compute, and the first window term of
+    each job is its compute less 64 clocks. The one-trial instance's delay fills the load to
+    just below the limit. The window fetch then needs about 0.55 beats a clock.
     """
     common = dict(nsk=256, norm_log2=5, dump_thresh=0xFFFF, box_shift=0, warmup=2, time_tol=8)
     dump_thresh = (20 << 8) if seed == 2 else (12 << 8)
     return [
-        search.SearchConfig(ndm=1, dm0=432 << 8, dm_step=0, nt=1, nf=1, snr_thresh=8 << 8,
+        search.SearchConfig(ndm=1, dm0=64 << 8, dm_step=0, nt=1, nf=1, snr_thresh=8 << 8,
                             dm_tol=1, width_tol=1, block_quota=8,
                             **dict(common, dump_thresh=dump_thresh)),
         search.SearchConfig(ndm=14, dm0=B_TOP - 13 * 2048, dm_step=2048, nt=1, nf=4,
                             snr_thresh=7 << 8, dm_tol=3, width_tol=1, block_quota=16, **common),
-        search.SearchConfig(ndm=65, dm0=B_TOP - 64 * 2048, dm_step=2048, nt=1, nf=16,
+        search.SearchConfig(ndm=14, dm0=B_TOP - 13 * 2048, dm_step=2048, nt=1, nf=16,
                             snr_thresh=7 << 8, dm_tol=3, width_tol=1, block_quota=16, **common),
-        search.SearchConfig(ndm=14, dm0=B_TOP - 13 * 1024, dm_step=1024, nt=1, nf=8,
+        search.SearchConfig(ndm=9, dm0=B_TOP - 13 * 1024, dm_step=1024, nt=1, nf=8,
                             snr_thresh=7 << 8, dm_tol=3, width_tol=1, block_quota=16, **common),
     ]
 
@@ -88,6 +90,8 @@ def pulses(seed):
     """(instance, pulse) pairs: pulses at trial positions of the fetch-heavy grids, and the
     one-trial instance's pulses at its single delay, whose spans are dumped.
 
+    Instance 2's two pulses lie 30.7 and 5.4 trials below its grid.
+
     Seed 2 has one strong pulse of the one-trial instance with a long pre-trigger span, timed
     so that it is dumped while the fetch-heavy instances search.
     """
@@ -96,8 +100,8 @@ def pulses(seed):
     chosen = [
         (index, ss.Pulse(frame=frame + shift, delay=trial_delay(cfgs[index], position),
                          width=HEAVY_WIDTH, snr=HEAVY_SNR))
-        for index, frame, position in ((1, 600, 5.4), (2, 1200, 20.3), (3, 1800, 7.5),
-                                       (2, 2400, 45.6))
+        for index, frame, position in ((1, 600, 5.4), (2, 1200, -30.7), (3, 1800, 7.5),
+                                       (2, 2400, -5.4))
     ]
     delay = trial_delay(cfgs[0], 0)
     if seed == 2:
