@@ -409,6 +409,20 @@ limit, the next stage forms the burst's end and its owner's window limits, and
 the third compares them and either loads the address register or refuses the
 burst.
 
+The engine's reads (window fetch, boxcar record prefetch and tree read) have
+priority over the dump reader, because the memory returns read bursts in
+about the order they were issued, so the read data channel is shared in
+proportion to the beats in flight. A dump read waiting at the address channel
+does not hold the engine back, but a dump read in flight does. The read
+arbiter therefore grants the dump reader only when no engine read asks and the
+engine holds fewer than 4 reads, one more than the record prefetch's cap, so
+the prefetch alone never shuts the dump out. A dump request that has waited
+1,024 clocks is granted ahead of the engine at the next free read place. This
+keeps dumps moving while the engine is fetch-bound, at one read of up to 64
+beats per 1,024 clocks at least, and bounds what they take from the engine
+then to 1/16 of the read data channel. The rule itself is in the memory port
+section of the interface specification.
+
 Every taken request is answered to its client exactly once, in the clock after
 its decision: as passed (``o_wr_req_pass``, ``o_rd_req_pass``) when its
 address is issued, or as refused (``o_wr_req_fault``, ``o_rd_req_fault``).

@@ -1738,8 +1738,18 @@ These rules hold at the port.
 
 * At most 16 reads and 8 writes are outstanding, and each client stays within
   its own cap below. While the window fetch or the tree read client holds 14
-  reads, the other read clients share the other 2, taking turns as reads
-  complete.
+  reads, the record prefetch takes the other 2 as reads complete, and the
+  dump reader takes one only as the next rule allows.
+* The engine's reads (window fetch, record prefetch and tree read, IDs 8, 9
+  and 11) have priority over the dump reader (ID 10). A dump read is granted
+  only in a clock in which no engine read below its cap asks and the engine
+  holds fewer than 4 reads, each counted from its grant to its last read beat
+  or its refusal. A dump read that has asked for 1,024 clocks is granted ahead
+  of the engine's reads at the next free read place instead, and the engine's
+  reads wait meanwhile. A dump read therefore waits at most 1,024 clocks plus
+  the time until an outstanding read completes, and while the engine keeps 4
+  or more reads outstanding, the dump reader gets one read of up to 64 beats
+  in about every 1,024 clocks, 1/16 of the read data channel.
 * No burst crosses a 4 KB boundary, and a request whose address is not
   beat-aligned is refused like a window violation.
 * Every burst lies wholly inside its owner's window, an instance window

@@ -112,27 +112,29 @@ Design shortfalls
   when the old stream's last sample is still being passed on as that frame
   arrives (possible from 4,096 to 768 channels at N_f = 1).
 * While the fetcher or the tree read client holds 14 reads, the record
-  prefetch and the dump reader share the other 2. The prefetch keeps 8
-  records in flight and 3 reads outstanding, and ``ring_mem_pace`` measures
-  one record per 39.9 clocks read and one per 50.7 clocks written back at
-  100 clocks of latency beside flooding tree reads. No read has priority, so a dump
-  takes read bandwidth that the search needs. In ``top_search_mix`` seed 2
-  (a fetch-heavy mix at 99.68% of the load limit, a pinned span of 39
-  segments of 64 KB, ``tready`` high) the dump streams 40.8 to 42.2 bytes a
-  clock (0.64 to 0.66 beats) in 624 reads of 4 KB with at most 2
-  outstanding, the window fetch gets 0.32 beats a clock against about 0.7
-  that this load needs, and the read data channel runs at 0.98 beats a clock.
-  The fetch-heavy instances then fall behind the block rate by up to 46,040
-  clocks (2.8 block periods) and catch up after the dump, with no sample
-  dropped. This is a listed known failure. With a light fetch (seed 1) the
-  dump streams 46.0 to 46.7 bytes a clock.
+  prefetch takes the other 2 as reads complete. The prefetch keeps 8 records
+  in flight and 3 reads outstanding, and ``ring_mem_pace`` measures one
+  record per 39.0 clocks read and one per 50.7 clocks written back at 100
+  clocks of latency beside flooding tree reads.
+* The dump reader goes behind the engine's reads (see the memory port rules
+  in the interface specification), so a dump slows down while the search
+  fetches and gets less than the read bandwidth that the search leaves. In
+  ``top_search_mix`` seed 2 (a fetch-heavy mix at 99.76% of the load limit,
+  100 clocks of memory latency, a pinned span of 33 segments of 64 KB,
+  ``tready`` high) the dump streams 28.7 bytes a clock (0.448 beats) inside
+  its packets in 528 reads of 4 KB, beside a window fetch of 0.379 beats a
+  clock, and the read data channel runs at 0.84 beats a clock. Seed 1, whose
+  packets meet no window fetch, streams 47.1 bytes a clock (0.736 beats).
+  While the engine holds 4 or more reads for long, a dump gets one 4 KB read
+  in about every 1,024 clocks, 4 bytes a clock, and no run has measured that
+  case.
 * At 100 clocks of memory latency, with the ring at 16 B per clock and the
   filterbank writers at their full 0.25 beats per clock, a tree row's 8-beat
   write takes 30.2 clocks (``ring_mem_pace``), because the port's 8 writes, 2
   of them kept for the ring, turn over slowly at that latency. K_row is 32
   clocks for that reason. With the filterbank writers idle a row write takes
-  21.3 clocks, and rows whose 9-beat source is read as two bursts take 24.2
-  clocks of reads with the dump reader flooding its 2 reads.
+  21.3 clocks, and rows whose 9-beat source is read as two bursts take 23.9
+  clocks of reads with the dump reader asking all the time.
 * The boxcar stage takes a trial in 16 clocks while its record prefetch keeps
   up. At a job switch that the prefetch did not predict (a block of more than
   64 trials split by another instance's job, or a restart) the drain waits

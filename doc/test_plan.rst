@@ -456,25 +456,25 @@ instance ID and full byte enables.
      - 1
    * - ``top_search_mix``
      - Full input rate at M = 256 with a one-trial instance (N_DM = 1, C = 256)
-       beside three fetch-heavy instances (bottom delays near 4,096, 273 row
-       tiles a window, N_DM = 14 at C = 64 and 32, and N_DM = 65 in two jobs a
-       block at C = 16), at 99.68% of the load limit by the test's own
-       admission formula, with the ring writer running and the one-trial
-       instance dumping. No dropped frame or ring frame (counters and the
-       channel stream against the model), no fault, and ``BLOCK_COUNT`` at
-       eight checkpoints and at the end of the input within the blocks ready,
-       less those whose readiness lies within the scheduler model's longest
-       wait for this mix, one job of every other instance and 2,500 clocks.
+       beside three fetch-heavy instances (bottom delays near 4,096, 272 or
+       273 row tiles a window, N_DM = 14 at C = 64 and 16, and N_DM = 9 at
+       C = 32), at 99.76% of the load limit by the test's own admission
+       formula, with the ring writer running and the one-trial instance
+       dumping. No dropped frame or ring frame (counters and the channel
+       stream against the model), no fault, and ``BLOCK_COUNT`` at eight
+       checkpoints and at the end of the input within the blocks ready, less
+       those whose readiness lies within the scheduler model's longest wait
+       for this mix, one job of every other instance and 2,500 clocks.
        Candidates against the model, each dumped span against the model's walk
-       and the channel stream, and ``TRIG_REFUSED_COUNT``. Seed 1 dumps five
-       spans of 8 or 9 segments at 46.0 to 46.7 bytes a clock inside packets
-       while the fetch takes 0.06 to 0.08 beats a clock. Seed 2 dumps one span
-       of 39 segments (64 KB) while the fetch-heavy instances search: 40.8 to
-       42.2 bytes a clock (0.64 to 0.66 beats) over about 61,000 clocks, 624
-       dump reads of 4 KB with at most 2 outstanding, the fetch at 0.32 beats a
-       clock and the read data channel at 0.98. Seed 2 fails the block rate
-       (listed in ``dv/known_failures.txt``). The sifter's event buffer peaks
-       at 1 of 32 entries in both seeds.
+       and the channel stream, and ``TRIG_REFUSED_COUNT``. Seed 1 dumps four
+       spans of 2 segments at 47.1 bytes a clock inside packets with no window
+       fetch beside them. Seed 2 dumps one span of 33 segments (64 KB) while the
+       fetch-heavy instances search, with the dump reader behind the engine's
+       reads: 28.7 bytes a clock (0.448 beats) over about 75,500 clocks, 528
+       dump reads of 4 KB with at most 2 outstanding, the fetch at 0.379 beats
+       a clock and the read data channel at 0.84. The oldest ready block waits
+       at most 4,352 clocks at a checkpoint in both seeds. The sifter's event
+       buffer peaks at 1 of 32 entries in both seeds.
      - throughput target, dump bandwidth, sifter event buffer
      - 1, 2
    * - ``top_search_admission``
