@@ -121,10 +121,11 @@ Design shortfalls
   fetches and gets less than the read bandwidth that the search leaves. In
   ``top_search_mix`` seed 2 (a fetch-heavy mix at 99.76% of the load limit,
   100 clocks of memory latency, a pinned span of 33 segments of 64 KB,
-  ``tready`` high) the dump streams 28.6 to 28.7 bytes a clock (0.447 to 0.448 beats) inside
-  its packets in 528 reads of 4 KB, beside a window fetch of 0.379 beats a
-  clock, and the read data channel runs at 0.84 beats a clock. Seed 1, whose
-  packets meet no window fetch, streams 47.1 bytes a clock (0.736 beats).
+  ``tready`` high) the dump streams 28.6 to 28.7 bytes a clock (0.447 to
+  0.448 beats) inside its packets in 528 reads of 4 KB, beside a window
+  fetch of 0.379 beats a clock, and the read data channel runs at 0.84 beats
+  a clock. Seed 1, whose packets meet no window fetch, streams 47.1 bytes a
+  clock (0.736 beats).
   While the engine holds 4 or more reads for long, a dump gets one 4 KB read
   in about every 1,024 clocks, 4 bytes a clock, and no run has measured that
   case.

@@ -470,9 +470,9 @@ instance ID and full byte enables.
        spans of 2 segments at 47.1 bytes a clock inside packets with no window
        fetch beside them. Seed 2 dumps one span of 33 segments (64 KB) while the
        fetch-heavy instances search, with the dump reader behind the engine's
-       reads: 28.6 to 28.7 bytes a clock (0.447 to 0.448 beats) over about 75,500 clocks, 528
-       dump reads of 4 KB with at most 2 outstanding, the fetch at 0.379 beats
-       a clock and the read data channel at 0.84. The oldest ready block waits
+       reads: 28.6 to 28.7 bytes a clock (0.447 to 0.448 beats) over about
+       75,500 clocks, 528 dump reads of 4 KB with at most 2 outstanding, the
+       fetch at 0.379 beats a clock and the read data channel at 0.84. The oldest ready block waits
        at most 4,352 clocks at a checkpoint in both seeds. The sifter's event
        buffer peaks at 1 of 32 entries in both seeds.
      - throughput target, dump bandwidth, sifter event buffer
