@@ -8,4 +8,5 @@ rtl/cor_dedisp_sk.sv
 rtl/cor_dedisp_accum.sv
 rtl/cor_dedisp_drain.sv
 rtl/cor_dedisp_sched.sv
+rtl/cor_dedisp_tree.sv
 rtl/cor_dedisp.sv

@@ -71,4 +71,71 @@ package cor_tree_pkg;
     logic [OFFSET_W-1:STATE_OFFSET_LSB] state_offset;
   } cor_tree_cfg_t;
 
+  // Executor sizes
+  localparam int TREE_BLOCK_W = TIME_W - 8;
+  localparam int JOB_ENTRIES_W = $clog2(JOB_ENTRIES_MAX + 1);
+  localparam int JOB_ROOTS_W = $clog2(JOB_ROOTS_MAX + 1);
+  localparam int CHARGE_W = 16;
+  localparam int CBLOCK_IDX_W = CHAN_W - 5;
+  localparam int SAT_COUNT_W = $clog2(NUM_LANES + 1);
+
+  // One granted tree job with the block configuration it runs with
+  typedef struct packed {
+    logic [INST_W-1:0] inst;
+    logic [TREE_BLOCK_W-1:0] block;
+    logic [ENTRY_IDX_W-1:0] first_entry;
+    logic [JOB_ENTRIES_W-1:0] entries;
+    logic [JOB_ROOTS_W-1:0] roots;
+    logic [DM_W-1:0] first_trial;
+    logic first_of_block;
+    logic last_of_block;
+    logic [AXI_ADDR_W-1:0] base;
+    logic [AXI_ADDR_W-1:0] plan_addr;
+    logic [AXI_ADDR_W-1:0] state_addr;
+    logic [CHAN_CNT_W-1:0] chans;
+    logic [NDM_W-1:0] ndm;
+    logic [ENTRY_IDX_W-1:0] plan_entries;
+    logic [1:0] sk_code;
+    logic [CHARGE_W-1:0] charge;
+  } cor_tree_job_t;
+
+  // End of a tree job, clocks counted from its grant
+  typedef struct packed {
+    logic [INST_W-1:0] inst;
+    logic [CHARGE_W+1:0] clocks;
+    logic limit;
+  } cor_tree_job_end_t;
+
+  // Plan fault of one entry, or of a job for the time limit
+  typedef struct packed {
+    logic [INST_W-1:0] inst;
+    cor_plan_rule_e rule;
+    logic [ENTRY_IDX_W-1:0] entry;
+  } cor_tree_plan_fault_t;
+
+  // Channel block load into one half of the window buffer. The half then
+  // holds stream samples 256 block - 768 to 256 block + 255 of the block's
+  // channels, placed as in direct mode, with flagged SK windows zeroed.
+  typedef struct packed {
+    logic [INST_W-1:0] inst;
+    logic [TREE_BLOCK_W-1:0] block;
+    logic [CBLOCK_IDX_W-1:0] cblock;
+    logic half;
+    logic [AXI_ADDR_W-1:0] base;
+    logic [CHAN_CNT_W-1:0] chans;
+    logic [1:0] sk_code;
+  } cor_tree_leaf_load_t;
+
+  // Root row of 64 samples, sign-extended to the accumulator width
+  typedef struct packed {
+    logic [INST_W-1:0] inst;
+    logic [TREE_BLOCK_W-1:0] block;
+    logic [DM_W-1:0] trial;
+    logic [1:0] row;
+    logic [SWEEP_W-1:0] sweep;
+    logic last_of_job;
+    logic last_of_block;
+    logic signed [NUM_LANES-1:0][ACC_W-1:0] sum;
+  } cor_tree_root_t;
+
 endpackage
