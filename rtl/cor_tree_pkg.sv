@@ -138,4 +138,82 @@ package cor_tree_pkg;
     logic signed [NUM_LANES-1:0][ACC_W-1:0] sum;
   } cor_tree_root_t;
 
+  // Executor storage
+  localparam int SRC_SLOTS = 8;
+  localparam int SRC_SLOT_W = $clog2(SRC_SLOTS);
+  localparam int SRC_WORD_W = 4;
+  localparam int SRC_A_WORDS = ROW_SLOT_BEATS;
+  localparam int SRC_B_WORDS = 2 ** SRC_WORD_W;
+  localparam int SRC_READ_WORDS = ROW_SLOT_BEATS + 1;
+  localparam int SRC_PARTS_W = 3;
+  localparam int TABLE_DEPTH = 16;
+  localparam int TABLE_IDX_W = $clog2(TABLE_DEPTH);
+  localparam int SLOT_IDX_W = ROW_OFFSET_W + 1;
+  localparam int JOB_SEQ_W = 4;
+  localparam int ZERO_LIMIT_W = $clog2(TREE_ROW_SAMPLES + 1);
+  localparam int WORD_SAMPLES = AXI_DATA_W / TREE_SAMPLE_W;
+  localparam int WORD_OFFSET_W = $clog2(WORD_SAMPLES);
+  localparam int LEAF_POS_W = 10;
+  localparam int BURST_LEN_W = 4;
+
+  // Entry that passed the plan checks, or the first one that failed
+  typedef struct packed {
+    cor_tree_entry_t entry;
+    logic [ENTRY_IDX_W-1:0] index;
+    logic [DM_W-1:0] trial;
+    logic last_of_job;
+    logic [JOB_SEQ_W-1:0] seq;
+    cor_plan_rule_e rule;
+  } cor_tree_checked_t;
+
+  // Source read burst into a source buffer slot
+  typedef struct packed {
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [BURST_LEN_W-1:0] len;
+    logic [SRC_SLOT_W-1:0] slot;
+    logic side;
+    logic [SRC_WORD_W-1:0] word;
+    logic [INST_W-1:0] inst;
+  } cor_tree_burst_t;
+
+  // Leaf copy from a window buffer half into a source buffer slot
+  typedef struct packed {
+    logic [SRC_SLOT_W-1:0] slot;
+    logic side;
+    logic half;
+    logic [CHAN_W-1:0] chan;
+    logic [LEAF_POS_W-1:0] start;
+  } cor_tree_leaf_copy_t;
+
+  // Entry between its reads and its sums
+  typedef struct packed {
+    logic [INST_W-1:0] inst;
+    logic root;
+    logic halve;
+    logic [WORD_OFFSET_W-1:0] offset;
+    logic [ZERO_LIMIT_W-1:0] zero_limit;
+    logic [AXI_ADDR_W-1:0] dest_addr;
+    logic [TABLE_IDX_W-1:0] table_idx;
+    logic [TREE_BLOCK_W-1:0] block;
+    logic [DM_W-1:0] trial;
+    logic [SWEEP_W-1:0] sweep;
+    logic last_of_job;
+    logic last_of_block;
+  } cor_tree_flight_t;
+
+  // Row write burst
+  typedef struct packed {
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [INST_W-1:0] inst;
+    logic [TABLE_IDX_W-1:0] table_idx;
+  } cor_tree_write_t;
+
+  // Source reads of one entry, at most three bursts
+  localparam int ENTRY_BURSTS = 3;
+
+  typedef struct packed {
+    logic [ENTRY_BURSTS-1:0] valid;
+    cor_tree_burst_t [ENTRY_BURSTS-1:0] burst;
+  } cor_tree_reads_t;
+
 endpackage

@@ -1,0 +1,211 @@
+// Tree executor row writes
+
+module cor_dedisp_tree_write
+  import cor_pkg::*;
+  import cor_tree_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Rows from the adder
+    output logic o_room,
+    input logic i_start,
+    input logic i_req_valid,
+    input cor_tree_write_t i_req,
+    input logic i_data_valid,
+    input logic [AXI_DATA_W-1:0] i_data,
+
+    // Memory write client
+    output logic o_wr_req_valid,
+    input logic i_wr_req_ready,
+    output cor_mem_req_t o_wr_req,
+    output logic o_wr_data_valid,
+    input logic i_wr_data_ready,
+    output logic [AXI_DATA_W-1:0] o_wr_data,
+    input logic i_wr_resp_valid,
+    input logic i_wr_resp_err,
+    input logic i_wr_req_fault,
+    input logic i_wr_req_pass,
+
+    // Answered or refused writes leave the table
+    output logic [TABLE_DEPTH-1:0] o_table_release,
+    output logic [NUM_INST-1:0] o_fault
+);
+
+  localparam int DATA_DEPTH = 32;
+  localparam int DATA_LEVEL_W = $clog2(DATA_DEPTH + 1);
+  localparam int REQ_DEPTH = 4;
+  localparam int REQ_LEVEL_W = $clog2(REQ_DEPTH + 1);
+
+  typedef struct packed {
+    logic [INST_W-1:0] inst;
+    logic [TABLE_IDX_W-1:0] table_idx;
+  } answer_t;
+
+  logic [DATA_LEVEL_W:0] data_reserved_r;
+  logic [REQ_LEVEL_W:0] req_reserved_r;
+  logic data_ready;
+  logic req_ready;
+  logic req_fifo_valid;
+  cor_tree_write_t req_head;
+  logic req_take;
+  answer_t req_answer;
+  logic data_take;
+  logic decide_ready;
+  logic decide_valid;
+  answer_t decide_head;
+  logic answer_ready;
+  logic answer_valid;
+  answer_t answer_head;
+
+  // Room for a whole row and its request, reserved at the row's start
+  assign o_room = (32'(data_reserved_r) + ROW_SLOT_BEATS <= DATA_DEPTH) && (32'(req_reserved_r) < REQ_DEPTH);
+  assign req_take = o_wr_req_valid && i_wr_req_ready;
+  assign data_take = o_wr_data_valid && i_wr_data_ready;
+  assign req_answer = '{inst: req_head.inst, table_idx: req_head.table_idx};
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      data_reserved_r <= '0;
+      req_reserved_r  <= '0;
+    end else begin
+      data_reserved_r <= data_reserved_r + (i_start ? (DATA_LEVEL_W + 1)'(ROW_SLOT_BEATS) : '0) -
+          (DATA_LEVEL_W + 1)'(data_take);
+      req_reserved_r <= req_reserved_r + (REQ_LEVEL_W + 1)'(i_start) - (REQ_LEVEL_W + 1)'(req_take);
+    end
+  end
+
+  // Requests and data in row order
+  cor_fifo #(
+      .WIDTH($bits(cor_tree_write_t)),
+      .DEPTH(REQ_DEPTH)
+  ) u_req (
+      .clk(clk),
+      .rst_n(rst_n),
+      .i_valid(i_req_valid),
+      .o_ready(req_ready),
+      .i_data(i_req),
+      .o_valid(req_fifo_valid),
+      .i_ready(i_wr_req_ready),
+      .o_data(req_head),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_level()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign o_wr_req_valid = req_fifo_valid;
+  assign o_wr_req = '{
+          addr: req_head.addr,
+          len: AXI_LEN_W'(ROW_SLOT_BEATS - 1),
+          owner: cor_owner_e'({1'b0, req_head.inst})
+      };
+
+  cor_fifo #(
+      .WIDTH(AXI_DATA_W),
+      .DEPTH(DATA_DEPTH)
+  ) u_data (
+      .clk(clk),
+      .rst_n(rst_n),
+      .i_valid(i_data_valid),
+      .o_ready(data_ready),
+      .i_data(i_data),
+      .o_valid(o_wr_data_valid),
+      .i_ready(i_wr_data_ready),
+      .o_data(o_wr_data),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_level()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // Writes waiting for the window check, then for their response
+  cor_fifo #(
+      .WIDTH($bits(answer_t)),
+      .DEPTH(TABLE_DEPTH)
+  ) u_decide (
+      .clk(clk),
+      .rst_n(rst_n),
+      .i_valid(req_take),
+      .o_ready(decide_ready),
+      .i_data(req_answer),
+      .o_valid(decide_valid),
+      .i_ready(i_wr_req_pass || i_wr_req_fault),
+      .o_data(decide_head),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_level()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  cor_fifo #(
+      .WIDTH($bits(answer_t)),
+      .DEPTH(TABLE_DEPTH)
+  ) u_answer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .i_valid(i_wr_req_pass),
+      .o_ready(answer_ready),
+      .i_data(decide_head),
+      .o_valid(answer_valid),
+      .i_ready(i_wr_resp_valid),
+      .o_data(answer_head),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_level()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // Free the table entry at the response or the refusal, and fault the
+  // instance of a refused burst or an error response
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      o_table_release <= '0;
+      o_fault <= '0;
+    end else begin
+      o_table_release <= '0;
+      o_fault <= '0;
+      if (i_wr_req_fault) begin
+        o_table_release[decide_head.table_idx] <= 1'b1;
+        o_fault[decide_head.inst] <= 1'b1;
+      end
+      if (i_wr_resp_valid) begin
+        o_table_release[answer_head.table_idx] <= 1'b1;
+        if (i_wr_resp_err) begin
+          o_fault[answer_head.inst] <= 1'b1;
+        end
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Queues never overflow
+  a_req_room :
+  assert property (@(posedge clk) disable iff (!rst_n) i_req_valid |-> req_ready);
+  a_data_room :
+  assert property (@(posedge clk) disable iff (!rst_n) i_data_valid |-> data_ready);
+  a_decide_room :
+  assert property (@(posedge clk) disable iff (!rst_n) req_take |-> decide_ready);
+  a_answer_room :
+  assert property (@(posedge clk) disable iff (!rst_n) i_wr_req_pass |-> answer_ready);
+  a_start_room :
+  assert property (@(posedge clk) disable iff (!rst_n) i_start |-> o_room);
+
+  // Every decision and response has its write
+  a_decision_known :
+  assert property (@(posedge clk) disable iff (!rst_n) (i_wr_req_pass || i_wr_req_fault) |-> decide_valid);
+  a_one_decision :
+  assert property (@(posedge clk) disable iff (!rst_n) !(i_wr_req_pass && i_wr_req_fault));
+  a_response_known :
+  assert property (@(posedge clk) disable iff (!rst_n) i_wr_resp_valid |-> answer_valid);
+
+  // Request and data held until taken
+  a_req_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      o_wr_req_valid && !i_wr_req_ready |=> o_wr_req_valid && $stable(
+      o_wr_req
+  ));
+  a_data_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      o_wr_data_valid && !i_wr_data_ready |=> o_wr_data_valid && $stable(
+      o_wr_data
+  ));
+`endif
+
+endmodule
