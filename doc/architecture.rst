@@ -210,6 +210,7 @@ Module                      Contents
 ``cor_normalize_zero_dm``   zero-DM mean of each instance sample
 ``cor_dedisp``              dedispersion engine
 ``cor_dedisp_pkg``          engine types
+``cor_tree_pkg``            tree plan entry and executor types
 ``cor_dedisp_sched``        job scheduler, credits and block descriptors
 ``cor_dedisp_fetch``        window fetch reads
 ``cor_dedisp_delay``        delay table and channel delays of a job
@@ -218,6 +219,13 @@ Module                      Contents
 ``cor_dedisp_window``       window buffer of two halves
 ``cor_dedisp_accum``        64-lane accumulators
 ``cor_dedisp_drain``        drain of finished rows to the boxcar stage
+``cor_dedisp_tree``         tree dedispersion executor
+``cor_dedisp_tree_plan``    tree job control, entry reads and plan checks
+``cor_dedisp_tree_issue``   tree entry issue, write table and leaf halves
+``cor_dedisp_tree_read``    tree entry and state row reads
+``cor_dedisp_tree_leaf``    leaf copies from the window buffer
+``cor_dedisp_tree_add``     tree source buffers, sums, halving and saturation
+``cor_dedisp_tree_write``   tree row writes and their answers
 ``cor_boxcar``              boxcar and threshold stage
 ``cor_boxcar_pkg``          boxcar stage types and constants
 ``cor_boxcar_fetch``        record prefetch
@@ -315,6 +323,86 @@ moves to the other half in the clock after a channel block's last row. The
 fetcher keeps up to 14 reads of 8 beats in flight, which covers the 100 clocks
 of memory latency with the 8 beats of each read and the request pipeline, so a
 fetch-bound job is limited by the data bus.
+
+Tree executor
+-------------
+
+The tree executor (``cor_dedisp_tree``) runs one tree job at a time. It is a
+unit of its own with ports in the memory manager's client style, and the engine
+is to place it beside the fetcher and the accumulators. It is not yet
+instantiated in ``cor_dedisp``.
+
+The executor reads the job's entries ahead in bursts of up to 8 beats into a
+FIFO of 16 beats (64 entries) and checks each entry against the plan fault
+rules in plan order, before it is issued. The issue stage takes one entry every
+four clocks or so. It forms the slot of each source row and of the destination
+row, compares the source slots with its table of unanswered row writes, which
+holds 16 entries and is compared in parallel, and waits while one matches. It
+then enters the destination in the table, takes one of 8 source slots, and
+issues the source bursts. A state row source takes one burst of 8 beats, or 9
+beats when its shift is not a multiple of 256, read as one burst where its two
+block slots are adjacent in one 4 KB page and as two bursts otherwise. Read
+data is written into the source slot as it arrives, so the read data path never
+waits. The adder takes the oldest entry once all of its sources are in and its
+output has room. It reads source A one beat and source B one beat ahead, moves
+B by its shift within the beat, zeroes samples before the stream's start, adds,
+halves and saturates one beat of 32 samples per clock, which is 10 clocks per
+entry, and writes the row as one 8-beat burst or sends it as four root rows of
+64 samples. A table entry leaves at the write's response, at its refusal, or
+with a row that a kill dropped. A kill clears the instance's entries from the
+table at once, and a response that arrives later frees the entry's place.
+
+Leaves come through the window fetch and the window buffer. The executor asks
+the fetch to load a channel block into a free half, reads the half through the
+buffer's read port, and releases the half when no queued copy needs it and at
+the end of the job. A half holds 1,024 samples of 32 channels, which is exactly
+the leaf reach of 768 samples behind a block of 256, so one load of 512 beats
+serves every entry on those channels, and the SK zeroing of direct mode applies
+unchanged. The buffer is free while a tree job runs, so this takes no new
+storage. The other choice, reading leaf tiles through the executor's own
+client, needs 16 or 17 beats per leaf, each from a different tile row 16 C
+bytes apart, so a leaf would take 16 or 17 single-beat bursts and a two-leaf
+entry more than its 24 clocks under the read cap. It would also need a flag
+lookup port and a per-beat zeroing step of its own.
+
+At one row entry per K_row = 24 clocks the executor reads 17 beats and writes 8
+per entry, 0.71 and 0.33 beats per clock. With 100 clocks of memory latency an
+entry holds its source slot about 150 clocks from the issue to the sums, so 8
+slots keep about 6 entries in flight, and it holds its table entry about 300
+clocks, so the table of 16 covers about 12. The reads in flight are then about
+80 beats in 9 to 14 bursts. The executor keeps up to 16 reads in flight, and
+the memory manager's cap for its read client must allow about 14 for the pace.
+
+========================  ======================================================
+Port group                Meaning
+========================  ======================================================
+``i_job``                 one granted job (``cor_tree_job_t``), taken only when
+                          the previous job has ended
+``o_job_end``             the job's end, clocks from its grant and whether the
+                          four-times limit stopped it, once per taken job
+``i_kill``                per instance, drops its entries and table entries, and
+                          its issued reads and writes complete unused
+``o_write_busy``          per instance, a row write is still unanswered
+``o_plan_fault``          instance, rule and entry of a plan fault, rule 6 with
+                          the job's first entry
+``o_fault``               per instance, a refused burst or an error response
+``o_sat_*``               clamped samples of one beat, for ``TREE_SAT_COUNT``
+``o_rd_*``, ``i_rd_*``    read client, entries and state rows
+``o_wr_*``, ``i_wr_*``    write client, 8-beat row writes with the window
+                          decision of each request
+``o_leaf_*``              channel block loads into a half and half releases
+``o_win_rd_*``            window buffer reads, data in the next clock
+``o_root``                root rows in trial order, with backpressure
+========================  ======================================================
+
+A channel block load (``cor_tree_leaf_load_t``) asks for stream samples
+256 b - 768 to 256 b + 255 of the block's channels, placed in the half as in
+direct mode (sample u in unit floor(u / 16) mod 64), with flagged SK windows
+zeroed. ``i_leaf_loaded`` of the half rises when the load is complete, also
+after a kill, and falls after ``o_leaf_release``. The executor names only an
+empty half in a load, and releases only a loaded half. Rows of an entry whose
+sums have begun still leave after a kill, so the drain marks them stale as it
+does in direct mode.
 
 Voltage ring and dumps
 ----------------------

@@ -11,9 +11,18 @@ Features not yet built
 * The tree dedispersion mode is specified in the interface (Tree
   dedispersion), with its plan entry and configuration types in
   ``rtl/cor_tree_pkg.sv``, the fault cause ``FAULT_PLAN`` and the commit
-  result ``COMMIT_PLAN``. The engine, the register block and the units after
-  the engine do not implement it yet. The tree registers of that section are
-  not in the register map, and every instance searches in direct mode.
+  result ``COMMIT_PLAN``. The tree executor ``cor_dedisp_tree`` is built as a
+  unit with a bring-up test (``tree_smoke``), but the engine does not
+  instantiate it yet, and the scheduler, the window fetch, the register block
+  and the units after the engine do not implement the mode. The tree registers
+  of that section are not in the register map, and every instance searches in
+  direct mode.
+* The tree executor times a job from its grant, and the first sums of a job
+  need an entry read and a source read, two memory round trips of about 105
+  clocks each at 100 clocks of latency. A job whose charge is small, such as a
+  block's last job with one root entry (56 clocks, stopped at 224), can
+  therefore reach the four-times limit on a valid plan. The executor reads no
+  entry of a job before its grant.
 
 Layout
 ------

@@ -200,6 +200,17 @@ Unit tests
        job after a wait for a ready block or a restart is printed only.
      - admission charge, review finding 4
      - 1 to 21
+   * - ``tree_smoke``
+     - Bring-up of the tree executor alone against a plan evaluated in the
+       testbench by the Arithmetic rules: a small tree over three blocks with
+       a halved sum, row sources read back across block boundaries and samples
+       before the start, a chain of doublings that saturates and reads each
+       row just written, a leaf channel beyond C (rule 1), a job stopped at
+       four times its charge (rule 6), and a refused row write followed by a
+       clean run, with random backpressure. It does not compare with the
+       reference model.
+     - tree executor, review finding T5
+     - 1, 2
    * - ``boxcar``
      - Peaks, stale-row markers and records against the integer model of the
        boxcar stage, with pulses injected into the drain beats. Seeds 1 to 4

@@ -130,6 +130,7 @@ module cor_dedisp_tree_add
   logic root_ready;
   logic [ROOT_LEVEL_W-1:0] root_level;
   cor_tree_root_t root_new;
+  logic [NUM_LANES-1:0][ACC_W-1:0] root_lanes;
 
   // Source buffers, written by memory beats ahead of leaf words
   assign o_leaf_wr_ready = !(i_mem_wr_valid && (i_mem_wr_side == i_leaf_wr_side));
@@ -256,7 +257,7 @@ module cor_dedisp_tree_add
   always_ff @(posedge clk) begin
     logic [2*WORD_SAMPLES-1:0][TREE_SAMPLE_W-1:0] pair;
     logic [1:0] coarse;
-    pair = {b_cur_r, b_prev_r};
+    pair   = {b_cur_r, b_prev_r};
     coarse = item_r[1].flight.offset[WORD_OFFSET_W-1:3];
     for (int i = 0; i < COARSE_SAMPLES; i++) begin
       coarse_r[i] <= pair[{coarse, 3'd0}+6'(i)];
@@ -286,10 +287,10 @@ module cor_dedisp_tree_add
   // Halve with rounding up at one half, then clamp to 16 bits
   always_ff @(posedge clk) begin
     for (int i = 0; i < WORD_SAMPLES; i++) begin
-      logic signed [SUM_W:0] rounded;
+      logic signed [  SUM_W:0] rounded;
       logic signed [SUM_W-1:0] value;
       rounded = (SUM_W + 1)'(signed'(sum_r[i])) + (SUM_W + 1)'(1);
-      value = item_r[4].flight.halve ? SUM_W'(rounded >>> 1) : signed'(sum_r[i]);
+      value   = item_r[4].flight.halve ? SUM_W'(rounded >>> 1) : signed'(sum_r[i]);
       if (value > SAT_HIGH) begin
         row_word_r[i] <= TREE_SAMPLE_W'(SAT_HIGH);
         sat_r[i] <= 1'b1;
@@ -343,9 +344,10 @@ module cor_dedisp_tree_add
     root_new.last_of_job = last_row && item_r[5].flight.last_of_job;
     root_new.last_of_block = last_row && item_r[5].flight.last_of_job && item_r[5].flight.last_of_block;
     for (int l = 0; l < WORD_SAMPLES; l++) begin
-      root_new.sum[l] = ACC_W'(sample_t'(low_word_r[l]));
-      root_new.sum[l+WORD_SAMPLES] = ACC_W'(sample_t'(row_word_r[l]));
+      root_lanes[l] = ACC_W'(sample_t'(low_word_r[l]));
+      root_lanes[l+WORD_SAMPLES] = ACC_W'(sample_t'(row_word_r[l]));
     end
+    root_new.sum = root_lanes;
   end
 
   cor_fifo #(
@@ -379,10 +381,10 @@ module cor_dedisp_tree_add
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       group_valid_r <= 1'b0;
-      o_sat_valid <= 1'b0;
+      o_sat_valid   <= 1'b0;
     end else begin
       group_valid_r <= valid_r[5] && (sat_r != '0);
-      o_sat_valid <= group_valid_r;
+      o_sat_valid   <= group_valid_r;
     end
   end
 
@@ -411,7 +413,9 @@ module cor_dedisp_tree_add
   // Root handshake
   a_root_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      o_root_valid && !i_root_ready |=> o_root_valid && $stable(o_root));
+      o_root_valid && !i_root_ready |=> o_root_valid && $stable(
+      o_root
+  ));
 
   // A slot is read only once all of its sources are in
   a_start_ready :
