@@ -85,6 +85,7 @@ module cor_dedisp_tree
   cor_tree_job_t job;
   logic [JOB_SEQ_W-1:0] job_seq;
   logic last_done;
+  logic [JOB_SEQ_W-1:0] last_seq;
 
   // Entries
   logic ent_req_valid;
@@ -175,6 +176,7 @@ module cor_dedisp_tree
       .o_job_end_valid(o_job_end_valid),
       .o_job_end(o_job_end),
       .i_last_done(last_done),
+      .i_last_seq(last_seq),
       .o_job_active(job_active),
       .o_job(job),
       .o_job_seq(job_seq),
@@ -339,6 +341,7 @@ module cor_dedisp_tree
       .i_root_ready(i_root_ready),
       .o_root(o_root),
       .o_last_done(last_done),
+      .o_last_seq(last_seq),
       .o_sat_valid(o_sat_valid),
       .o_sat_inst(o_sat_inst),
       .o_sat_count(o_sat_count)

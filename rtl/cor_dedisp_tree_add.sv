@@ -52,6 +52,7 @@ module cor_dedisp_tree_add
 
     // Sums formed
     output logic o_last_done,
+    output logic [JOB_SEQ_W-1:0] o_last_seq,
     output logic o_sat_valid,
     output logic [INST_W-1:0] o_sat_inst,
     output logic [SAT_COUNT_W-1:0] o_sat_count
@@ -312,6 +313,10 @@ module cor_dedisp_tree_add
       o_last_done <= valid_r[4] && item_r[4].flight.last_of_job &&
           (item_r[4].word == WORD_IDX_W'(ROW_SLOT_BEATS - 1));
     end
+  end
+
+  always_ff @(posedge clk) begin
+    o_last_seq <= item_r[4].flight.seq;
   end
 
   // Row writes, the burst's request with its first beat

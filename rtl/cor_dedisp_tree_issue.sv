@@ -559,7 +559,8 @@ module cor_dedisp_tree_issue
           trial: entry_r.trial,
           sweep: SWEEP_W'(entry_r.entry.dest_row),
           last_of_job: entry_r.last_of_job,
-          last_of_block: i_job.last_of_block
+          last_of_block: i_job.last_of_block,
+          seq: entry_r.seq
       };
     end
   end

@@ -16,6 +16,7 @@ module cor_dedisp_tree_plan
     output logic o_job_end_valid,
     output cor_tree_job_end_t o_job_end,
     input logic i_last_done,
+    input logic [JOB_SEQ_W-1:0] i_last_seq,
 
     // Current job
     output logic o_job_active,
@@ -69,6 +70,7 @@ module cor_dedisp_tree_plan
   logic job_killed;
   logic job_limit;
   logic job_end;
+  logic job_done;
 
   // Entry reads
   logic [AXI_ADDR_W-1:0] read_addr_r;
@@ -120,7 +122,8 @@ module cor_dedisp_tree_plan
   assign job_take = i_job_valid && o_job_ready;
   assign job_killed = job_active_r && (i_kill[job_r.inst] || job_stale_r);
   assign job_limit = job_active_r && !job_stale_r && (clocks_r == limit_r);
-  assign job_end = job_active_r && (i_last_done || job_killed || job_limit);
+  assign job_done = i_last_done && (i_last_seq == seq_r);
+  assign job_end = job_active_r && (job_done || job_killed || job_limit);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -149,7 +152,7 @@ module cor_dedisp_tree_plan
         o_job_end_valid <= 1'b1;
         o_job_end.inst <= job_r.inst;
         o_job_end.clocks <= clocks_r;
-        o_job_end.limit <= job_limit && !i_last_done;
+        o_job_end.limit <= job_limit && !job_done;
       end
 
       // Report the first failed entry, or the time limit
@@ -157,7 +160,7 @@ module cor_dedisp_tree_plan
         job_stale_r <= 1'b1;
         o_plan_fault_valid <= 1'b1;
         o_plan_fault <= '{inst: job_r.inst, rule: d2_r.rule, entry: d2_r.index};
-      end else if (job_limit && !i_last_done) begin
+      end else if (job_limit && !job_done) begin
         o_plan_fault_valid <= 1'b1;
         o_plan_fault <= '{inst: job_r.inst, rule: PLAN_TIME, entry: job_r.first_entry};
       end

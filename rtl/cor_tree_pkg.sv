@@ -199,6 +199,7 @@ package cor_tree_pkg;
     logic [SWEEP_W-1:0] sweep;
     logic last_of_job;
     logic last_of_block;
+    logic [JOB_SEQ_W-1:0] seq;
   } cor_tree_flight_t;
 
   // Row write burst
