@@ -36,7 +36,7 @@ module cor_dedisp_tree_leaf
     output logic o_copy_done_half
 );
 
-  localparam int SKID_DEPTH = 6;
+  localparam int SKID_DEPTH = 8;
   localparam int SKID_LEVEL_W = $clog2(SKID_DEPTH + 1);
   localparam int STAGES = 4;
   localparam int ORDER_UNITS = 3;
@@ -58,7 +58,7 @@ module cor_dedisp_tree_leaf
     logic [WORD_W-1:0] word;
     logic last;
     logic half;
-    logic [AXI_DATA_W-1:0] data;
+    logic [WORD_SAMPLES-1:0][SAMPLE_W-1:0] data;
   } skid_t;
 
   logic active_r;
@@ -74,7 +74,8 @@ module cor_dedisp_tree_leaf
   logic [$clog2(STAGES+1)-1:0] inflight;
   logic [WIN_BANKS-1:0][UNIT_BITS-1:0] win_r;
   logic [ORDER_UNITS*TILE_SAMPLES-1:0][SAMPLE_W-1:0] ordered_r;
-  logic [WORD_SAMPLES-1:0][TREE_SAMPLE_W-1:0] samples;
+  logic [WORD_SAMPLES-1:0][SAMPLE_W-1:0] samples;
+  logic [WORD_SAMPLES-1:0][TREE_SAMPLE_W-1:0] extended;
   logic skid_push;
   logic skid_ready;
   logic skid_valid;
@@ -173,7 +174,7 @@ module cor_dedisp_tree_leaf
 
   always_comb begin
     for (int i = 0; i < WORD_SAMPLES; i++) begin
-      samples[i] = TREE_SAMPLE_W'(signed'(ordered_r[6'(item_r[3].offset)+6'(i)]));
+      samples[i] = ordered_r[6'(item_r[3].offset)+6'(i)];
     end
   end
 
@@ -207,7 +208,14 @@ module cor_dedisp_tree_leaf
   assign o_buf_wr_side = skid_out.side;
   assign o_buf_wr_slot = skid_out.slot;
   assign o_buf_wr_word = SRC_WORD_W'(skid_out.word);
-  assign o_buf_wr_data = skid_out.data;
+  // Widen the samples to 16 bits after the skid, which keeps it narrow
+  always_comb begin
+    for (int i = 0; i < WORD_SAMPLES; i++) begin
+      extended[i] = TREE_SAMPLE_W'(signed'(skid_out.data[i]));
+    end
+  end
+
+  assign o_buf_wr_data = extended;
 
   // Report a copy done at its last write, or at once when skipped
   always_ff @(posedge clk) begin

@@ -136,7 +136,11 @@ module cor_dedisp_tree_read
 
   always_ff @(posedge clk) begin
     cor_tree_burst_t burst;
-    burst = i_reads.burst[part_next];
+    unique case (part_next)
+      2'd0: burst = i_reads.burst[0];
+      2'd1: burst = i_reads.burst[1];
+      default: burst = i_reads.burst[2];
+    endcase
     if (take_entry) begin
       o_rd_req <= '{
           addr: i_ent_req_addr,

@@ -436,15 +436,16 @@ module tb_tree_smoke;
     if (rst_n && root_valid && root_ready) begin
       for (int l = 0; l < NUM_LANES; l++) begin
         int want;
+        logic signed [ACC_W-1:0] got;
         if (root_expect.size() == 0) begin
           $error("root row with no expected sample");
           errors++;
           break;
         end
         want = root_expect.pop_front();
-        if (int'($signed(root.sum[l])) != want) begin
-          if (errors < 20) $error("root trial %0d row %0d lane %0d: %0d, expected %0d", root.trial, root.row, l,
-                                  $signed(root.sum[l]), want);
+        got = root.sum[l];
+        if (int'(got) != want) begin
+          if (errors < 20) $error("root trial %0d row %0d lane %0d: %0d, expected %0d", root.trial, root.row, l, got, want);
           errors++;
         end
       end
