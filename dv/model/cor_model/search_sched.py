@@ -2,13 +2,27 @@
 
 from dataclasses import dataclass, field
 
-from . import search
+from . import search, tree
 
 # Time is kept in ticks of 1/32 clock, so a 16-channel block stays whole
 TICKS = 32
 # Credit is kept in 2^-24 / 32 clock units, so one tick earns exactly the load
 CREDIT_UNIT = search.ENGINE_LOAD * TICKS
 CREDIT_LIMIT = search.CREDIT_LIMIT * CREDIT_UNIT
+
+
+@dataclass
+class TreeJobs:
+    """Tree mode of a stream.
+
+    Arguments:
+        entries: plan entries R.
+        clocks: function of (block, tree.Job) giving the engine clocks from
+            the job's start to its end, or None for the nominal charge.
+    """
+
+    entries: int
+    clocks: object = None
 
 
 @dataclass
@@ -19,11 +33,28 @@ class Stream:
         cfg: SearchConfig.
         start: clock at which instance sample 0 starts to integrate.
         sk: True when readiness waits for the SK windows to close.
+        tree: TreeJobs of a tree instance, None for direct mode.
     """
 
     cfg: search.SearchConfig
     start: int = 0
     sk: bool = True
+    tree: TreeJobs = None
+
+
+@dataclass
+class TreeJobRecord:
+    """Timing and charges of one tree job, in clocks."""
+
+    inst: int
+    block: int
+    job: tree.Job
+    grant: float
+    start: float
+    end: float
+    elapsed: float
+    late: float
+    faulted: bool
 
 
 @dataclass
@@ -56,6 +87,8 @@ class ScheduleResult:
     wait_violations: list = field(default_factory=list)
     busy_clocks: float = 0.0
     clocks: int = 0
+    tree_jobs: list = field(default_factory=list)
+    faults: list = field(default_factory=list)
 
     def worst_wait(self, inst=None):
         waits = [record.wait_blocks for record in self.blocks if inst is None or record.inst == inst]
@@ -82,21 +115,34 @@ class _Instance:
         self.stream = stream
         self.cfg = stream.cfg
         self.channels = self.cfg.channels(M)
-        self.load = search.load(self.cfg)
         self.sample_ticks = self.cfg.nt * (M // 4) * TICKS
         self.start = stream.start * TICKS
         self.write_latency = write_latency * TICKS
-        self.jobs = search.jobs(self.cfg.ndm)
-        self.d_max = search.delay_max(self.cfg)
-        last_block = self.channels % search.CHANNEL_BLOCK or search.CHANNEL_BLOCK
-        self.job_ticks = [self.channels * search.job_clocks(self.cfg, size) for _, size in self.jobs]
-        self.tail_ticks = [last_block * search.job_clocks(self.cfg, size) for _, size in self.jobs]
-        self.charge = [ticks * search.ENGINE_LOAD for ticks in self.job_ticks]
+        self.tree = stream.tree
+        if self.tree is None:
+            self.load = search.load(self.cfg)
+            self.jobs = search.jobs(self.cfg.ndm)
+            self.d_max = search.delay_max(self.cfg)
+            last_block = self.channels % search.CHANNEL_BLOCK or search.CHANNEL_BLOCK
+            self.job_ticks = [self.channels * search.job_clocks(self.cfg, size) for _, size in self.jobs]
+            self.tail_ticks = [last_block * search.job_clocks(self.cfg, size) for _, size in self.jobs]
+            self.charge = [ticks * search.ENGINE_LOAD for ticks in self.job_ticks]
+            self.reach = 0
+        else:
+            self.load = tree.load(self.tree.entries, self.cfg.ndm, self.cfg.nt, M)
+            self.jobs = tree.split_jobs(self.tree.entries, self.cfg.ndm)
+            self.d_max = 0
+            self.job_ticks = [job.nominal * TICKS for job in self.jobs]
+            self.tail_ticks = [0] * len(self.jobs)
+            self.charge = [job.nominal * CREDIT_UNIT for job in self.jobs]
+            self.reach = tree.LEAF_SHIFT_MAX
         self.credit = 0
         self.block = 0
         self.job = 0
         self.waiting_since = None
         self.grants_seen = {}
+        self.stopped = False
+        self.payments = []
 
     def ready_time(self, block):
         last = search.BLOCK * block + search.BLOCK - 1 + self.d_max
@@ -107,11 +153,26 @@ class _Instance:
         return self.start + written * self.sample_ticks + self.write_latency
 
     def deadline(self, block):
-        first = search.BLOCK * block + search.RING_SAMPLES
+        first = search.BLOCK * block - self.reach + search.RING_SAMPLES
         return self.start + (first + search.TILE) * self.sample_ticks
 
     def next_ready(self):
+        if self.stopped:
+            return float("inf")
         return self.ready_time(self.block)
+
+    def execution_ticks(self, block, job):
+        """Ticks from a tree job's start to its end."""
+        if self.tree.clocks is None:
+            return self.job_ticks[job]
+        return int(self.tree.clocks(block, self.jobs[job]) * TICKS)
+
+    def settle(self, now):
+        """Pay the late charges of tree jobs that have ended by tick now."""
+        due = [amount for end, amount in self.payments if end <= now]
+        self.payments = [(end, amount) for end, amount in self.payments if end > now]
+        for amount in due:
+            self.credit = max(self.credit - amount, -CREDIT_LIMIT)
 
     def advance(self, begin, end):
         """Update the credit from tick begin to tick end."""
@@ -192,6 +253,7 @@ def simulate(streams, M, clocks, write_latency=64, start_latency=150, overhead=0
             break
         for item in instances:
             item.advance(now, decision)
+            item.settle(decision)
         now = decision
         ready = [item for item in instances if item.start <= now and item.next_ready() <= now]
 
@@ -217,11 +279,14 @@ def simulate(streams, M, clocks, write_latency=64, start_latency=150, overhead=0
                 if seen >= 2:
                     result.wait_violations.append((item.index, choice.index, now / TICKS))
 
+        job = choice.job
         block, last, ticks, tail = choice.granted()
         start = max(engine_free, now)
         if engine_free <= now:
             start = now + start_latency * TICKS
         end = start + ticks + overhead * TICKS
+        if choice.tree is not None:
+            end, last = tree_job_end(choice, block, job, now, start, result)
         result.grants.append((choice.index, block, now / TICKS, start / TICKS, end / TICKS))
         result.busy_clocks += (end - start) / TICKS
         if last:
@@ -235,9 +300,34 @@ def simulate(streams, M, clocks, write_latency=64, start_latency=150, overhead=0
 
     # Flag blocks pending past their deadline
     for item in instances:
-        if item.start < horizon and item.deadline(item.block) <= horizon:
+        if not item.stopped and item.start < horizon and item.deadline(item.block) <= horizon:
             result.overruns.append((item.index, item.block, None))
     return result
+
+
+def tree_job_end(item, block, job, grant_tick, start, result):
+    """End tick of a granted tree job, with its late payment or its fault.
+
+    The job pays its nominal charge at the grant, and E - N more at its end
+    when it took E > N clocks from the grant. A job still running at
+    E = 4 N is stopped then and faults its instance, which leaves the
+    schedule. The engine decides the next job at a tree job's end.
+    """
+    nominal = item.jobs[job].nominal * TICKS
+    end = start + item.execution_ticks(block, job)
+    limit = grant_tick + tree.TIME_LIMIT_FACTOR * nominal
+    faulted = end >= limit
+    if faulted:
+        end = limit
+        item.stopped = True
+        result.faults.append((item.index, block, item.jobs[job].first, tree.RULE_TIME, end / TICKS))
+    late = tree.late_payment(nominal, end - grant_tick)
+    if late and not faulted:
+        item.payments.append((end, late * search.ENGINE_LOAD))
+    result.tree_jobs.append(TreeJobRecord(item.index, block, item.jobs[job], grant_tick / TICKS, start / TICKS,
+                                          end / TICKS, (end - grant_tick) / TICKS, late / TICKS, faulted))
+    last = job == len(item.jobs) - 1 and not faulted
+    return end, last
 
 
 def admitted(configs):

@@ -19,6 +19,7 @@ TESTS = (
     "test_search_sched",
     "test_search_pulse",
     "test_kurtosis",
+    "test_tree",
 )
 
 
