@@ -1395,6 +1395,59 @@ itself a quarter of a beat, and the row write 8 beats. A root entry also
 reads and writes its trial's 5-beat boxcar record. While tree jobs run, the
 dump reader gets less read bandwidth.
 
+Building and loading a plan
+'''''''''''''''''''''''''''
+
+The project's model holds the reference plan builder
+(``dv/model/cor_model/tree_plan.py``). You give it the delay table entries of
+the instance channels and the sweep of every trial, which is its delay in
+samples from the top of the band (u = 0) to the bottom (u = 1), and it returns
+the entries, the ring length and slots of every row, and the size of the
+state area. With ``dv/model`` on the Python path, a plan for N_DM trials with
+sweeps 0 to N_DM - 1 samples is built from the M values that you load into the
+delay table as follows::
+
+   from cor_model import search, tree, tree_plan
+
+   units = search.table_entries(delay_table, nf)
+   plan = tree_plan.build_plan(units, list(range(ndm)))
+   place = plan.layout()
+
+The builder stops with an error when a trial would need a leaf shift above
+768 or a row shift above 4,095, because the engine faults such a plan. A
+root's sweep field is its trial's delay of the bottom channel, so that a
+peak's time less the sweep refers to the top of the band.
+
+The plan and the state area must lie inside the instance's window and
+outside its filterbank ring and records. ``plan.layout()`` places the plan at
+the first 64-byte boundary after the records and the state area at the next
+4 KB boundary after the plan, and ``place.window_bytes`` is the smallest
+window that holds them. The size check of the commit covers only the ring and
+the records, so you must make the window this large yourself. Otherwise the
+first row burst outside it faults the instance with ``FAULT_WINDOW``.
+
+Write ``plan.image()``, 16 R bytes, at the window base plus
+``place.plan_offset`` before you commit. The engine reads the plan again for
+every block, so leave it in place while the instance runs. The state area
+needs no initial value. Then set these registers and commit.
+
+==================  ==========================================================
+Register            Value
+==================  ==========================================================
+``NDM``             N_DM, the number of root entries
+``TREE_MODE``       1 + C x 2^16, tree mode with C_plan = C
+``TREE_ENTRIES``    R, which is ``plan.count``
+``TREE_PLAN``       ``place.plan_offset``
+``TREE_STATE``      ``place.state_offset``
+``WIN_SIZE_LO/HI``  at least ``place.window_bytes``
+==================  ==========================================================
+
+``tree.TreeConfig(C, R, plan_offset, state_offset).registers()`` gives the
+four tree register values. ``plan.load(nt, M)`` gives the load that admission
+will charge, the same value that ``LOAD`` shows after the commit is accepted,
+so you can check the load sum of your instances against ``LOAD_LIMIT``
+beforehand. The roots carry the scale 2^-h, where h is ``plan.halvings``.
+
 Triggers, pins and dumps
 ------------------------
 

@@ -34,9 +34,16 @@ Unit tests
    * - ``model``
      - The model's own checks, among them the borrow-save quantization of
        1.0017332478 to 1, 2^0 + 2^-9 and 2^0 + 2^-9 - 2^-12, and of 3.25, the
-       scheduler simulation of ``dv/model/tests/test_search_sched.py``, and
-       the SK flags, zero-DM rounding and engine zeroing of
-       ``dv/model/tests/test_kurtosis.py`` against plain-loop rules.
+       scheduler simulation of ``dv/model/tests/test_search_sched.py``, the
+       SK flags, zero-DM rounding and engine zeroing of
+       ``dv/model/tests/test_kurtosis.py`` against plain-loop rules, and the
+       tree mode of ``dv/model/tests/test_tree.py``: plan entries against
+       hand-packed bytes, each plan fault rule, the executor against a
+       per-sample loop, the reference builder's plans (entry counts and state
+       area sizes printed, halving, a dispersed pulse found in the float and
+       integer runs), the job split of the C = 1,024, N_DM = 2,048 case, the
+       tree load, and the late payment and four-times limit of tree jobs in
+       the scheduler.
      - reference model, review finding 3
      - 1
    * - ``sched_mix``

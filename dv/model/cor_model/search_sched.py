@@ -19,10 +19,13 @@ class TreeJobs:
         entries: plan entries R.
         clocks: function of (block, tree.Job) giving the engine clocks from
             the job's start to its end, or None for the nominal charge.
+        lead: clocks before a tree job's end at which the engine decides the
+            next job, which the specification leaves open.
     """
 
     entries: int
     clocks: object = None
+    lead: int = 0
 
 
 @dataclass
@@ -133,7 +136,7 @@ class _Instance:
             self.jobs = tree.split_jobs(self.tree.entries, self.cfg.ndm)
             self.d_max = 0
             self.job_ticks = [job.nominal * TICKS for job in self.jobs]
-            self.tail_ticks = [0] * len(self.jobs)
+            self.tail_ticks = [self.tree.lead * TICKS] * len(self.jobs)
             self.charge = [job.nominal * CREDIT_UNIT for job in self.jobs]
             self.reach = tree.LEAF_SHIFT_MAX
         self.credit = 0
@@ -311,7 +314,7 @@ def tree_job_end(item, block, job, grant_tick, start, result):
     The job pays its nominal charge at the grant, and E - N more at its end
     when it took E > N clocks from the grant. A job still running at
     E = 4 N is stopped then and faults its instance, which leaves the
-    schedule. The engine decides the next job at a tree job's end.
+    schedule. The engine decides the next job the job's lead before its end.
     """
     nominal = item.jobs[job].nominal * TICKS
     end = start + item.execution_ticks(block, job)

@@ -181,6 +181,8 @@ def execute(entries, channels, ndm, out, blocks, sk_zero=None, integer=True, ima
         return TreeRun(np.zeros((0, ndm, BLOCK)), 0, None, fault)
     engine = TreeExecutor(entries, channels, ndm, integer=integer, strict=strict, initial=initial)
     samples = leaf_samples(out, sk_zero)
+    if integer and samples.size and (samples.min() < tree.LEAF_MIN or samples.max() > tree.LEAF_MAX):
+        raise ValueError("integer leaves must be signed 8-bit samples")
     roots = []
     image = None
     for block in range(blocks):

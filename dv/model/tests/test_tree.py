@@ -210,7 +210,7 @@ def test_executor(checks, rng):
         entries = random_plan(rng, channels, ndm, rows)
         samples = rng.integers(-128, 128, size=(256 * blocks, channels))
         if seed < 2:
-            samples = (1 - 2 * seed) * (np.abs(samples) // 4 + 96)
+            samples = (1 - 2 * seed) * (np.abs(samples) // 4 + 95)
         sk_zero = np.zeros(samples.shape, dtype=bool)
         sk_zero[256:512, 2] = True
         sk_zero[1024:1280, 5] = True
@@ -380,30 +380,45 @@ def test_halving(checks):
 def test_pulse(checks):
     M = 64
     table = tree_plan.band_table(M)
-    cfg = search.SearchConfig(ndm=64, dm0=0, dm_step=256, nf=1, nt=1, norm_log2=7, warmup=3)
-    plan = tree_plan.plan_for(table, 1, cfg.ndm)
+    units = search.table_entries(table, 1)
+
+    # Follow the grid rule, one trial step of about the pulse's width
+    cases = [(11, 1, 1, 12), (12, 2, 1, 12), (13, 4, 4, 12), (14, 4, 4, None)]
+    plans = {step: tree_plan.build_plan(units, [step * d for d in range(64)]) for step in (1, 4)}
     blocks = 16
-    for seed, dm, width in ((11, 37.3, 4), (12, 12.6, 2), (13, 55.0, 8)):
+    for seed, width, step, block in cases:
         started = time.time()
+        plan = plans[step]
+        cfg = search.SearchConfig(ndm=64, dm0=0, dm_step=256 * step, nf=1, nt=1, norm_log2=7, warmup=3)
+        first_searched = cfg.warmup + tree.ceil_div(max(plan.root_sweeps()), 256)
         rng = np.random.default_rng(seed)
-        pulse = search_pulse.Pulse(dm=dm, sample=256 * 12 + int(rng.integers(0, 200)), width=width, snr=TARGET_SNR)
+        dm = float(rng.uniform(2, 62))
+        if block is None:
+            # Put the pulse in the first searched block of the largest trials
+            dm = 62.6
+            block = first_searched
+        pulse = search_pulse.Pulse(dm=dm, sample=256 * block + int(rng.integers(0, 100)), width=width,
+                                   snr=TARGET_SNR)
         count = 256 * blocks
-        power = search_pulse.pulse_power(cfg, M, table, pulse, count, rng)
-        excise = np.zeros(count, dtype=bool)
+        power = search_pulse.pulse_power(cfg, M, table, pulse, count + 256, rng)
+        excise = np.zeros(count + 256, dtype=bool)
         found = {}
         for integer in (False, True):
             out, _ = search.normalize(np.floor(power) if integer else power, excise, cfg.norm_log2, integer=integer)
             _, best, run = tree_exec.search_tree(out, plan, cfg, blocks, integer=integer)
             found[integer] = best
+        _, direct = search_pulse.run_search(power, excise, cfg, table, integer=False)
         end = pulse.sample + width - 1
         detail = ", ".join(f"{'integer' if key else 'float'} DM {best.dm} t {best.sample} w {1 << best.width_log2} "
                            f"S/N {best.snr:.2f}" for key, best in found.items())
-        print(f"[tree] pulse DM {dm} t {end} w {width}: {detail}, {time.time() - started:.1f} s", flush=True)
+        print(f"[tree] pulse DM {dm:.1f} t {end} w {width} on a grid of {step}: {detail}, direct search DM "
+              f"{direct.dm} S/N {direct.snr:.2f}, {time.time() - started:.1f} s", flush=True)
         for integer, best in found.items():
             name = "integer" if integer else "float"
             checks.check(f"pulse seed {seed}: {name} run finds the trial within one", abs(best.dm - dm) <= 1)
             checks.check(f"pulse seed {seed}: {name} time less the sweep is the top-of-band time",
-                         abs(best.sample - end) <= width and abs(best.width_log2 - np.log2(width)) <= 1)
+                         abs(best.sample - end) <= width and abs(best.width_log2 - np.log2(width)) <= 1
+                         and best.block >= first_searched)
         checks.check(f"pulse seed {seed}: float S/N near {TARGET_SNR}", 0.7 * TARGET_SNR <= found[False].snr
                      <= 1.3 * TARGET_SNR)
         checks.check(f"pulse seed {seed}: integer S/N loss at most 5%",
