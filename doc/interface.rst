@@ -1414,9 +1414,9 @@ delay table as follows::
    place = plan.layout()
 
 The builder stops with an error when a trial would need a leaf shift above
-768 or a row shift above 4,095, because the engine faults such a plan. A
-root's sweep field is its trial's delay of the bottom channel, so that a
-peak's time less the sweep refers to the top of the band.
+768, which the engine faults, or a shift above 4,095, which an entry cannot
+hold. A root's sweep field is its trial's delay of the bottom channel, so
+that a peak's time less the sweep refers to the top of the band.
 
 The plan and the state area must lie inside the instance's window and
 outside its filterbank ring and records. ``plan.layout()`` places the plan at

@@ -17,15 +17,12 @@ SWEEP_W = 13
 SWEEP_MAX = (1 << SWEEP_W) - 1
 LEAF_SHIFT_MAX = 768
 ENTRIES_W = 17
-MIN_CHANNELS = 16
-MAX_CHANNELS = 4096
 TREE_SAMPLE_W = 16
 SAMPLE_MIN = -(1 << (TREE_SAMPLE_W - 1))
 SAMPLE_MAX = (1 << (TREE_SAMPLE_W - 1)) - 1
 LEAF_MIN = -(1 << (search.SAMPLE_W - 1))
 LEAF_MAX = (1 << (search.SAMPLE_W - 1)) - 1
 SLOT_BYTES = search.BLOCK * TREE_SAMPLE_W // 8
-SLOT_BEATS = SLOT_BYTES // search.BEAT_BYTES
 PLAN_ALIGN = 64
 STATE_ALIGN = 4096
 
@@ -45,8 +42,7 @@ RULE_RING = 4
 RULE_ROOT = 5
 RULE_TIME = 6
 
-# Fault cause and commit code of cor_pkg
-FAULT_PLAN = 4
+# Commit code of cor_commit_e
 COMMIT_PLAN = 11
 
 # Bit positions of an entry
@@ -138,10 +134,6 @@ class Entry:
     ring: int = 0
     sweep: int = 0
     spare: int = 0
-
-    @property
-    def dest(self):
-        return Source(True, self.row, self.ring)
 
 
 def encode_entry(entry):

@@ -506,6 +506,11 @@ def test_load(checks):
     block_period = 64 * 4 * 4096
     checks.check("load is the engine share of a block period", got == -(-exact * (1 << 24) // block_period))
 
+    got_registers = tree.TreeConfig(1024, 21493, 0x1000040, 0x2001000).registers()
+    checks.check("tree register values", got_registers == {
+        "TREE_MODE": 0x04000001, "TREE_ENTRIES": 0x53F5, "TREE_PLAN": 0x1000040, "TREE_STATE": 0x2001000},
+        f"{got_registers}")
+
     cfg = search.SearchConfig(ndm=2048, nf=4, nt=4)
     config = tree.TreeConfig(channels=1024, entries=21493)
     window = search.window_bytes(1024, 2048)
