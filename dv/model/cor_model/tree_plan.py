@@ -4,6 +4,7 @@ from . import search
 from .tree import (LEAF_MAX, LEAF_MIN, LEAF_SHIFT_MAX, RING_LOG2_MAX, SAMPLE_MAX, SAMPLE_MIN, SHIFT_MAX, SWEEP_MAX,
                    Entry, Plan, ceil_div, leaf, row)
 
+
 def round_ratio(numerator, denominator):
     """Nearest integer of a non-negative ratio, ties up."""
     return (2 * numerator + denominator) // (2 * denominator)
