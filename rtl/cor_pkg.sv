@@ -347,6 +347,22 @@ package cor_pkg;
     COMMIT_PLAN = 4'd11
   } cor_commit_e;
 
+  // Tree plan sizes that the instance configuration names
+  localparam int ENTRY_IDX_W = 17;
+  localparam int PLAN_CHAN_W = 13;
+  localparam int PLAN_OFFSET_LSB = 6;
+  localparam int STATE_OFFSET_LSB = 12;
+  localparam int OFFSET_W = 32;
+
+  // Tree configuration of an instance
+  typedef struct packed {
+    logic tree;
+    logic [PLAN_CHAN_W-1:0] chans;
+    logic [ENTRY_IDX_W-1:0] entries;
+    logic [OFFSET_W-1:PLAN_OFFSET_LSB] plan_offset;
+    logic [OFFSET_W-1:STATE_OFFSET_LSB] state_offset;
+  } cor_tree_cfg_t;
+
   // Per-instance search configuration
   typedef struct packed {
     logic [NDM_W-1:0] ndm;
@@ -374,6 +390,7 @@ package cor_pkg;
     logic [SEG_CNT_W-1:0] token_depth;
     logic [15:0] dump_pre;
     logic [15:0] dump_post;
+    cor_tree_cfg_t tree;
   } cor_inst_cfg_t;
 
   // Candidate record, four register words

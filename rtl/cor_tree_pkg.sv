@@ -7,8 +7,6 @@ package cor_tree_pkg;
   localparam int ENTRY_BITS = 128;
   localparam int ENTRY_BYTES = ENTRY_BITS / 8;
   localparam int ENTRIES_PER_BEAT = AXI_DATA_W / ENTRY_BITS;
-  localparam int ENTRY_IDX_W = 17;
-  localparam int PLAN_CHAN_W = 13;
   localparam int ROW_OFFSET_W = 20;
   localparam int RING_LOG2_W = 3;
   localparam int RING_LOG2_MAX = 5;
@@ -20,9 +18,6 @@ package cor_tree_pkg;
   localparam int ROW_SLOT_BEATS = ROW_SLOT_BYTES * 8 / AXI_DATA_W;
   localparam int JOB_ENTRIES_MAX = 256;
   localparam int JOB_ROOTS_MAX = 64;
-  localparam int PLAN_OFFSET_LSB = 6;
-  localparam int STATE_OFFSET_LSB = 12;
-  localparam int OFFSET_W = 32;
 
   // Nominal charges in engine clocks
   localparam int K_ROW = 24;
@@ -61,15 +56,6 @@ package cor_tree_pkg;
     PLAN_TIME = 3'd6
   } cor_plan_rule_e;
 
-  // Tree configuration of an instance
-  typedef struct packed {
-    logic tree;
-    logic [PLAN_CHAN_W-1:0] chans;
-    logic [ENTRY_IDX_W-1:0] entries;
-    logic [OFFSET_W-1:PLAN_OFFSET_LSB] plan_offset;
-    logic [OFFSET_W-1:STATE_OFFSET_LSB] state_offset;
-  } cor_tree_cfg_t;
-
   // Executor sizes
   localparam int TREE_BLOCK_W = TIME_W - 8;
   localparam int JOB_ENTRIES_W = $clog2(JOB_ENTRIES_MAX + 1);
@@ -77,8 +63,10 @@ package cor_tree_pkg;
   localparam int CHARGE_W = 16;
   localparam int CBLOCK_IDX_W = CHAN_W - 5;
   localparam int SAT_COUNT_W = $clog2(NUM_LANES + 1);
+  localparam int JOB_SEQ_W = 4;
 
-  // One granted tree job with the block configuration it runs with
+  // One granted tree job with the block configuration it runs with, and the
+  // clocks it waited from its grant to its take
   typedef struct packed {
     logic [INST_W-1:0] inst;
     logic [TREE_BLOCK_W-1:0] block;
@@ -96,6 +84,7 @@ package cor_tree_pkg;
     logic [ENTRY_IDX_W-1:0] plan_entries;
     logic [1:0] sk_code;
     logic [CHARGE_W-1:0] charge;
+    logic [CHARGE_W+1:0] waited;
   } cor_tree_job_t;
 
   // End of a tree job, clocks counted from its grant
@@ -134,6 +123,8 @@ package cor_tree_pkg;
     logic [SWEEP_W-1:0] sweep;
     logic last_of_job;
     logic last_of_block;
+    logic [JOB_SEQ_W-1:0] seq;
+    logic stale;
     logic signed [NUM_LANES-1:0][ACC_W-1:0] sum;
   } cor_tree_root_t;
 
@@ -148,7 +139,6 @@ package cor_tree_pkg;
   localparam int TABLE_DEPTH = 16;
   localparam int TABLE_IDX_W = $clog2(TABLE_DEPTH);
   localparam int SLOT_IDX_W = ROW_OFFSET_W + 1;
-  localparam int JOB_SEQ_W = 4;
   localparam int ZERO_LIMIT_W = $clog2(TREE_ROW_SAMPLES + 1);
   localparam int WORD_SAMPLES = AXI_DATA_W / TREE_SAMPLE_W;
   localparam int WORD_OFFSET_W = $clog2(WORD_SAMPLES);
