@@ -17,9 +17,15 @@ module cor_dedisp_tree
     output logic o_job_end_valid,
     output cor_tree_job_end_t o_job_end,
 
-    // Kills, and row writes still unanswered
+    // Kills, row writes still unanswered, and the executor at rest
     input  logic [NUM_INST-1:0] i_kill,
     output logic [NUM_INST-1:0] o_write_busy,
+    output logic o_idle,
+
+    // Instance and block of the job in progress
+    output logic o_busy_valid,
+    output logic [INST_W-1:0] o_busy_inst,
+    output logic [TREE_BLOCK_W-1:0] o_busy_block,
 
     // Faults
     output logic o_plan_fault_valid,
@@ -99,6 +105,8 @@ module cor_dedisp_tree
   logic [JOB_SEQ_W-1:0] ent_beat_seq;
   logic ent_refuse;
   logic [BURST_LEN_W-1:0] ent_refuse_len;
+  logic ent_drop;
+  logic [BURST_LEN_W-1:0] ent_drop_len;
   logic entry_valid;
   logic entry_ready;
   cor_tree_checked_t entry;
@@ -117,6 +125,8 @@ module cor_dedisp_tree
   logic [SRC_SLOT_W-1:0] burst_done_slot;
   logic burst_refuse_valid;
   logic [SRC_SLOT_W-1:0] burst_refuse_slot;
+  logic burst_skip_valid;
+  logic [SRC_SLOT_W-1:0] burst_skip_slot;
   logic mem_wr_valid;
   logic mem_wr_side;
   logic [SRC_SLOT_W-1:0] mem_wr_slot;
@@ -142,6 +152,15 @@ module cor_dedisp_tree
   logic [TABLE_IDX_W-1:0] drop_idx;
   logic [TABLE_DEPTH-1:0] write_release;
   logic [TABLE_DEPTH-1:0] table_release;
+  logic [TABLE_DEPTH-1:0] table_dead;
+  logic issue_quiet;
+  logic add_quiet;
+
+  // Jobs by sequence number, and those a kill reached
+  logic job_take;
+  logic [INST_W-1:0] seq_inst_r[2**JOB_SEQ_W];
+  logic [2**JOB_SEQ_W-1:0] seq_killed_r;
+  cor_tree_root_t root_out;
   // The count serves the assertions only
   /* verilator lint_off UNUSEDSIGNAL */
   logic [TABLE_IDX_W-1:0] table_count;
@@ -192,6 +211,8 @@ module cor_dedisp_tree
       .i_ent_beat_seq(ent_beat_seq),
       .i_ent_refuse(ent_refuse),
       .i_ent_refuse_len(ent_refuse_len),
+      .i_ent_drop(ent_drop),
+      .i_ent_drop_len(ent_drop_len),
       .o_entry_valid(entry_valid),
       .i_entry_ready(entry_ready),
       .o_entry(entry),
@@ -228,6 +249,8 @@ module cor_dedisp_tree
       .i_burst_done_slot(burst_done_slot),
       .i_burst_refuse_valid(burst_refuse_valid),
       .i_burst_refuse_slot(burst_refuse_slot),
+      .i_burst_skip_valid(burst_skip_valid),
+      .i_burst_skip_slot(burst_skip_slot),
       .o_order_valid(order_valid),
       .i_order_ready(order_ready),
       .o_order_slot(order_slot),
@@ -238,7 +261,9 @@ module cor_dedisp_tree
       .i_slot_free(slot_free),
       .i_table_release(table_release),
       .o_table_count(table_count),
-      .o_write_busy(o_write_busy)
+      .o_table_dead(table_dead),
+      .o_write_busy(o_write_busy),
+      .o_quiet(issue_quiet)
   );
 
   // Memory reads of entries and state rows
@@ -256,6 +281,12 @@ module cor_dedisp_tree
       .o_ent_beat_seq(ent_beat_seq),
       .o_ent_refuse(ent_refuse),
       .o_ent_refuse_len(ent_refuse_len),
+      .o_ent_drop(ent_drop),
+      .o_ent_drop_len(ent_drop_len),
+      .i_kill(kill),
+      .i_job_active(job_active),
+      .i_job_seq(job_seq),
+      .i_slot_stale(slot_stale),
       .i_reads_valid(reads_valid),
       .o_reads_ready(reads_ready),
       .i_reads(reads),
@@ -268,6 +299,8 @@ module cor_dedisp_tree
       .o_burst_done_slot(burst_done_slot),
       .o_burst_refuse_valid(burst_refuse_valid),
       .o_burst_refuse_slot(burst_refuse_slot),
+      .o_burst_skip_valid(burst_skip_valid),
+      .o_burst_skip_slot(burst_skip_slot),
       .o_rd_req_valid(o_rd_req_valid),
       .i_rd_req_ready(i_rd_req_ready),
       .o_rd_req(o_rd_req),
@@ -339,12 +372,13 @@ module cor_dedisp_tree
       .o_write_data(write_data),
       .o_root_valid(o_root_valid),
       .i_root_ready(i_root_ready),
-      .o_root(o_root),
+      .o_root(root_out),
       .o_last_done(last_done),
       .o_last_seq(last_seq),
       .o_sat_valid(o_sat_valid),
       .o_sat_inst(o_sat_inst),
-      .o_sat_count(o_sat_count)
+      .o_sat_count(o_sat_count),
+      .o_quiet(add_quiet)
   );
 
   // Row writes
@@ -357,6 +391,7 @@ module cor_dedisp_tree
       .i_req(write_req),
       .i_data_valid(write_data_valid),
       .i_data(write_data),
+      .i_table_dead(table_dead),
       .o_wr_req_valid(o_wr_req_valid),
       .i_wr_req_ready(i_wr_req_ready),
       .o_wr_req(o_wr_req),
@@ -379,13 +414,62 @@ module cor_dedisp_tree
     end
   end
 
+  // Remember the instance of each job sequence number, and mark the number
+  // killed when a kill of that instance arrives. Root rows of a killed job
+  // that leave after the kill, and every row in the clock of the kill, go
+  // out stale.
+  assign job_take = i_job_valid && o_job_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      seq_killed_r <= '0;
+      for (int q = 0; q < 2 ** JOB_SEQ_W; q++) begin
+        seq_inst_r[q] <= '0;
+      end
+    end else begin
+      for (int q = 0; q < 2 ** JOB_SEQ_W; q++) begin
+        if (kill[seq_inst_r[q]]) begin
+          seq_killed_r[q] <= 1'b1;
+        end
+      end
+      if (job_take) begin
+        seq_inst_r[job_seq+1'b1]   <= i_job.inst;
+        seq_killed_r[job_seq+1'b1] <= kill[i_job.inst];
+      end
+    end
+  end
+
+  always_comb begin
+    o_root = root_out;
+    o_root.stale = seq_killed_r[root_out.seq] || kill[root_out.inst];
+  end
+
+  assign o_busy_valid = job_active;
+  assign o_busy_inst  = job.inst;
+  assign o_busy_block = job.block;
+
+  // At rest with no job, no half, no slot and no root row
+  assign o_idle = !job_active && issue_quiet && add_quiet;
+
 `ifndef SYNTHESIS
   // Handshakes at the ports
+  cor_tree_root_t root_unmarked;
+
+  always_comb begin
+    root_unmarked = o_root;
+    root_unmarked.stale = 1'b0;
+  end
+
   a_root_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       o_root_valid && !i_root_ready |=> o_root_valid && $stable(
-      o_root
+      root_unmarked
   ));
+
+  // A root row once stale stays stale
+  a_root_stale_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      o_root_valid && !i_root_ready && o_root.stale |=> o_root.stale);
   a_end_once :
   assert property (@(posedge clk) disable iff (!rst_n) o_job_end_valid |-> !$past(o_job_end_valid));
 

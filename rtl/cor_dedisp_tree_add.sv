@@ -55,7 +55,10 @@ module cor_dedisp_tree_add
     output logic [JOB_SEQ_W-1:0] o_last_seq,
     output logic o_sat_valid,
     output logic [INST_W-1:0] o_sat_inst,
-    output logic [SAT_COUNT_W-1:0] o_sat_count
+    output logic [SAT_COUNT_W-1:0] o_sat_count,
+
+    // No entry in the sums and no root row held
+    output logic o_quiet
 );
 
   localparam int ROOT_DEPTH = 8;
@@ -348,6 +351,8 @@ module cor_dedisp_tree_add
     root_new.sweep = item_r[5].flight.sweep;
     root_new.last_of_job = last_row && item_r[5].flight.last_of_job;
     root_new.last_of_block = last_row && item_r[5].flight.last_of_job && item_r[5].flight.last_of_block;
+    root_new.seq = item_r[5].flight.seq;
+    root_new.stale = 1'b0;
     for (int l = 0; l < WORD_SAMPLES; l++) begin
       root_lanes[l] = ACC_W'(sample_t'(low_word_r[l]));
       root_lanes[l+WORD_SAMPLES] = ACC_W'(sample_t'(row_word_r[l]));
@@ -381,6 +386,8 @@ module cor_dedisp_tree_add
           (ROOT_LEVEL_W + 1)'(root_pop);
     end
   end
+
+  assign o_quiet = !run_r && (valid_r == '0) && (root_reserved_r == '0);
 
   // Count the clamped samples in two steps
   always_ff @(posedge clk) begin

@@ -46,6 +46,8 @@ module cor_dedisp_tree_issue
     input logic [SRC_SLOT_W-1:0] i_burst_done_slot,
     input logic i_burst_refuse_valid,
     input logic [SRC_SLOT_W-1:0] i_burst_refuse_slot,
+    input logic i_burst_skip_valid,
+    input logic [SRC_SLOT_W-1:0] i_burst_skip_slot,
 
     // Slots in issue order to the adder
     output logic o_order_valid,
@@ -60,7 +62,11 @@ module cor_dedisp_tree_issue
     // Write table
     input logic [TABLE_DEPTH-1:0] i_table_release,
     output logic [TABLE_IDX_W-1:0] o_table_count,
-    output logic [NUM_INST-1:0] o_write_busy
+    output logic [TABLE_DEPTH-1:0] o_table_dead,
+    output logic [NUM_INST-1:0] o_write_busy,
+
+    // No half, slot or load held
+    output logic o_quiet
 );
 
   localparam int COPY_DEPTH = 4;
@@ -152,6 +158,7 @@ module cor_dedisp_tree_issue
   logic load_now;
   logic load_half;
   logic [1:0] idle_release;
+  logic load_withdraw;
 
   // Issue resources
   logic go;
@@ -340,6 +347,10 @@ module cor_dedisp_tree_issue
     release_now = release_now | idle_release;
   end
 
+  // Withdraw a load that waits when its job ends or its instance is killed,
+  // so that the fetch issues no read for it
+  assign load_withdraw = load_valid_r && !i_leaf_load_ready && (!i_job_active || i_kill[o_leaf_load.inst]);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       load_valid_r   <= 1'b0;
@@ -363,7 +374,7 @@ module cor_dedisp_tree_issue
             sk_code: i_job.sk_code
         };
         half_key_r[load_half] <= missing_key;
-      end else if (i_leaf_load_ready) begin
+      end else if (i_leaf_load_ready || load_withdraw) begin
         load_valid_r <= 1'b0;
       end
       for (int h = 0; h < 2; h++) begin
@@ -375,7 +386,9 @@ module cor_dedisp_tree_issue
             end
           end
           HALF_LOADING: begin
-            if (i_leaf_loaded[h]) begin
+            if (load_withdraw && o_leaf_load.half == 1'(h)) begin
+              half_state_r[h] <= HALF_EMPTY;
+            end else if (i_leaf_loaded[h]) begin
               half_state_r[h] <= HALF_LOADED;
             end
           end
@@ -527,6 +540,7 @@ module cor_dedisp_tree_issue
         parts_done_r[s] <= parts_done_r[s] +
             SRC_PARTS_W'(i_burst_done_valid && i_burst_done_slot == SRC_SLOT_W'(s)) +
             SRC_PARTS_W'(i_burst_refuse_valid && i_burst_refuse_slot == SRC_SLOT_W'(s)) +
+            SRC_PARTS_W'(i_burst_skip_valid && i_burst_skip_slot == SRC_SLOT_W'(s)) +
             SRC_PARTS_W'(i_copy_done_valid && i_copy_done_slot == SRC_SLOT_W'(s));
         if (slot_busy_r[s] && i_kill[slot_inst_r[s]]) begin
           slot_stale_r[s] <= 1'b1;
@@ -573,6 +587,13 @@ module cor_dedisp_tree_issue
   end
 
   assign o_slot_stale = slot_stale_r;
+
+  // A table entry that a kill left busy names a row whose write must not be
+  // issued any more
+  assign o_table_dead = tab_busy_r & ~tab_valid_r;
+
+  assign o_quiet = (half_state_r[0] == HALF_EMPTY) && (half_state_r[1] == HALF_EMPTY) && !load_valid_r &&
+      (slot_busy_r == '0) && (state_r == ST_IDLE);
 
   // Reads, copies and the slot order, one word per issued entry
   cor_fifo #(
@@ -694,12 +715,16 @@ module cor_dedisp_tree_issue
         i_copy_done_valid && i_copy_done_half == 1'(h) |-> half_use_r[h] != '0);
   end
 
-  // Load request held until taken
+  // Load request held until taken or withdrawn
   a_load_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      o_leaf_load_valid && !i_leaf_load_ready |=> o_leaf_load_valid && $stable(
+      o_leaf_load_valid && !i_leaf_load_ready && !load_withdraw |=> o_leaf_load_valid && $stable(
       o_leaf_load
   ));
+
+  // No load of an ended job or a killed instance is handed on after the kill
+  a_load_live :
+  assert property (@(posedge clk) disable iff (!rst_n) load_withdraw |=> !o_leaf_load_valid);
 `endif
 
 endmodule

@@ -38,6 +38,8 @@ module cor_dedisp_tree_plan
     input logic [JOB_SEQ_W-1:0] i_ent_beat_seq,
     input logic i_ent_refuse,
     input logic [BURST_LEN_W-1:0] i_ent_refuse_len,
+    input logic i_ent_drop,
+    input logic [BURST_LEN_W-1:0] i_ent_drop_len,
 
     // Checked entries
     output logic o_entry_valid,
@@ -81,6 +83,7 @@ module cor_dedisp_tree_plan
   logic [PAGE_BEATS_W:0] page_beats;
   logic [PLAN_BEAT_W:0] burst_beats;
   logic req_load;
+  logic req_withdraw;
 
   // Entry beats
   logic fifo_in_ready;
@@ -143,7 +146,7 @@ module cor_dedisp_tree_plan
         job_active_r <= 1'b1;
         job_stale_r <= i_kill[i_job.inst];
         seq_r <= seq_r + 1'b1;
-        clocks_r <= CLOCKS_W'(1);
+        clocks_r <= i_job.waited + 1'b1;
       end
 
       // End at the last sums, a kill or the time limit
@@ -170,7 +173,8 @@ module cor_dedisp_tree_plan
   always_ff @(posedge clk) begin
     if (job_take) begin
       job_r <= i_job;
-      limit_r <= CLOCKS_W'(i_job.charge) << 2;
+      limit_r <= ((i_job.charge > CHARGE_W'(K_BLOCK)) ? CLOCKS_W'(i_job.charge) : CLOCKS_W'(K_BLOCK)) <<
+          $clog2(TIME_LIMIT_FACTOR);
       root_start_r <= i_job.plan_entries - ENTRY_IDX_W'(i_job.ndm);
     end
   end
@@ -196,6 +200,10 @@ module cor_dedisp_tree_plan
       (!req_valid_r || i_ent_req_ready) &&
       (32'(reserved_r) + 32'(burst_beats) <= FIFO_BEATS);
 
+  // Withdraw a request that is still waiting when its job ends early, so
+  // that no entry read of a killed job is handed on after the kill
+  assign req_withdraw = req_valid_r && !i_ent_req_ready && (!job_active_r || job_killed || job_limit);
+
   always_comb begin
     reserved_nxt = reserved_r;
     if (req_load) begin
@@ -206,6 +214,12 @@ module cor_dedisp_tree_plan
     end
     if (i_ent_refuse) begin
       reserved_nxt = reserved_nxt - (FIFO_LEVEL_W + 1)'(i_ent_refuse_len) - 1'b1;
+    end
+    if (i_ent_drop) begin
+      reserved_nxt = reserved_nxt - (FIFO_LEVEL_W + 1)'(i_ent_drop_len) - 1'b1;
+    end
+    if (req_withdraw) begin
+      reserved_nxt = reserved_nxt - (FIFO_LEVEL_W + 1)'(o_ent_req_len) - 1'b1;
     end
   end
 
@@ -226,7 +240,7 @@ module cor_dedisp_tree_plan
       end
       if (req_load) begin
         req_valid_r <= 1'b1;
-      end else if (i_ent_req_ready) begin
+      end else if (i_ent_req_ready || req_withdraw) begin
         req_valid_r <= 1'b0;
       end
     end
@@ -385,25 +399,32 @@ module cor_dedisp_tree_plan
   // Handshakes
   a_req_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      o_ent_req_valid && !i_ent_req_ready |=> o_ent_req_valid && $stable(
+      o_ent_req_valid && !i_ent_req_ready && !req_withdraw |=> o_ent_req_valid && $stable(
       o_ent_req_addr
   ) && $stable(
       o_ent_req_len
   ));
   a_entry_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      o_entry_valid && !i_entry_ready && !i_kill[job_r.inst] |=> o_entry_valid && $stable(
+      o_entry_valid && !i_entry_ready && !i_kill[job_r.inst] |=> job_killed || (o_entry_valid && $stable(
       o_entry
-  ));
+  )));
 
   // Entry bursts never cross a 4 KB page
   a_req_page :
   assert property (@(posedge clk) disable iff (!rst_n)
       o_ent_req_valid |-> 32'(o_ent_req_addr[11:6]) + 32'(o_ent_req_len) < 64);
 
-  // The time limit stops a job at four times its charge
+  // The time limit stops a job at four times its charge, at least four K_block
   a_limit_bound :
   assert property (@(posedge clk) disable iff (!rst_n) job_active_r |-> clocks_r <= limit_r);
+  a_limit_floor :
+  assert property (@(posedge clk) disable iff (!rst_n) job_active_r |-> 32'(limit_r) >= TIME_LIMIT_FACTOR * K_BLOCK);
+
+  // No entry read of an ended job is handed on
+  a_no_read_after_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      o_ent_req_valid |-> job_active_r && (o_ent_req_seq == seq_r));
 `endif
 
 endmodule

@@ -19,6 +19,14 @@ module cor_dedisp_tree_read
     output logic [JOB_SEQ_W-1:0] o_ent_beat_seq,
     output logic o_ent_refuse,
     output logic [BURST_LEN_W-1:0] o_ent_refuse_len,
+    output logic o_ent_drop,
+    output logic [BURST_LEN_W-1:0] o_ent_drop_len,
+
+    // Kills, the current job and stale slots, whose bursts are never issued
+    input logic [NUM_INST-1:0] i_kill,
+    input logic i_job_active,
+    input logic [JOB_SEQ_W-1:0] i_job_seq,
+    input logic [SRC_SLOTS-1:0] i_slot_stale,
 
     // Source bursts of each issued entry
     input logic i_reads_valid,
@@ -35,6 +43,8 @@ module cor_dedisp_tree_read
     output logic [SRC_SLOT_W-1:0] o_burst_done_slot,
     output logic o_burst_refuse_valid,
     output logic [SRC_SLOT_W-1:0] o_burst_refuse_slot,
+    output logic o_burst_skip_valid,
+    output logic [SRC_SLOT_W-1:0] o_burst_skip_slot,
 
     // Memory read client
     output logic o_rd_req_valid,
@@ -71,6 +81,11 @@ module cor_dedisp_tree_read
   logic req_free;
   logic take_entry;
   logic take_source;
+  logic skip_source;
+  logic source_dead;
+  logic held_dead;
+  logic drop_held;
+  cor_tree_burst_t burst_next;
   logic [1:0] part_r;
   logic [1:0] part_next;
   logic last_part;
@@ -94,10 +109,15 @@ module cor_dedisp_tree_read
     end
   end
 
-  // Pick the next burst, entry reads first, keeping within the read cap
+  // Pick the next burst, entry reads first, keeping within the read cap. A
+  // source burst of a killed instance or a stale slot is passed over and
+  // counted as finished, and an entry burst of a killed instance waits for
+  // the job control to withdraw it.
   assign req_free = alive_r && (!req_valid_r || i_rd_req_ready) && (out_r < OUT_W'(MAX_OUT));
-  assign take_entry = req_free && i_ent_req_valid;
-  assign take_source = req_free && !i_ent_req_valid && i_reads_valid;
+  assign source_dead = i_kill[burst_next.inst] || i_slot_stale[burst_next.slot];
+  assign take_entry = req_free && i_ent_req_valid && !i_kill[i_ent_req_inst];
+  assign take_source = req_free && !i_ent_req_valid && i_reads_valid && !source_dead;
+  assign skip_source = req_free && !i_ent_req_valid && i_reads_valid && source_dead;
   assign o_ent_req_ready = take_entry;
 
   // Walk the valid bursts of the head word
@@ -116,7 +136,21 @@ module cor_dedisp_tree_read
     end
   end
 
-  assign o_reads_ready = take_source && last_part;
+  always_comb begin
+    unique case (part_next)
+      2'd0: burst_next = i_reads.burst[0];
+      2'd1: burst_next = i_reads.burst[1];
+      default: burst_next = i_reads.burst[2];
+    endcase
+  end
+
+  assign o_reads_ready = (take_source || skip_source) && last_part;
+
+  // Drop a waiting request whose owner was killed since it was loaded
+  assign held_dead = req_tag_r.entry ?
+      (!i_job_active || (req_tag_r.seq != i_job_seq) || i_kill[req_tag_r.inst]) :
+      (i_kill[req_tag_r.inst] || i_slot_stale[req_tag_r.slot]);
+  assign drop_held = req_valid_r && !i_rd_req_ready && held_dead;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -125,22 +159,16 @@ module cor_dedisp_tree_read
     end else begin
       if (take_entry || take_source) begin
         req_valid_r <= 1'b1;
-      end else if (i_rd_req_ready) begin
+      end else if (i_rd_req_ready || drop_held) begin
         req_valid_r <= 1'b0;
       end
-      if (take_source) begin
+      if (take_source || skip_source) begin
         part_r <= last_part ? '0 : part_next + 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    cor_tree_burst_t burst;
-    unique case (part_next)
-      2'd0: burst = i_reads.burst[0];
-      2'd1: burst = i_reads.burst[1];
-      default: burst = i_reads.burst[2];
-    endcase
     if (take_entry) begin
       o_rd_req <= '{
           addr: i_ent_req_addr,
@@ -158,18 +186,18 @@ module cor_dedisp_tree_read
       };
     end else if (take_source) begin
       o_rd_req <= '{
-          addr: burst.addr,
-          len: AXI_LEN_W'(burst.len),
-          owner: cor_owner_e'({1'b0, burst.inst})
+          addr: burst_next.addr,
+          len: AXI_LEN_W'(burst_next.len),
+          owner: cor_owner_e'({1'b0, burst_next.inst})
       };
       req_tag_r <= '{
           entry: 1'b0,
           seq: '0,
-          len: burst.len,
-          slot: burst.slot,
-          side: burst.side,
-          word: burst.word,
-          inst: burst.inst
+          len: burst_next.len,
+          slot: burst_next.slot,
+          side: burst_next.side,
+          word: burst_next.word,
+          inst: burst_next.inst
       };
     end
   end
@@ -182,7 +210,8 @@ module cor_dedisp_tree_read
     if (!rst_n) begin
       out_r <= '0;
     end else begin
-      out_r <= out_r + OUT_W'(take_entry || take_source) - OUT_W'(burst_end) - OUT_W'(i_rd_req_fault);
+      out_r <= out_r + OUT_W'(take_entry || take_source) - OUT_W'(burst_end) - OUT_W'(i_rd_req_fault) -
+          OUT_W'(drop_held);
     end
   end
 
@@ -241,8 +270,12 @@ module cor_dedisp_tree_read
       o_burst_done_valid <= 1'b0;
       o_burst_refuse_valid <= 1'b0;
       o_ent_refuse <= 1'b0;
+      o_ent_drop <= 1'b0;
+      o_burst_skip_valid <= 1'b0;
       o_fault <= '0;
     end else begin
+      o_ent_drop <= drop_held && req_tag_r.entry;
+      o_burst_skip_valid <= skip_source || (drop_held && !req_tag_r.entry);
       o_ent_beat_valid <= beat_take && order_head.entry;
       o_buf_wr_valid <= beat_take && !order_head.entry;
       o_burst_done_valid <= burst_end && !order_head.entry;
@@ -268,6 +301,8 @@ module cor_dedisp_tree_read
     o_burst_done_slot <= order_head.slot;
     o_burst_refuse_slot <= decide_head.slot;
     o_ent_refuse_len <= decide_head.len;
+    o_ent_drop_len <= req_tag_r.len;
+    o_burst_skip_slot <= skip_source ? burst_next.slot : req_tag_r.slot;
   end
 
 `ifndef SYNTHESIS
@@ -297,6 +332,15 @@ module cor_dedisp_tree_read
   assert property (@(posedge clk) disable iff (!rst_n) i_rd_req_pass |-> order_ready);
   a_out_bound :
   assert property (@(posedge clk) disable iff (!rst_n) out_r <= OUT_W'(MAX_OUT));
+
+  // No burst of a killed instance or a stale slot is handed on
+  a_no_dead_issue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      o_rd_req_valid |-> (req_tag_r.entry ? req_tag_r.seq == i_job_seq : !i_slot_stale[req_tag_r.slot]));
+  a_dead_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n) drop_held |=> !o_rd_req_valid);
+  a_skip_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) !(skip_source && drop_held));
 
   // Bursts never cross a 4 KB page
   a_no_page_cross :

@@ -43,6 +43,7 @@ module tb_tree_smoke;
   cor_tree_job_end_t job_end;
   logic [NUM_INST-1:0] kill;
   logic [NUM_INST-1:0] write_busy;
+  logic idle;
   logic plan_fault_valid;
   cor_tree_plan_fault_t plan_fault;
   logic [NUM_INST-1:0] fault;
@@ -92,6 +93,12 @@ module tb_tree_smoke;
       .o_job_end(job_end),
       .i_kill(kill),
       .o_write_busy(write_busy),
+      .o_idle(idle),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_busy_valid(),
+      .o_busy_inst(),
+      .o_busy_block(),
+      /* verilator lint_on PINCONNECTEMPTY */
       .o_plan_fault_valid(plan_fault_valid),
       .o_plan_fault(plan_fault),
       .o_fault(fault),
@@ -372,6 +379,7 @@ module tb_tree_smoke;
   cor_tree_leaf_load_t half_load[2];
   longint half_ready_at[2];
   logic [1:0] half_pending;
+  int load_clocks;
 
   assign leaf_load_ready = rst_n;
 
@@ -399,7 +407,7 @@ module tb_tree_smoke;
           errors++;
         end
         half_load[leaf_load.half] <= leaf_load;
-        half_ready_at[leaf_load.half] <= now + LOAD_CLOCKS;
+        half_ready_at[leaf_load.half] <= now + load_clocks;
         half_pending[leaf_load.half] <= 1'b1;
       end
     end
@@ -433,7 +441,13 @@ module tb_tree_smoke;
   assign root_ready = rst_n && root_ready_r;
 
   always_ff @(posedge clk) begin
-    if (rst_n && root_valid && root_ready) begin
+    if (rst_n && root_valid && root_ready && root.stale) begin
+      stale_roots++;
+    end else if (rst_n && root_valid && root_ready) begin
+      if (kill_seen_r[root.inst]) begin
+        $error("root row of instance %0d after its kill not marked stale", root.inst);
+        errors++;
+      end
       for (int l = 0; l < NUM_LANES; l++) begin
         int want;
         logic signed [ACC_W-1:0] got;
@@ -453,6 +467,37 @@ module tb_tree_smoke;
     end
     if (rst_n && sat_valid) begin
       sat_seen += int'(sat_count);
+    end
+  end
+
+  // No burst of a killed instance is handed on after the clock of its kill,
+  // until a new job of the instance is taken
+  logic [NUM_INST-1:0] kill_seen_r;
+  int stale_roots;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      kill_seen_r <= '0;
+    end else begin
+      for (int i = 0; i < NUM_INST; i++) begin
+        if (kill[i]) begin
+          kill_seen_r[i] <= 1'b1;
+        end else if (job_valid && job_ready && int'(job.inst) == i) begin
+          kill_seen_r[i] <= 1'b0;
+        end
+      end
+      if (rd_req_valid && rd_req_ready && kill_seen_r[rd_req.owner[INST_W-1:0]]) begin
+        $error("read burst of instance %0d after its kill", rd_req.owner);
+        errors++;
+      end
+      if (wr_req_valid && wr_req_ready && kill_seen_r[wr_req.owner[INST_W-1:0]]) begin
+        $error("write burst of instance %0d after its kill", wr_req.owner);
+        errors++;
+      end
+      if (leaf_load_valid && leaf_load_ready && kill_seen_r[leaf_load.inst]) begin
+        $error("leaf load of instance %0d after its kill", leaf_load.inst);
+        errors++;
+      end
     end
   end
 
@@ -549,6 +594,8 @@ module tb_tree_smoke;
     kill = '0;
     rst_n = 1'b0;
     leaf_mode = 0;
+    load_clocks = LOAD_CLOCKS;
+    stale_roots = 0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
@@ -642,20 +689,71 @@ module tb_tree_smoke;
       errors++;
     end
 
-    // A charge far below the time the job takes: rule 6 at four times it
+    // A job held past four K_block by a slow leaf load: rule 6 at that
+    // floor, although four times its charge of 10 clocks is far less
     $display("scenario: time limit");
     faults_seen = 0;
     limit_seen = 0;
     plan[2] = make_entry(leaf_src(4), leaf_src(3), 0, 1'b0, 1'b0, 32, 0);
     write_plan();
+    load_clocks = TIME_LIMIT_FACTOR * K_BLOCK + 2000;
     run_job(0, 0, 0, 4, 10);
     kill[0] <= 1'b1;
+    if (job_end.clocks != (CHARGE_W + 2)'(TIME_LIMIT_FACTOR * K_BLOCK)) begin
+      $error("time limit after %0d clocks, expected %0d", job_end.clocks, TIME_LIMIT_FACTOR * K_BLOCK);
+      errors++;
+    end
+    while (half_pending != '0 || leaf_loaded != '0) @(posedge clk);
     wait_quiet();
     kill[0] <= 1'b0;
+    load_clocks = LOAD_CLOCKS;
     if (limit_seen != 1 || faults_seen != 1 || last_fault.rule != PLAN_TIME || last_fault.entry != 0) begin
       $error("time limit: %0d limits, %0d faults, rule %0d", limit_seen, faults_seen, last_fault.rule);
       errors++;
     end
+
+    // A restart while row writes are in flight: no burst of the instance
+    // after the kill, rows leave stale, the table empties, and the block
+    // then runs again in full
+    $display("scenario: restart with writes in flight");
+    plan[0] = make_entry(leaf_src(0), leaf_src(1), 2, 1'b0, 1'b0, 0, 1);
+    plan[1] = make_entry(leaf_src(2), leaf_src(3), 0, 1'b1, 1'b0, 4, 0);
+    plan[2] = make_entry(row_src(4, 0), row_src(0, 1), 3, 1'b0, 1'b0, 8, 2);
+    plan[3] = make_entry(row_src(4, 0), row_src(8, 2), 300, 1'b1, 1'b1, 17, 0);
+    plan[4] = make_entry(row_src(0, 1), leaf_src(5), 1, 1'b0, 1'b1, 21, 0);
+    plan_len = 5;
+    plan_ndm = 2;
+    write_plan();
+    clear_reference();
+    faults_seen = 0;
+    stale_roots = 0;
+    fork
+      run_job(2, 0, 0, 5, nominal(0, 5, 1'b1));
+      begin
+        do @(posedge clk); while (!(wr_req_valid && wr_req_ready && int'(wr_req.owner) == 2));
+        kill[2] <= 1'b1;
+        @(posedge clk);
+        kill[2] <= 1'b0;
+      end
+    join
+    wait_quiet();
+    if (write_busy != '0 || !idle) begin
+      $error("restart: writes busy %b, idle %0d", write_busy, idle);
+      errors++;
+    end
+    clear_reference();
+    reference_block(0);
+    run_job(2, 0, 0, 5, nominal(0, 5, 1'b1));
+    wait_quiet();
+    check_row(0, 1, 0);
+    check_row(4, 0, 0);
+    check_row(8, 2, 0);
+    if (roots_seen != 2 * 4 || root_expect.size() != 0 || faults_seen != 0) begin
+      $error("after the restart: %0d root rows, %0d samples left, %0d faults", roots_seen, root_expect.size(),
+             faults_seen);
+      errors++;
+    end
+    $display("restart: %0d stale root rows", stale_roots);
 
     // A row write outside the window is refused: the instance faults and its
     // table entry goes, so the next run of the plan is not held
