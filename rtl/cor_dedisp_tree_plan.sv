@@ -73,6 +73,7 @@ module cor_dedisp_tree_plan
   logic job_limit;
   logic job_end;
   logic job_done;
+  logic [CLOCKS_W-1:0] limit_base;
 
   // Entry reads
   logic [AXI_ADDR_W-1:0] read_addr_r;
@@ -170,11 +171,13 @@ module cor_dedisp_tree_plan
     end
   end
 
+  // Four times the larger of the charge and K_block
+  assign limit_base = (i_job.charge > CHARGE_W'(K_BLOCK)) ? CLOCKS_W'(i_job.charge) : CLOCKS_W'(K_BLOCK);
+
   always_ff @(posedge clk) begin
     if (job_take) begin
       job_r <= i_job;
-      limit_r <= ((i_job.charge > CHARGE_W'(K_BLOCK)) ? CLOCKS_W'(i_job.charge) : CLOCKS_W'(K_BLOCK)) <<
-          $clog2(TIME_LIMIT_FACTOR);
+      limit_r <= limit_base * CLOCKS_W'(TIME_LIMIT_FACTOR);
       root_start_r <= i_job.plan_entries - ENTRY_IDX_W'(i_job.ndm);
     end
   end
@@ -386,7 +389,7 @@ module cor_dedisp_tree_plan
       job_take |-> (i_job.entries != '0) && (32'(i_job.entries) <= JOB_ENTRIES_MAX));
   a_job_roots :
   assert property (@(posedge clk) disable iff (!rst_n)
-      job_take |-> (32'(i_job.roots) <= JOB_ROOTS_MAX) && (i_job.roots <= JOB_ROOTS_W'(i_job.entries)));
+      job_take |-> (32'(i_job.roots) <= JOB_ROOTS_MAX) && (32'(i_job.roots) <= 32'(i_job.entries)));
   a_job_charge :
   assert property (@(posedge clk) disable iff (!rst_n) job_take |-> i_job.charge != '0);
 

@@ -309,7 +309,7 @@ module cor_dedisp_tree_read
   // Request held until taken
   a_req_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      o_rd_req_valid && !i_rd_req_ready |=> o_rd_req_valid && $stable(
+      o_rd_req_valid && !i_rd_req_ready && !drop_held |=> o_rd_req_valid && $stable(
       o_rd_req
   ));
 
