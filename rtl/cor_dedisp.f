@@ -7,6 +7,8 @@ rtl/cor_dedisp_fetch.sv
 rtl/cor_dedisp_sk.sv
 rtl/cor_dedisp_accum.sv
 rtl/cor_dedisp_drain.sv
+rtl/cor_dedisp_sched_desc.sv
+rtl/cor_dedisp_sched_tree.sv
 rtl/cor_dedisp_sched.sv
 rtl/cor_dedisp_tree_plan.sv
 rtl/cor_dedisp_tree_issue.sv

@@ -3,6 +3,7 @@
 module cor_dedisp_accum
   import cor_pkg::*;
   import cor_dedisp_pkg::*;
+  import cor_tree_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -14,6 +15,14 @@ module cor_dedisp_accum
     input logic [1:0][BLOCK_CHANS-1:0][UFRAC_W-1:0] i_task_ufrac,
     output logic [1:0] o_half_release,
     input logic [NUM_INST-1:0] i_kill,
+
+    // Tree root rows, written into a bank of their own
+    input logic i_root_valid,
+    output logic o_root_ready,
+    // The job number serves the executor's stale mark only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cor_tree_root_t i_root,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Window buffer reads
     output logic o_win_rd_en,
@@ -33,7 +42,8 @@ module cor_dedisp_accum
     input logic [ACC_BANK_W-1:0] i_drain_rd_bank,
     input logic i_drain_rd_half,
     input logic [ACC_ADDR_W-1:0] i_drain_rd_addr,
-    output logic [ACC_ROW_W-1:0] o_drain_rd_data
+    output logic [ACC_ROW_W-1:0] o_drain_rd_data,
+    output logic [SWEEP_W-1:0] o_drain_rd_sweep
 );
 
   localparam int STAGES = 9;
@@ -117,6 +127,22 @@ module cor_dedisp_accum
   logic [2**ACC_BANK_W-1:0][1:0][ACC_ROW_W-1:0] bank_rdata;
   logic acc_read;
   logic acc_write;
+
+  // Root rows
+  logic pipe_empty;
+  logic root_open_r;
+  logic [ACC_BANK_W-1:0] root_bank_r;
+  logic [INST_W-1:0] root_inst_r;
+  logic [BLOCK_W-1:0] root_block_r;
+  logic [DM_W-1:0] root_dm_lo_r;
+  logic root_take;
+  logic root_write;
+  logic root_last;
+  logic root_cut;
+  logic [ACC_BANK_W-1:0] root_bank;
+  logic [TRIAL_IDX_W-1:0] root_index;
+  logic [NUM_LANES-1:0][ACC_W-1:0] root_lanes;
+  logic direct_done;
   logic [ACC_BANK_W-1:0] acc_rd_bank_r;
   logic acc_rd_half_r;
   logic [ACC_BANK_W-1:0] drain_bank_r;
@@ -143,6 +169,28 @@ module cor_dedisp_accum
       end
     end
   end
+
+  // Take root rows only while no direct row is in the pipeline, into the
+  // job's bank, opened at its first root row. A stale row is dropped. A kill
+  // of the bank's instance hands the bank on at once as stale, so the drain
+  // frees it, and the job's later rows come stale and are dropped.
+  always_comb begin
+    pipe_empty = (state_r == ST_IDLE);
+    for (int s = 0; s < STAGES; s++) begin
+      if (item_r[s].valid) begin
+        pipe_empty = 1'b0;
+      end
+    end
+  end
+
+  assign root_cut = root_open_r && i_kill[root_inst_r];
+  assign o_root_ready = pipe_empty && !root_cut && (i_root.stale || root_open_r || free_found);
+  assign root_take = i_root_valid && o_root_ready;
+  assign root_write = root_take && !i_root.stale;
+  assign root_last = root_write && i_root.last_of_job;
+  assign root_bank = root_open_r ? root_bank_r : free_bank;
+  assign root_index = root_open_r ? TRIAL_IDX_W'(i_root.trial - root_dm_lo_r) : '0;
+  assign root_lanes = i_root.sum;
 
   // Walk channels, trials and rows. A row is issued only in the clock phase
   // of its parity, so reads and write-backs keep to opposite halves after any
@@ -173,9 +221,12 @@ module cor_dedisp_accum
         block: cur_task.job.block,
         dm_lo: cur_task.job.dm_lo,
         trials: cur_task.job.trials,
-        last_of_block: cur_task.job.last_of_block
+        last_of_block: cur_task.job.last_of_block,
+        tree: 1'b0
     };
   end
+
+  assign direct_done = item_r[STAGES-1].valid && item_r[STAGES-1].job_end;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -194,6 +245,7 @@ module cor_dedisp_accum
       consumed_r <= '0;
       o_half_release <= '0;
       o_done_valid <= 1'b0;
+      root_open_r <= 1'b0;
     end else begin
       phase_r   <= !phase_r;
       item_r[0] <= item_new;
@@ -278,11 +330,44 @@ module cor_dedisp_accum
         o_half_release[item_r[3].half] <= 1'b1;
       end
 
-      // Hand the full bank to the drain
-      o_done_valid <= item_r[STAGES-1].valid && item_r[STAGES-1].job_end;
-      o_done_stale <= item_r[STAGES-1].stale || i_kill[item_r[STAGES-1].tag.inst];
-      o_done.job   <= item_r[STAGES-1].tag;
-      o_done.bank  <= item_r[STAGES-1].bank;
+      // Hand the full bank to the drain, a direct job's or a tree job's
+      o_done_valid <= direct_done || root_last || root_cut;
+      if (direct_done) begin
+        o_done_stale <= item_r[STAGES-1].stale || i_kill[item_r[STAGES-1].tag.inst];
+        o_done.job   <= item_r[STAGES-1].tag;
+        o_done.bank  <= item_r[STAGES-1].bank;
+      end else begin
+        o_done_stale <= root_cut;
+        o_done.job <= '{
+            inst: root_inst_r,
+            block: root_block_r,
+            dm_lo: root_dm_lo_r,
+            trials: TRIAL_W'(root_index) + 1'b1,
+            last_of_block: i_root.last_of_block,
+            tree: 1'b1
+        };
+        if (!root_open_r) begin
+          o_done.job.inst  <= i_root.inst;
+          o_done.job.block <= i_root.block;
+          o_done.job.dm_lo <= i_root.trial;
+        end
+        o_done.bank <= root_bank;
+      end
+
+      // Open and close the root bank
+      if (root_write && !root_open_r) begin
+        bank_busy_r[free_bank] <= 1'b1;
+        root_bank_r <= free_bank;
+        root_inst_r <= i_root.inst;
+        root_block_r <= i_root.block;
+        root_dm_lo_r <= i_root.trial;
+      end
+      if (root_write) begin
+        root_open_r <= !i_root.last_of_job;
+      end
+      if (root_cut) begin
+        root_open_r <= 1'b0;
+      end
 
       for (int b = 0; b < NUM_ACC_BANKS; b++) begin
         if (i_bank_release[b]) begin
@@ -360,7 +445,10 @@ module cor_dedisp_accum
       logic drain;
 
       assign read = acc_read && (item_r[5].bank == ACC_BANK_W'(b)) && (item_r[5].row[0] == 1'(p));
-      assign write = acc_write && (item_r[8].bank == ACC_BANK_W'(b)) && (item_r[8].row[0] == 1'(p));
+      logic root;
+
+      assign root = root_write && (root_bank == ACC_BANK_W'(b)) && (i_root.row[0] == 1'(p));
+      assign write = (acc_write && (item_r[8].bank == ACC_BANK_W'(b)) && (item_r[8].row[0] == 1'(p))) || root;
       assign drain = i_drain_rd_en && (i_drain_rd_bank == ACC_BANK_W'(b)) && (i_drain_rd_half == 1'(p));
 
       cor_ram_sp #(
@@ -370,9 +458,9 @@ module cor_dedisp_accum
           .clk(clk),
           .i_en(read || write || drain),
           .i_we(write),
-          .i_addr(write ? {item_r[8].trial, item_r[8].row[1]} :
+          .i_addr(root ? {root_index, i_root.row[1]} : write ? {item_r[8].trial, item_r[8].row[1]} :
                   read ? {item_r[5].trial, item_r[5].row[1]} : i_drain_rd_addr),
-          .i_wdata(sum_r),
+          .i_wdata(root ? root_lanes : sum_r),
           .o_rdata(bank_rdata[b][p])
       );
 
@@ -408,6 +496,20 @@ module cor_dedisp_accum
 
   assign o_drain_rd_data = bank_rdata[drain_bank_r][drain_half_r];
 
+  // Sweep of each root trial, by bank and trial, read beside the drain's rows
+  cor_ram_1r1w #(
+      .DEPTH(2 ** ACC_BANK_W * NUM_LANES),
+      .WIDTH(SWEEP_W)
+  ) u_sweep (
+      .clk(clk),
+      .i_wr_en(root_write && i_root.row == '0),
+      .i_wr_addr({root_bank, root_index}),
+      .i_wr_data(i_root.sweep),
+      .i_rd_en(i_drain_rd_en),
+      .i_rd_addr({i_drain_rd_bank, i_drain_rd_addr[ACC_ADDR_W-1:1]}),
+      .o_rd_data(o_drain_rd_sweep)
+  );
+
 `ifndef SYNTHESIS
   // A half is never read and written in one clock
   a_half_read_write :
@@ -422,6 +524,19 @@ module cor_dedisp_accum
   a_drain_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
       i_drain_rd_en |-> !(bank_valid_r && i_drain_rd_bank == bank_r));
+
+  // Root rows meet no direct row, fill their bank in trial order, and a root
+  // bank is handed on alone
+  a_root_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) root_take |-> pipe_empty && !issue);
+  a_root_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      root_write && root_open_r |-> i_root.trial >= root_dm_lo_r && 32'(i_root.trial - root_dm_lo_r) < NUM_LANES);
+  a_done_one :
+  assert property (@(posedge clk) disable iff (!rst_n) !(direct_done && (root_last || root_cut)));
+  a_root_bank_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      i_drain_rd_en |-> !(root_open_r && i_drain_rd_bank == root_bank_r));
 
   // Done banks were taken
   a_done_bank :

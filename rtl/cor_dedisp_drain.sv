@@ -23,6 +23,7 @@ module cor_dedisp_drain
     output logic o_rd_half,
     output logic [ACC_ADDR_W-1:0] o_rd_addr,
     input logic [ACC_ROW_W-1:0] i_rd_data,
+    input logic [SWEEP_W-1:0] i_rd_sweep,
 
     // Rows to the boxcar
     output logic o_drain_valid,
@@ -54,6 +55,7 @@ module cor_dedisp_drain
   logic [1:0] row_r;
   logic [1:0] part_r;
   logic [NUM_LANES-1:0][ACC_W-1:0] row_data_r;
+  logic [SWEEP_W-1:0] sweep_r;
   logic [DRAIN_LANES-1:0][ACC_W-1:0] part_sums;
   logic last_row;
   logic beat_take;
@@ -179,6 +181,7 @@ module cor_dedisp_drain
   always_ff @(posedge clk) begin
     if (state_r == ST_WAIT) begin
       row_data_r <= i_rd_data;
+      sweep_r <= head.job.tree ? i_rd_sweep : '0;
     end
   end
 
@@ -207,6 +210,7 @@ module cor_dedisp_drain
     o_drain.last_of_job = last_row && (part_r == 2'd3);
     o_drain.last_of_block = last_row && (part_r == 2'd3) && head.job.last_of_block;
     o_drain.stale = beat_stale;
+    o_drain.sweep = sweep_r;
     o_drain.sum = part_sums;
   end
 

@@ -3,6 +3,7 @@
 module cor_dedisp_fetch
   import cor_pkg::*;
   import cor_dedisp_pkg::*;
+  import cor_tree_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -12,6 +13,14 @@ module cor_dedisp_fetch
     output logic o_job_ready,
     input cor_dedisp_job_t i_job,
     input logic [NUM_INST-1:0] i_kill,
+
+    // Tree leaf loads, each a whole half, and no direct window held
+    input logic i_leaf_valid,
+    output logic o_leaf_ready,
+    input cor_tree_leaf_load_t i_leaf,
+    output logic [1:0] o_leaf_loaded,
+    input logic [1:0] i_leaf_release,
+    output logic o_direct_idle,
 
     // Delay table
     input logic i_delay_wr_valid,
@@ -105,6 +114,11 @@ module cor_dedisp_fetch
   logic last_cblock;
   logic [BLOCK_CHAN_W:0] nchan;
   logic job_take;
+  logic leaf_take;
+  logic leaf_r;
+  logic saved_half_r;
+  logic [BLOCK_CHANS-1:0][REL_TILE_W-1:0] beat_tile_lo;
+  logic [BLOCK_CHANS-1:0][REL_TILE_W-1:0] beat_tile_hi;
 
   // Delay preparation
   logic [BLOCK_CHAN_W:0] prep_issue_r;
@@ -141,6 +155,9 @@ module cor_dedisp_fetch
   logic req_load;
   logic req_valid_r;
   cor_mem_req_t req_r;
+  logic req_leaf_r;
+  logic req_half_r;
+  logic req_drop;
   logic [OUT_W-1:0] outstanding_r;
   logic [OUT_W-1:0] outstanding_nxt;
 
@@ -172,6 +189,7 @@ module cor_dedisp_fetch
 
   // Jobs with reads not complete, one per half and the job being issued
   logic [READ_SLOTS-1:0] slot_valid;
+  logic [READ_SLOTS-1:0] slot_leaf;
   logic [READ_SLOTS-1:0] slot_stale;
   logic [INST_W-1:0] slot_inst[READ_SLOTS];
   logic [BLOCK_W-1:0] slot_block[READ_SLOTS];
@@ -186,8 +204,18 @@ module cor_dedisp_fetch
   // Take a new job as soon as the last one has issued its reads and a half is
   // free, so the new job's first window loads while the last one computes
   assign o_job_ready = (state_r == ST_IDLE) && !job_active_r &&
-      (half_state_r[fill_half_r] == HALF_FREE);
+      (half_state_r[fill_half_r] == HALF_FREE) && !i_leaf_valid;
   assign job_take = i_job_valid && o_job_ready;
+
+  // Take a leaf load into the half it names once that half is free. The
+  // half is filled with the 64 tiles from three blocks before the tree
+  // block, so the job is anchored three blocks early, which places every
+  // beat and looks up its SK window as a direct job's would.
+  assign o_leaf_ready = (state_r == ST_IDLE) && !job_active_r && (half_state_r[i_leaf.half] == HALF_FREE);
+  assign leaf_take = i_leaf_valid && o_leaf_ready;
+  // No direct job is issuing and no half holds a direct job's window
+  assign o_direct_idle = ((state_r == ST_IDLE && !job_active_r) || leaf_r) &&
+      (half_state_r[0] == HALF_FREE || task_r[0].leaf) && (half_state_r[1] == HALF_FREE || task_r[1].leaf);
 
   // Delay table, read from the bank of the job's stream
   assign table_read = (state_r == ST_PREP) && (prep_issue_r < nchan) && !job_stale_r;
@@ -251,7 +279,14 @@ module cor_dedisp_fetch
   assign issue_last = req_load && (burst_tiles != '0) &&
       (tile_r + REL_TILE_W'(burst_tiles) - 1'b1 == union_hi_r);
   assign req_load = (state_r == ST_ISSUE) && !job_stale_r && (!req_valid_r || i_rd_req_ready) &&
-      (outstanding_r < OUT_W'(FETCH_MAX_READS)) && (32'(decide_level_r) < DECIDE_DEPTH);
+      (outstanding_r < OUT_W'(FETCH_MAX_READS)) && (32'(decide_level_r) < DECIDE_DEPTH) &&
+      !(leaf_r && i_kill[job_r.inst]);
+
+  // Withdraw a waiting leaf read once its half's instance is killed, so that
+  // no read of a killed tree instance is handed on after the kill. It was the
+  // last read queued for the window check, so it leaves from the tail.
+  assign req_drop = req_valid_r && !i_rd_req_ready && req_leaf_r &&
+      (task_stale_r[req_half_r] || i_kill[task_r[req_half_r].job.inst]);
 
   assign tag_new = '{half: fill_half_r, tile: tile_r, group: group_r};
   assign tag_head = tag_mem_r[tag_rd_r];
@@ -297,6 +332,9 @@ module cor_dedisp_fetch
     if (i_rd_req_fault) begin
       outstanding_nxt = outstanding_nxt - 1'b1;
     end
+    if (req_drop) begin
+      outstanding_nxt = outstanding_nxt - 1'b1;
+    end
   end
 
   // Sequence the channel blocks of a job
@@ -327,6 +365,8 @@ module cor_dedisp_fetch
       pend_r[0] <= '0;
       pend_r[1] <= '0;
       o_fault <= '0;
+      leaf_r <= 1'b0;
+      saved_half_r <= 1'b0;
     end else begin
       o_fault <= '0;
       outstanding_r <= outstanding_nxt;
@@ -343,12 +383,29 @@ module cor_dedisp_fetch
 
       unique case (state_r)
         ST_IDLE: begin
-          if (job_take) begin
+          if (leaf_take) begin
+            job_r <= '{
+                inst: i_leaf.inst,
+                block: BLOCK_W'(i_leaf.block - TREE_BLOCK_W'(LEAF_SHIFT_MAX / BLOCK_SAMPLES)),
+                chans: i_leaf.chans,
+                nf: NF_W'(1),
+                sk_code: i_leaf.sk_code,
+                base: i_leaf.base,
+                default: '0
+            };
+            job_active_r <= !i_kill[i_leaf.inst];
+            job_stale_r <= i_kill[i_leaf.inst];
+            cblock_r <= CBLOCK_W'(i_leaf.cblock);
+            leaf_r <= 1'b1;
+            saved_half_r <= fill_half_r;
+            fill_half_r <= i_leaf.half;
+          end else if (job_take) begin
             job_r <= i_job;
             job_active_r <= !i_kill[i_job.inst];
             job_stale_r <= i_kill[i_job.inst];
             cblock_r <= '0;
             cprime_r <= CHAN_W'(i_job.nf >> 1);
+            leaf_r <= 1'b0;
           end else if (job_active_r && half_state_r[fill_half_r] == HALF_FREE) begin
             // Open the next channel block, or close a killed job at once
             task_r[fill_half_r] <= '{
@@ -356,14 +413,20 @@ module cor_dedisp_fetch
                 cblock: cblock_r,
                 nchan: nchan,
                 first_of_job: (cblock_r == '0),
-                last_of_job: last_cblock || job_stale_r
+                last_of_job: last_cblock || job_stale_r || leaf_r,
+                leaf: leaf_r
             };
             task_stale_r[fill_half_r] <= job_stale_r;
             half_state_r[fill_half_r] <= HALF_BUSY;
             issue_done_r[fill_half_r] <= job_stale_r;
             if (job_stale_r) begin
               job_active_r <= 1'b0;
-              fill_half_r  <= !fill_half_r;
+              fill_half_r  <= leaf_r ? saved_half_r : !fill_half_r;
+            end else if (leaf_r) begin
+              state_r <= ST_BASE;
+              union_lo_r <= '0;
+              union_hi_r <= REL_TILE_W'(WIN_UNITS - 1);
+              cblock_base_r <= job_r.base + (AXI_ADDR_W'(cblock_r) << 9);
             end else begin
               state_r <= ST_PREP;
               prep_issue_r <= '0;
@@ -411,10 +474,10 @@ module cor_dedisp_fetch
           end
           if (job_stale_r || issue_last) begin
             issue_done_r[fill_half_r] <= 1'b1;
-            fill_half_r <= !fill_half_r;
+            fill_half_r <= leaf_r ? saved_half_r : !fill_half_r;
             state_r <= ST_IDLE;
             cblock_r <= cblock_r + 1'b1;
-            if (last_cblock || job_stale_r) begin
+            if (last_cblock || job_stale_r || leaf_r) begin
               job_active_r <= 1'b0;
             end
           end
@@ -440,10 +503,15 @@ module cor_dedisp_fetch
         req_r.addr <= burst_addr;
         req_r.len <= AXI_LEN_W'(burst_beats - 1'b1);
         req_r.owner <= cor_owner_e'({1'b0, job_r.inst});
+        req_leaf_r <= leaf_r;
+        req_half_r <= fill_half_r;
         decide_mem_r[decide_wr_r] <= tag_new;
         decide_wr_r <= decide_wr_r + 1'b1;
-      end else if (i_rd_req_ready) begin
+      end else if (i_rd_req_ready || req_drop) begin
         req_valid_r <= 1'b0;
+      end
+      if (req_drop) begin
+        decide_wr_r <= decide_wr_r - 1'b1;
       end
 
       // Move a checked read to the data order, drop a refused one
@@ -455,10 +523,10 @@ module cor_dedisp_fetch
         tag_wr_r <= tag_wr_r + 1'b1;
       end
       decide_level_r <= decide_level_r + (DECIDE_PTR_W + 1)'(req_load) -
-          (DECIDE_PTR_W + 1)'(decide_pop);
+          (DECIDE_PTR_W + 1)'(decide_pop) - (DECIDE_PTR_W + 1)'(req_drop);
       for (int h = 0; h < 2; h++) begin
         pend_r[h] <= pend_r[h] + OUT_W'(pend_up[h]) - OUT_W'(pend_down_done[h]) -
-            OUT_W'(pend_down_refuse[h]);
+            OUT_W'(pend_down_refuse[h]) - OUT_W'(req_drop && req_half_r == 1'(h));
       end
 
       // Follow the beats of the burst at the tag head
@@ -490,12 +558,20 @@ module cor_dedisp_fetch
         if (half_state_r[h] == HALF_BUSY && issue_done_r[h] && pend_r[h] == '0) begin
           half_state_r[h] <= HALF_LOADED;
         end
-        if (i_half_release[h]) begin
+        if (i_half_release[h] || i_leaf_release[h]) begin
           half_state_r[h] <= HALF_FREE;
           issue_done_r[h] <= 1'b0;
           task_stale_r[h] <= 1'b0;
         end
       end
+    end
+  end
+
+  // A leaf half takes every tile of its 64 for every channel
+  always_comb begin
+    for (int c = 0; c < BLOCK_CHANS; c++) begin
+      beat_tile_lo[c] = task_r[tag_head.half].leaf ? '0 : tile_lo[tag_head.half][c];
+      beat_tile_hi[c] = task_r[tag_head.half].leaf ? REL_TILE_W'(WIN_UNITS - 1) : tile_hi[tag_head.half][c];
     end
   end
 
@@ -513,8 +589,8 @@ module cor_dedisp_fetch
       .i_inst(task_r[tag_head.half].job.inst),
       .i_block(task_r[tag_head.half].job.block),
       .i_sk_code(task_r[tag_head.half].job.sk_code),
-      .i_tile_lo(tile_lo[tag_head.half]),
-      .i_tile_hi(tile_hi[tag_head.half]),
+      .i_tile_lo(beat_tile_lo),
+      .i_tile_hi(beat_tile_hi),
       .o_win_wr_en(o_win_wr_en),
       .o_win_wr_half(o_win_wr_half),
       .o_win_wr_bank(o_win_wr_bank),
@@ -531,15 +607,19 @@ module cor_dedisp_fetch
   assign o_rd_req = req_r;
   assign o_task_stale = task_stale_r;
 
-  // Report the oldest live block and any killed job of each instance
+  // Report the oldest live block and any killed job of each instance. A leaf
+  // load belongs to the tree job in the executor, which the scheduler counts
+  // for its instance's oldest block, so only its stale reads are reported.
   always_comb begin
     for (int h = 0; h < 2; h++) begin
       slot_valid[h] = (half_state_r[h] == HALF_BUSY);
+      slot_leaf[h]  = task_r[h].leaf;
       slot_stale[h] = task_stale_r[h];
       slot_inst[h]  = task_r[h].job.inst;
       slot_block[h] = task_r[h].job.block;
     end
     slot_valid[2] = job_active_r;
+    slot_leaf[2]  = leaf_r;
     slot_stale[2] = job_stale_r;
     slot_inst[2]  = job_r.inst;
     slot_block[2] = job_r.block;
@@ -554,6 +634,8 @@ module cor_dedisp_fetch
         if (slot_valid[k] && slot_inst[k] == INST_W'(i)) begin
           if (slot_stale[k]) begin
             o_reading_stale[i] = 1'b1;
+          end else if (slot_leaf[k]) begin
+            o_reading_stale[i] = o_reading_stale[i];
           end else if (!o_reading_valid[i] || slot_block[k] < o_reading_block[i]) begin
             o_reading_valid[i] = 1'b1;
             o_reading_block[i] = slot_block[k];
@@ -565,7 +647,8 @@ module cor_dedisp_fetch
 
   always_comb begin
     for (int h = 0; h < 2; h++) begin
-      o_task_valid[h] = (half_state_r[h] == HALF_LOADED);
+      o_task_valid[h] = (half_state_r[h] == HALF_LOADED) && !task_r[h].leaf;
+      o_leaf_loaded[h] = (half_state_r[h] == HALF_LOADED) && task_r[h].leaf;
       o_task[h] = task_r[h];
     end
   end
@@ -575,12 +658,30 @@ module cor_dedisp_fetch
   a_outstanding_cap :
   assert property (@(posedge clk) disable iff (!rst_n) outstanding_r <= OUT_W'(FETCH_MAX_READS));
 
-  // Request held until taken
+  // Request held until taken, unless a killed leaf read is withdrawn
   a_req_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      o_rd_req_valid && !i_rd_req_ready |=> o_rd_req_valid && $stable(
+      o_rd_req_valid && !i_rd_req_ready && !req_drop |=> o_rd_req_valid && $stable(
       o_rd_req
   ));
+
+  // No leaf read of a killed half is handed on, and direct reads are never
+  // withdrawn
+  a_leaf_live :
+  assert property (@(posedge clk) disable iff (!rst_n) o_rd_req_valid && req_leaf_r |-> !task_stale_r[req_half_r]);
+  a_direct_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) req_drop |-> req_leaf_r);
+
+  // A leaf load goes to a free half, and a half serves a direct job or
+  // leaves, never both
+  a_leaf_half_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      leaf_take |-> half_state_r[i_leaf.half] == HALF_FREE && !job_take);
+  for (genvar h = 0; h < 2; h++) begin : g_leaf_half
+    a_leaf_release_loaded :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        i_leaf_release[h] |-> o_leaf_loaded[h] && !i_half_release[h]);
+  end
 
   // Every beat has a tag and every decision a waiting read
   a_beat_tagged :

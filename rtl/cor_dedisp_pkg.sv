@@ -43,6 +43,25 @@ package cor_dedisp_pkg;
   localparam int CREDIT_BITS = COST_W + 2;
   localparam int CREDIT_LIMIT = 1 << 21;
 
+  // Channels of an instance from M and N_f
+  function automatic logic [CHAN_CNT_W-1:0] inst_chans(cor_mode_e mode, logic [NF_W-1:0] nf);
+    logic [CHAN_CNT_W-1:0] channels;
+    logic [CHAN_CNT_W-1:0] third;
+    third = CHAN_CNT_W'(1) << mode_log2(mode);
+    channels = mode_channels(mode);
+    unique case (nf)
+      5'd1: return channels;
+      5'd2: return channels >> 1;
+      5'd3: return third;
+      5'd4: return channels >> 2;
+      5'd6: return third >> 1;
+      5'd8: return channels >> 3;
+      5'd12: return third >> 2;
+      5'd16: return channels >> 4;
+      default: return channels;
+    endcase
+  endfunction
+
   // One granted job with the block configuration it runs with
   typedef struct packed {
     logic [INST_W-1:0] inst;
@@ -59,13 +78,15 @@ package cor_dedisp_pkg;
     logic delay_bank;
   } cor_dedisp_job_t;
 
-  // Channel block loaded into one half of the window buffer
+  // Channel block loaded into one half of the window buffer, for a direct
+  // job or as a tree job's leaves
   typedef struct packed {
     cor_dedisp_job_t job;
     logic [CBLOCK_W-1:0] cblock;
     logic [BLOCK_CHAN_W:0] nchan;
     logic first_of_job;
     logic last_of_job;
+    logic leaf;
   } cor_dedisp_task_t;
 
   // Window place of one issued read
@@ -75,13 +96,14 @@ package cor_dedisp_pkg;
     logic [GROUP_W-1:0] group;
   } cor_dedisp_read_t;
 
-  // Job fields that the drain needs
+  // Job fields that the drain needs, and whether its rows are tree roots
   typedef struct packed {
     logic [INST_W-1:0] inst;
     logic [BLOCK_W-1:0] block;
     logic [DM_W-1:0] dm_lo;
     logic [TRIAL_W-1:0] trials;
     logic last_of_block;
+    logic tree;
   } cor_dedisp_tag_t;
 
   // Full accumulator bank waiting for the drain

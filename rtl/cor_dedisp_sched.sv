@@ -3,6 +3,7 @@
 module cor_dedisp_sched
   import cor_pkg::*;
   import cor_dedisp_pkg::*;
+  import cor_tree_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -20,10 +21,24 @@ module cor_dedisp_sched
     output logic [NUM_INST-1:0] o_kill_held,
     output logic [NUM_INST-1:0] o_stream_bank,
 
-    // Jobs to the fetcher
+    // Jobs, granted when the engine can take one and handed on when taken
     input logic i_job_ready,
+    input logic i_job_taken,
     output logic o_job_valid,
+    output logic o_job_tree,
     output cor_dedisp_job_t o_job,
+    output cor_tree_job_t o_tree_job,
+
+    // Tree job ends, the executor's job and its unanswered row writes
+    input logic i_tree_end_valid,
+    // The limit flag serves the executor's fault report only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cor_tree_job_end_t i_tree_end,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic i_tree_busy_valid,
+    input logic [INST_W-1:0] i_tree_busy_inst,
+    input logic [BLOCK_W-1:0] i_tree_busy_block,
+    input logic [NUM_INST-1:0] i_write_busy,
 
     // Configuration of each instance's latest started block
     output cor_inst_cfg_t o_block_cfg[NUM_INST],
@@ -35,60 +50,53 @@ module cor_dedisp_sched
 );
 
   localparam int J_W = 6;
-  localparam int SPAN_W = DM_CNT_W + DMSTEP_W;
-  localparam int TILES_W = 10;
-  localparam int WORK_W = 14;
-  localparam int DIV_STEPS = TRIAL_W;
-  localparam int EXTRA_W = 12;
-  // Compute clocks of the shortest channel block, 16 channels of one trial
-  localparam int SHORTEST_BLOCK = 64;
-
-  typedef enum logic [3:0] {
-    PREP_IDLE,
-    PREP_LOAD,
-    PREP_SPAN,
-    PREP_SIZE,
-    PREP_DIVIDE,
-    PREP_WORK,
-    PREP_COST,
-    PREP_SCALE,
-    PREP_EXTRA
-  } prep_e;
+  localparam int LEAF_BLOCKS = LEAF_SHIFT_MAX / BLOCK_SAMPLES;
+  localparam int WAIT_W = CHARGE_W + 2;
 
   // Block descriptor of each instance
-  prep_e prep_r[NUM_INST];
-  logic [NUM_INST-1:0] desc_valid_r;
+  logic [NUM_INST-1:0] prep_idle;
+  logic [NUM_INST-1:0] desc_valid;
+  logic [NUM_INST-1:0] desc_moved;
+  logic [NUM_INST-1:0] desc_done;
+  logic [NUM_INST-1:0] desc_clear;
   logic [NUM_INST-1:0] reload;
   cor_inst_cfg_t cfg_r[NUM_INST];
-  cor_inst_cfg_t block_cfg_r[NUM_INST];
-  logic [NDM_W-1:0] ndm_r[NUM_INST];
-  logic [DM0_W-1:0] dm0_r[NUM_INST];
   logic [DMSTEP_W-1:0] step_r[NUM_INST];
-  logic [NF_W-1:0] nf_r[NUM_INST];
-  logic [1:0] sk_code_r[NUM_INST];
-  logic [AXI_ADDR_W-1:0] base_r[NUM_INST];
   logic [CHAN_CNT_W-1:0] chans_r[NUM_INST];
-  logic [SPAN_W-1:0] span_r[NUM_INST];
-  logic [BDM_W-1:0] bmax_r[NUM_INST];
+  logic [AXI_ADDR_W-1:0] plan_addr_r[NUM_INST];
+  logic [AXI_ADDR_W-1:0] state_addr_r[NUM_INST];
   logic [ENGINE_DELAY_W-1:0] dmax_r[NUM_INST];
-  logic [TILES_W-1:0] tiles_r[NUM_INST];
   logic [J_W-1:0] jobs_r[NUM_INST];
   logic [TRIAL_W-1:0] quot_r[NUM_INST];
-  logic [NDM_W-1:0] quot_acc_r[NUM_INST];
-  logic [2:0] div_bit_r[NUM_INST];
   logic [J_W-1:0] big_jobs_r[NUM_INST];
-  logic [WORK_W-1:0] work_big_r[NUM_INST];
-  logic [WORK_W-1:0] work_small_r[NUM_INST];
   logic [COST_W-1:0] cost_big_r[NUM_INST];
   logic [COST_W-1:0] cost_small_r[NUM_INST];
-  logic [WORK_W-1:0] shorter_big_r[NUM_INST];
-  logic [WORK_W-1:0] shorter_small_r[NUM_INST];
-  logic [EXTRA_W-1:0] extra_big_r[NUM_INST];
-  logic [EXTRA_W-1:0] extra_small_r[NUM_INST];
-  logic [COST_W-1:0] scaled_big_r[NUM_INST];
-  logic [COST_W-1:0] scaled_small_r[NUM_INST];
   logic [BDM_W-1:0] step_big_r[NUM_INST];
   logic [BDM_W-1:0] step_small_r[NUM_INST];
+  cor_inst_cfg_t block_cfg_r[NUM_INST];
+  // Whether a block's larger jobs are fetch-bound, for the cover points only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_INST-1:0] fetch_bound;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Tree jobs of each instance
+  logic [NUM_INST-1:0] tree_r;
+  logic [NUM_INST-1:0] tree_valid;
+  logic [ENTRY_IDX_W-1:0] tree_first_entry[NUM_INST];
+  logic [JOB_ENTRIES_W-1:0] tree_entries[NUM_INST];
+  logic [JOB_ROOTS_W-1:0] tree_roots[NUM_INST];
+  logic [DM_W-1:0] tree_first_trial[NUM_INST];
+  logic [NUM_INST-1:0] tree_first;
+  logic [NUM_INST-1:0] tree_last;
+  logic [CHARGE_W-1:0] tree_charge[NUM_INST];
+  logic [NUM_INST-1:0] tree_wait_r;
+  logic [NUM_INST-1:0] first_job;
+  logic [NUM_INST-1:0] last_job;
+
+  // Late payments of tree jobs
+  logic [CHARGE_W-1:0] flight_charge_r;
+  logic [NUM_INST-1:0] late_pend_r;
+  logic [COST_W-1:0] late_r[NUM_INST];
 
   // Progress of each instance
   logic [BLOCK_W-1:0] next_block_r[NUM_INST];
@@ -125,7 +133,15 @@ module cor_dedisp_sched
   logic [INST_W-1:0] grant_inst;
   logic [NUM_INST-1:0] grant_onehot;
   logic job_valid_r;
+  logic job_tree_r;
+  logic [INST_W-1:0] job_inst_r;
+  logic [WAIT_W-1:0] job_wait_r;
   cor_dedisp_job_t job_r;
+  cor_tree_job_t tree_job_r;
+
+  // Oldest block of a tree instance, two stages
+  logic [BLOCK_W-1:0] tree_oldest_block_r[NUM_INST];
+  logic [TIME_W-1:0] tree_oldest_r[NUM_INST];
 
   // Set when j was granted while i waited eligible
   logic [NUM_INST-1:0][NUM_INST-1:0] since_r;
@@ -154,157 +170,64 @@ module cor_dedisp_sched
   assign o_kill = kill;
   assign o_kill_held = i_fault | ~running;
 
-  // Channels of an instance from M and N_f
-  function automatic logic [CHAN_CNT_W-1:0] inst_chans(cor_mode_e mode, logic [NF_W-1:0] nf);
-    logic [CHAN_CNT_W-1:0] channels;
-    logic [CHAN_CNT_W-1:0] third;
-    third = CHAN_CNT_W'(1) << mode_log2(mode);
-    channels = mode_channels(mode);
-    unique case (nf)
-      5'd1: return channels;
-      5'd2: return channels >> 1;
-      5'd3: return third;
-      5'd4: return channels >> 2;
-      5'd6: return third >> 1;
-      5'd8: return channels >> 3;
-      5'd12: return third >> 2;
-      5'd16: return channels >> 4;
-      default: return channels;
-    endcase
-  endfunction
-
-  // Extra charge of a job in half clocks, E x M/256 engine clocks, which keeps
-  // the admitted load independent of M
-  function automatic logic [COST_W-1:0] extra_half_clocks(logic [EXTRA_W-1:0] extra,
-                                                          cor_mode_e mode);
-    logic [COST_W-1:0] scaled;
-    scaled = COST_W'(extra) << (mode_log2(mode) - 4'd7);
-    return mode_radix3(mode) ? scaled + (scaled << 1) : scaled;
-  endfunction
-
-  // Prepare the descriptor of the next block
+  // Descriptors and tree job splits
   for (genvar i = 0; i < NUM_INST; i++) begin : g_desc
-    logic [NDM_W:0] div_try;
-    logic [WORK_W-1:0] work_big;
-    logic [WORK_W-1:0] work_small;
-    logic [WORK_W-1:0] work_fetch;
-    logic [WORK_W-1:0] overlap_big;
-    logic [WORK_W-1:0] overlap_small;
-    logic config_moved;
-
-    assign div_try = (NDM_W + 1)'(quot_acc_r[i]) + ((NDM_W + 1)'(jobs_r[i]) << div_bit_r[i]);
-    assign work_fetch = WORK_W'(tiles_r[i]) * WORK_W'(9);
-    assign work_big = (WORK_W'(quot_r[i] + 1'b1) << 7) > work_fetch ?
-        (WORK_W'(quot_r[i] + 1'b1) << 7) : work_fetch;
-    assign work_small = (WORK_W'(quot_r[i]) << 7) > work_fetch ? (WORK_W'(quot_r[i]) << 7) : work_fetch;
-    // The first window of a job loads while the job before computes its last
-    // channel block, which can take as little as 64 clocks
-    assign overlap_big = (WORK_W'(quot_r[i] + 1'b1) << 7) < work_fetch ?
-        (WORK_W'(quot_r[i] + 1'b1) << 7) : work_fetch;
-    assign overlap_small = (WORK_W'(quot_r[i]) << 7) < work_fetch ? (WORK_W'(quot_r[i]) << 7) : work_fetch;
-    // Any field counts, because the block start hands the whole copy on
-    assign config_moved = (cfg_r[i] != i_inst_cfg[i]) || (chans_r[i] != inst_chans(
-        i_mode, i_inst_cfg[i].nf
-    ));
-
     // Load again for a block not yet started, but never in the clock of its
     // first grant, which takes the descriptor as it stands
-    assign reload[i] = (prep_r[i] == PREP_IDLE) && !(grant && grant_inst == INST_W'(i)) &&
-        (!desc_valid_r[i] || (job_index_r[i] == '0 && config_moved));
+    assign reload[i] = prep_idle[i] && !(grant && grant_inst == INST_W'(i)) &&
+        (!desc_valid[i] || (first_job[i] && desc_moved[i]));
+    assign desc_clear[i] = (grant && grant_inst == INST_W'(i) && last_job[i]) || i_inst_restart[i];
 
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        prep_r[i] <= PREP_IDLE;
-        desc_valid_r[i] <= 1'b0;
-      end else begin
-        unique case (prep_r[i])
-          PREP_IDLE: begin
-            // A block not yet started follows a configuration change
-            if (reload[i]) begin
-              desc_valid_r[i] <= 1'b0;
-              prep_r[i] <= PREP_LOAD;
-            end
-          end
-          PREP_LOAD: begin
-            cfg_r[i] <= i_inst_cfg[i];
-            ndm_r[i] <= i_inst_cfg[i].ndm;
-            dm0_r[i] <= i_inst_cfg[i].dm0;
-            step_r[i] <= i_inst_cfg[i].dm_step;
-            nf_r[i] <= i_inst_cfg[i].nf;
-            sk_code_r[i] <= i_inst_cfg[i].sk_code;
-            base_r[i] <= i_inst_cfg[i].window.base;
-            chans_r[i] <= inst_chans(i_mode, i_inst_cfg[i].nf);
-            prep_r[i] <= PREP_SPAN;
-          end
-          PREP_SPAN: begin
-            span_r[i] <= SPAN_W'(ndm_r[i] - 1'b1) * SPAN_W'(step_r[i]);
-            jobs_r[i] <= J_W'((32'(ndm_r[i]) + NUM_LANES - 1) >> 6);
-            prep_r[i] <= PREP_SIZE;
-          end
-          PREP_SIZE: begin
-            bmax_r[i] <= BDM_W'(dm0_r[i]) + BDM_W'(span_r[i]);
-            quot_acc_r[i] <= '0;
-            quot_r[i] <= '0;
-            div_bit_r[i] <= 3'(DIV_STEPS - 1);
-            prep_r[i] <= PREP_DIVIDE;
-          end
-          PREP_DIVIDE: begin
-            // Trials per job by restoring division, one quotient bit a clock
-            if (div_try <= (NDM_W + 1)'(ndm_r[i])) begin
-              quot_acc_r[i] <= NDM_W'(div_try);
-              quot_r[i][div_bit_r[i]] <= 1'b1;
-            end
-            div_bit_r[i] <= div_bit_r[i] - 1'b1;
-            dmax_r[i] <= ENGINE_DELAY_W'((32'(bmax_r[i]) + 255) >> DELAY_FRAC_BITS);
-            tiles_r[i] <= TILES_W'(((32'(dmax_r[i]) + BLOCK_SAMPLES + TILE_SAMPLES - 1) >> 4) + 1);
-            if (div_bit_r[i] == '0) begin
-              prep_r[i] <= PREP_WORK;
-            end
-          end
-          PREP_WORK: begin
-            work_big_r[i] <= work_big;
-            work_small_r[i] <= work_small;
-            shorter_big_r[i] <= overlap_big;
-            shorter_small_r[i] <= overlap_small;
-            prep_r[i] <= PREP_COST;
-          end
-          PREP_COST: begin
-            big_jobs_r[i] <= J_W'(ndm_r[i] - quot_acc_r[i]);
-            cost_big_r[i] <= COST_W'(chans_r[i] >> 4) * COST_W'(work_big_r[i]);
-            cost_small_r[i] <= COST_W'(chans_r[i] >> 4) * COST_W'(work_small_r[i]);
-            step_big_r[i] <= BDM_W'(quot_r[i] + 1'b1) * BDM_W'(step_r[i]);
-            step_small_r[i] <= BDM_W'(quot_r[i]) * BDM_W'(step_r[i]);
-            extra_big_r[i] <= (shorter_big_r[i] > WORK_W'(SHORTEST_BLOCK)) ?
-                EXTRA_W'(shorter_big_r[i] - WORK_W'(SHORTEST_BLOCK)) : '0;
-            extra_small_r[i] <= (shorter_small_r[i] > WORK_W'(SHORTEST_BLOCK)) ?
-                EXTRA_W'(shorter_small_r[i] - WORK_W'(SHORTEST_BLOCK)) : '0;
-            prep_r[i] <= PREP_SCALE;
-          end
-          PREP_SCALE: begin
-            scaled_big_r[i] <= extra_half_clocks(extra_big_r[i], i_mode);
-            scaled_small_r[i] <= extra_half_clocks(extra_small_r[i], i_mode);
-            prep_r[i] <= PREP_EXTRA;
-          end
-          PREP_EXTRA: begin
-            cost_big_r[i] <= cost_big_r[i] + scaled_big_r[i];
-            cost_small_r[i] <= cost_small_r[i] + scaled_small_r[i];
-            desc_valid_r[i] <= 1'b1;
-            prep_r[i] <= PREP_IDLE;
-          end
-          default: prep_r[i] <= PREP_IDLE;
-        endcase
+    cor_dedisp_sched_desc u_desc (
+        .clk(clk),
+        .rst_n(rst_n),
+        .i_cfg(i_inst_cfg[i]),
+        .i_mode(i_mode),
+        .i_reload(reload[i]),
+        .i_clear(desc_clear[i]),
+        .o_idle(prep_idle[i]),
+        .o_valid(desc_valid[i]),
+        .o_moved(desc_moved[i]),
+        .o_done(desc_done[i]),
+        .o_cfg(cfg_r[i]),
+        .o_step(step_r[i]),
+        .o_chans(chans_r[i]),
+        .o_plan_addr(plan_addr_r[i]),
+        .o_state_addr(state_addr_r[i]),
+        .o_dmax(dmax_r[i]),
+        .o_jobs(jobs_r[i]),
+        .o_quot(quot_r[i]),
+        .o_big_jobs(big_jobs_r[i]),
+        .o_cost_big(cost_big_r[i]),
+        .o_cost_small(cost_small_r[i]),
+        .o_step_big(step_big_r[i]),
+        .o_step_small(step_small_r[i]),
+        .o_fetch_bound(fetch_bound[i])
+    );
 
-        // Take the next block after its last job, or start again
-        if (grant && grant_inst == INST_W'(i) && job_index_r[i] == jobs_r[i] - 1'b1) begin
-          desc_valid_r[i] <= 1'b0;
-          prep_r[i] <= PREP_IDLE;
-        end
-        if (i_inst_restart[i]) begin
-          desc_valid_r[i] <= 1'b0;
-          prep_r[i] <= PREP_IDLE;
-        end
-      end
-    end
+    assign tree_r[i] = cfg_r[i].tree.tree;
+
+    cor_dedisp_sched_tree u_tree (
+        .clk(clk),
+        .rst_n(rst_n),
+        .i_load(desc_done[i] && tree_r[i]),
+        .i_entries(cfg_r[i].tree.entries),
+        .i_ndm(cfg_r[i].ndm),
+        .i_grant(grant && grant_inst == INST_W'(i) && tree_r[i]),
+        .i_clear(i_inst_restart[i]),
+        .o_valid(tree_valid[i]),
+        .o_first_entry(tree_first_entry[i]),
+        .o_entries(tree_entries[i]),
+        .o_roots(tree_roots[i]),
+        .o_first_trial(tree_first_trial[i]),
+        .o_first(tree_first[i]),
+        .o_last(tree_last[i]),
+        .o_charge(tree_charge[i])
+    );
+
+    // A tree block ends with its last entry, a direct block with its last job
+    assign first_job[i] = tree_r[i] ? tree_first[i] : (job_index_r[i] == '0);
+    assign last_job[i]  = tree_r[i] ? tree_last[i] : (job_index_r[i] == jobs_r[i] - 1'b1);
   end
 
   // Block readiness and progress. A block of a stream whose channel mode has
@@ -322,15 +245,18 @@ module cor_dedisp_sched
       end
     end else begin
       for (int i = 0; i < NUM_INST; i++) begin
-        ready_r[i] <= desc_valid_r[i] && !reload[i] && running[i] && !kill[i] && prep_r[i] == PREP_IDLE &&
+        // A tree block waits for no delay, for its next job's size, and after a
+        // restart for the old stream's row writes to be answered
+        ready_r[i] <= desc_valid[i] && !reload[i] && running[i] && !kill[i] && prep_idle[i] &&
             (stream_mode_r[i] == i_mode) && !ring_wait_r[i] &&
-            (i_ring_samples[i] > ({next_block_r[i], 8'hFF} + TIME_W'(dmax_r[i])));
+            (i_ring_samples[i] > ({next_block_r[i], 8'hFF} + (tree_r[i] ? '0 : TIME_W'(dmax_r[i])))) &&
+            (!tree_r[i] || (tree_valid[i] && !tree_wait_r[i]));
         if (i_fault[i]) begin
           fault_hold_r[i] <= 1'b1;
         end
         if (grant && grant_inst == INST_W'(i)) begin
           ready_r[i] <= 1'b0;
-          if (job_index_r[i] == jobs_r[i] - 1'b1) begin
+          if (last_job[i]) begin
             job_index_r[i] <= '0;
             dm_next_r[i] <= '0;
             next_block_r[i] <= next_block_r[i] + 1'b1;
@@ -369,11 +295,27 @@ module cor_dedisp_sched
     end
   end
 
+  // Wait after a kill of a tree instance until its row writes are answered,
+  // so that no write of an old stream lands after one of the new stream
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tree_wait_r <= '1;
+    end else begin
+      for (int i = 0; i < NUM_INST; i++) begin
+        if (kill[i]) begin
+          tree_wait_r[i] <= 1'b1;
+        end else if (!i_write_busy[i]) begin
+          tree_wait_r[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // Delay of the next job's first trial
   always_ff @(posedge clk) begin
     for (int i = 0; i < NUM_INST; i++) begin
-      if (prep_r[i] == PREP_COST) begin
-        bdm_next_r[i] <= BDM_W'(dm0_r[i]);
+      if (desc_done[i]) begin
+        bdm_next_r[i] <= BDM_W'(cfg_r[i].dm0);
       end else if (grant && grant_inst == INST_W'(i)) begin
         bdm_next_r[i] <= bdm_next_r[i] + ((job_index_r[i] < big_jobs_r[i]) ? step_big_r[i] : step_small_r[i]);
       end
@@ -386,8 +328,10 @@ module cor_dedisp_sched
   // most one grant of each other instance.
   always_comb begin
     for (int i = 0; i < NUM_INST; i++) begin
-      eligible[i]  = ready_r[i] && !kill[i] && !credit_r[i][CREDIT_BITS-1];
-      candidate[i] = ready_r[i] && !kill[i];
+      // A tree job's late payment takes its instance's credit update for one
+      // clock, in which the instance is not granted
+      eligible[i]  = ready_r[i] && !kill[i] && !late_pend_r[i] && !credit_r[i][CREDIT_BITS-1];
+      candidate[i] = ready_r[i] && !kill[i] && !late_pend_r[i];
     end
   end
 
@@ -468,6 +412,29 @@ module cor_dedisp_sched
     return held;
   endfunction
 
+  // A tree job that took E clocks from its grant against its nominal charge N
+  // pays E - N more when E exceeds N, in half clocks
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      late_pend_r <= '0;
+      flight_charge_r <= '0;
+    end else begin
+      late_pend_r <= '0;
+      if (grant && tree_r[grant_inst]) begin
+        flight_charge_r <= tree_charge[grant_inst];
+      end
+      if (i_tree_end_valid && i_tree_end.clocks > (CHARGE_W + 2)'(flight_charge_r)) begin
+        late_pend_r[i_tree_end.inst] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < NUM_INST; i++) begin
+      late_r[i] <= COST_W'(i_tree_end.clocks - (CHARGE_W + 2)'(flight_charge_r)) << 1;
+    end
+  end
+
   // Earn load every clock and pay for each granted job. Both outcomes are
   // formed before the grant is known, which then only selects one, for timing.
   always_ff @(posedge clk) begin
@@ -484,14 +451,14 @@ module cor_dedisp_sched
         logic signed [CREDIT_BITS-1:0] paid;
         gained = (CREDIT_FRAC_W + 2)'(frac_r[i]) + (CREDIT_FRAC_W + 2)'(i_inst_load[i]);
         earned = credit_r[i] + CREDIT_BITS'(carry_r[i]);
-        paid   = earned - CREDIT_BITS'(next_cost_r[i]);
+        paid   = earned - CREDIT_BITS'(late_pend_r[i] ? late_r[i] : next_cost_r[i]);
         // The carry into whole half clocks is registered for timing
         if (!running[i] || i_inst_restart[i]) begin
           credit_r[i] <= '0;
           frac_r[i]   <= '0;
           carry_r[i]  <= '0;
         end else begin
-          credit_r[i] <= grant_onehot[i] ? held_credit(
+          credit_r[i] <= (grant_onehot[i] || late_pend_r[i]) ? held_credit(
               paid, ready_r[i]
           ) : held_credit(
               earned, ready_r[i]
@@ -499,7 +466,8 @@ module cor_dedisp_sched
           frac_r[i] <= gained[CREDIT_FRAC_W-1:0];
           carry_r[i] <= gained[CREDIT_FRAC_W+1:CREDIT_FRAC_W];
         end
-        next_cost_r[i] <= (job_index_r[i] < big_jobs_r[i]) ? cost_big_r[i] : cost_small_r[i];
+        next_cost_r[i] <= tree_r[i] ? COST_W'(tree_charge[i]) << 1 :
+            (job_index_r[i] < big_jobs_r[i]) ? cost_big_r[i] : cost_small_r[i];
       end
     end
   end
@@ -521,16 +489,26 @@ module cor_dedisp_sched
 
   assign o_stream_bank = stream_bank_r;
 
-  // Hold the granted job until the fetcher takes it
+  // Hold the granted job until the fetcher or the executor takes it, and
+  // count the clocks it waits for a tree job's time from its grant
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       job_valid_r <= 1'b0;
+      job_tree_r <= 1'b0;
+      job_inst_r <= '0;
+      job_wait_r <= '0;
       last_r <= INST_W'(NUM_INST - 1);
     end else begin
+      if (job_valid_r && job_wait_r != '1) begin
+        job_wait_r <= job_wait_r + 1'b1;
+      end
       if (grant) begin
         job_valid_r <= 1'b1;
+        job_tree_r <= tree_r[grant_inst];
+        job_inst_r <= grant_inst;
+        job_wait_r <= WAIT_W'(1);
         last_r <= grant_inst;
-      end else if (i_job_ready || kill[job_r.inst]) begin
+      end else if (i_job_taken || kill[job_inst_r]) begin
         job_valid_r <= 1'b0;
       end
     end
@@ -543,25 +521,55 @@ module cor_dedisp_sched
       job_r.dm_lo <= dm_next_r[grant_inst];
       job_r.trials <= (job_index_r[grant_inst] < big_jobs_r[grant_inst]) ?
           quot_r[grant_inst] + 1'b1 : quot_r[grant_inst];
-      job_r.last_of_block <= (job_index_r[grant_inst] == jobs_r[grant_inst] - 1'b1);
+      job_r.last_of_block <= last_job[grant_inst];
       job_r.bdm_lo <= bdm_next_r[grant_inst];
       job_r.dm_step <= step_r[grant_inst];
       job_r.chans <= chans_r[grant_inst];
-      job_r.nf <= nf_r[grant_inst];
-      job_r.sk_code <= sk_code_r[grant_inst];
-      job_r.base <= base_r[grant_inst];
+      job_r.nf <= cfg_r[grant_inst].nf;
+      job_r.sk_code <= cfg_r[grant_inst].sk_code;
+      job_r.base <= cfg_r[grant_inst].window.base;
       job_r.delay_bank <= stream_bank_r[grant_inst];
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (grant) begin
+      tree_job_r <= '{
+          inst: grant_inst,
+          block: next_block_r[grant_inst],
+          first_entry: tree_first_entry[grant_inst],
+          entries: tree_entries[grant_inst],
+          roots: tree_roots[grant_inst],
+          first_trial: tree_first_trial[grant_inst],
+          first_of_block: tree_first[grant_inst],
+          last_of_block: tree_last[grant_inst],
+          base: cfg_r[grant_inst].window.base,
+          plan_addr: plan_addr_r[grant_inst],
+          state_addr: state_addr_r[grant_inst],
+          chans: chans_r[grant_inst],
+          ndm: cfg_r[grant_inst].ndm,
+          plan_entries: cfg_r[grant_inst].tree.entries,
+          sk_code: cfg_r[grant_inst].sk_code,
+          charge: tree_charge[grant_inst],
+          waited: '0
+      };
+    end
+  end
+
   assign o_job_valid = job_valid_r;
+  assign o_job_tree = job_tree_r;
   assign o_job = job_r;
+
+  always_comb begin
+    o_tree_job = tree_job_r;
+    o_tree_job.waited = job_wait_r;
+  end
 
   // Hand on the configuration that the block's jobs were prepared from, so
   // that the boxcar stage and the sifter start the block with the same grid
   always_ff @(posedge clk) begin
     for (int i = 0; i < NUM_INST; i++) begin
-      if (grant && grant_inst == INST_W'(i) && job_index_r[i] == '0) begin
+      if (grant && grant_inst == INST_W'(i) && first_job[i]) begin
         block_cfg_r[i] <= cfg_r[i];
       end
     end
@@ -569,10 +577,29 @@ module cor_dedisp_sched
 
   assign o_block_cfg = block_cfg_r;
 
+  // Oldest block of a tree instance, that of its job in the executor, of its
+  // job waiting to be taken, or its next block, whose leaves reach back 768
+  // samples. Two stages for timing, which only makes the report later.
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < NUM_INST; i++) begin
+      if (i_tree_busy_valid && i_tree_busy_inst == INST_W'(i)) begin
+        tree_oldest_block_r[i] <= i_tree_busy_block;
+      end else if (job_valid_r && job_tree_r && job_inst_r == INST_W'(i)) begin
+        tree_oldest_block_r[i] <= tree_job_r.block;
+      end else begin
+        tree_oldest_block_r[i] <= next_block_r[i];
+      end
+      tree_oldest_r[i] <= (tree_oldest_block_r[i] >= BLOCK_W'(LEAF_BLOCKS)) ?
+          {tree_oldest_block_r[i] - BLOCK_W'(LEAF_BLOCKS), 8'd0} : '0;
+    end
+  end
+
   // Oldest block whose reads have not completed
   always_ff @(posedge clk) begin
     for (int i = 0; i < NUM_INST; i++) begin
-      if (i_reading_valid[i]) begin
+      if (tree_r[i]) begin
+        o_oldest_sample[i] <= tree_oldest_r[i];
+      end else if (i_reading_valid[i]) begin
         o_oldest_sample[i] <= {i_reading_block[i], 8'd0};
       end else if (job_valid_r && job_r.inst == INST_W'(i)) begin
         o_oldest_sample[i] <= {job_r.block, 8'd0};
@@ -633,8 +660,14 @@ module cor_dedisp_sched
     a_grant_stream_mode :
     assert property (@(posedge clk) disable iff (!rst_n)
         grant_onehot[i] |-> chans_r[i] == inst_chans(
-        stream_mode_r[i], nf_r[i]
+        stream_mode_r[i], cfg_r[i].nf
     ));
+
+    // No grant to a tree instance whose old stream's row writes are unanswered
+    a_grant_writes_answered :
+    assert property (@(posedge clk) disable iff (!rst_n) grant_onehot[i] && tree_r[i] |-> !tree_wait_r[i]);
+    a_tree_wait_set :
+    assert property (@(posedge clk) disable iff (!rst_n) kill[i] |=> tree_wait_r[i]);
 
     a_grant_ring_restarted :
     assert property (@(posedge clk) disable iff (!rst_n) grant_onehot[i] |-> !ring_wait_r[i]);
@@ -659,8 +692,24 @@ module cor_dedisp_sched
   // One job offered at a time
   a_job_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      o_job_valid && !i_job_ready && !kill[o_job.inst] |=> o_job_valid && $stable(
+      o_job_valid && !i_job_taken && !kill[job_inst_r] |=> o_job_valid && $stable(
       o_job
+  ) && $stable(
+      tree_job_r
+  ) && $stable(
+      job_tree_r
+  ));
+
+  // A tree job's sizes stay within the specification's limits
+  a_tree_job_limits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      o_job_valid && o_job_tree |-> (o_tree_job.entries != '0) && (32'(o_tree_job.entries) <= JOB_ENTRIES_MAX) &&
+      (32'(o_tree_job.roots) <= JOB_ROOTS_MAX));
+
+  // A late payment follows only a tree job's end
+  a_late_after_end :
+  assert property (@(posedge clk) disable iff (!rst_n) late_pend_r != '0 |-> $past(
+      i_tree_end_valid
   ));
 `endif
 

@@ -18,7 +18,7 @@ module cor_dedisp_tree
     output cor_tree_job_end_t o_job_end,
 
     // Kills, row writes still unanswered, and the executor at rest
-    input  logic [NUM_INST-1:0] i_kill,
+    input logic [NUM_INST-1:0] i_kill,
     output logic [NUM_INST-1:0] o_write_busy,
     output logic o_idle,
 
@@ -445,7 +445,7 @@ module cor_dedisp_tree
   end
 
   assign o_busy_valid = job_active;
-  assign o_busy_inst  = job.inst;
+  assign o_busy_inst = job.inst;
   assign o_busy_block = job.block;
 
   // At rest with no job, no half, no slot and no root row

@@ -9,7 +9,7 @@ bind cor_dedisp_sched cor_cover_sched #(
     .i_grant(grant),
     .i_fallback(!rr_found),
     .i_unequal(big_jobs_r[grant_inst] != '0),
-    .i_fetch_bound(((WORK_W'(quot_r[grant_inst]) + 1'b1) << 7) < (WORK_W'(tiles_r[grant_inst]) * WORK_W'(9))),
+    .i_fetch_bound(fetch_bound[grant_inst]),
     .i_credit(credit_r)
 );
 

@@ -1,0 +1,7 @@
+rtl/cor_pkg.sv
+-f rtl/asap7/cor_asap7.f
+rtl/cor_ram_sp.sv
+rtl/cor_ram_1r1w.sv
+rtl/cor_fifo.sv
+-f rtl/cor_dedisp.f
+dv/tests/dedisp_tree/tb_dedisp_tree.sv
