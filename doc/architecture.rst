@@ -138,7 +138,7 @@ Normalizer                 ``cor_normalize``    running statistics, reciprocal s
                                                 root table, spectral kurtosis, zero-DM,
                                                 corner turn, filterbank writes
 Dedispersion engine        ``cor_dedisp``       scheduler, delay table, window fetch,
-                                                64-lane accumulators
+                                                64-lane accumulators, tree executor
 Boxcar and threshold       ``cor_boxcar``       record prefetch, history loader and
                                                 write-back, boxcar sums, S/N, peaks
 Sifter                     ``cor_sifter``       clusters, block quota, candidate queues
@@ -211,14 +211,16 @@ Module                      Contents
 ``cor_dedisp``              dedispersion engine
 ``cor_dedisp_pkg``          engine types
 ``cor_tree_pkg``            tree plan entry and executor types
-``cor_dedisp_sched``        job scheduler, credits and block descriptors
+``cor_dedisp_sched``        job scheduler, credits, late payments and grants
+``cor_dedisp_sched_desc``   block descriptor of one instance
+``cor_dedisp_sched_tree``   tree job split and nominal charge of one instance
 ``cor_dedisp_fetch``        window fetch reads
 ``cor_dedisp_delay``        delay table and channel delays of a job
 ``cor_dedisp_beat``         placement of fetched beats in the window buffer
 ``cor_dedisp_sk``           window buffer writes with SK zeroing
 ``cor_dedisp_window``       window buffer of two halves
-``cor_dedisp_accum``        64-lane accumulators
-``cor_dedisp_drain``        drain of finished rows to the boxcar stage
+``cor_dedisp_accum``        64-lane accumulators and the bank of tree root rows
+``cor_dedisp_drain``        drain of finished rows and root rows to the boxcar stage
 ``cor_dedisp_tree``         tree dedispersion executor
 ``cor_dedisp_tree_plan``    tree job control, entry reads and plan checks
 ``cor_dedisp_tree_issue``   tree entry issue, write table and leaf halves
@@ -331,6 +333,24 @@ one channel block ahead, so a job's first window loads while the job before it
 computes only its last channel block. Admission and the scheduler charge each
 job for the part of that load that a short job before it may not cover.
 
+Tree jobs share the scheduler, the credits, the window buffer, the
+accumulator banks and the drain with direct jobs, but never overlap with
+them. The scheduler decides the next job of either mode once the fetcher has
+issued the reads of the last direct job and the executor has ended its tree
+job. The executor takes a granted tree job at once and reads its entries and
+state rows, but its leaf loads wait until the accumulator has released every
+half that holds a direct job's window. A granted direct job waits until the
+executor has released its halves and sent its last root row. A half
+therefore never holds a direct job's window and a tree job's leaves at once,
+and the buffer's one read port is never asked for twice in a clock. Note that
+a tree job's time from its grant includes any wait of its leaves for the last
+channel block of the direct job before it. A tree job pays its nominal charge
+at the grant and, at its end, every clock it took beyond it, in a clock in
+which its instance is not granted. The scheduler splits each tree block into
+jobs of at most 256 entries and 64 root entries in
+``cor_dedisp_sched_tree``, a few clocks ahead of each grant, and keeps the
+direct block descriptor in ``cor_dedisp_sched_desc``.
+
 Each half of the window buffer (``cor_dedisp_window``) holds 32 channels of
 one channel block and 1,024 samples of each. It is built of 8 banks of 4
 lanes, one single-port RAM of 64 words of 16 samples (128 bits) each. Sample
@@ -347,9 +367,9 @@ Tree executor
 -------------
 
 The tree executor (``cor_dedisp_tree``) runs one tree job at a time. It is a
-unit of its own with ports in the memory manager's client style, and the engine
-is to place it beside the fetcher and the accumulators. It is not yet
-instantiated in ``cor_dedisp``.
+unit of its own with ports in the memory manager's client style, placed in
+``cor_dedisp`` beside the fetcher and the accumulators. Its read and write
+clients are ports of the engine.
 
 The executor reads the job's entries ahead in bursts of up to 8 beats into a
 FIFO of 16 beats (64 entries) and checks each entry against the plan fault
@@ -397,11 +417,14 @@ Port group                Meaning
 ========================  ======================================================
 ``i_job``                 one granted job (``cor_tree_job_t``), taken only when
                           the previous job has ended
-``o_job_end``             the job's end, clocks from its grant and whether the
+``o_job_end``             the job's end, clocks from its grant (the job carries
+                          the clocks it waited before its take) and whether the
                           four-times limit stopped it, once per taken job
 ``i_kill``                per instance, drops its entries and table entries, and
                           its issued reads and writes complete unused
 ``o_write_busy``          per instance, a row write is still unanswered
+``o_idle``                no job, no half, no source slot and no root row held
+``o_busy_*``              instance and block of the job in progress
 ``o_plan_fault``          instance, rule and entry of a plan fault, rule 6 with
                           the job's first entry
 ``o_fault``               per instance, a refused burst or an error response
@@ -419,9 +442,37 @@ A channel block load (``cor_tree_leaf_load_t``) asks for stream samples
 direct mode (sample u in unit floor(u / 16) mod 64), with flagged SK windows
 zeroed. ``i_leaf_loaded`` of the half rises when the load is complete, also
 after a kill, and falls after ``o_leaf_release``. The executor names only an
-empty half in a load, and releases only a loaded half. Rows of an entry whose
-sums have begun still leave after a kill, so the drain marks them stale as it
-does in direct mode.
+empty half in a load, and releases only a loaded half. The fetcher takes a
+load as a job of one channel block anchored three blocks before the tree
+block, with every channel's tile range the whole 64 tiles, so its beats are
+placed and their SK windows looked up exactly as a direct job's. The half is
+marked as leaves, so the accumulator never takes it, and the fetcher goes
+back to the half that its direct jobs use next once the load is issued.
+
+A kill of an instance drops its entries at once. The executor passes over
+the source bursts of the instance's slots, withdraws a waiting entry, source
+or leaf request, and the fetcher withdraws a waiting leaf read, so no burst
+of the instance is handed to the memory manager after the clock of the kill.
+An entry whose sums have begun finishes them. Its row write is dropped with
+its beats, unless the memory client has already taken its request, in which
+case the data still goes out as AXI requires. The table entry of a dropped
+row leaves at once, that of a row on its way at its response, and the
+scheduler grants the restarted instance no job until ``o_write_busy`` has
+fallen, so no write of the old stream lands after one of the new stream.
+Root rows of a killed job, and every root row in the clock of a kill, leave
+with the stale mark.
+
+Root rows go into an accumulator bank of their own, taken at a job's first
+root row and handed to the drain at its last, so they reach the boxcar stage
+in trial order as a direct job's rows do, with the trial's sweep in the drain
+beat from a small memory beside the banks (0 for direct jobs). The
+accumulator takes a root row into a register and writes it only while no
+direct row is in its pipeline. A kill of the bank's instance hands the bank
+to the drain at once as stale, which frees it, and the job's later root rows,
+which the executor marks stale from a register, are dropped. For a tree
+instance the scheduler reports 256 b - 768, or 0 in the first three blocks,
+as the oldest sample it still needs, with b the block of the job in the
+executor, of the job waiting to be taken, or the next block.
 
 Voltage ring and dumps
 ----------------------

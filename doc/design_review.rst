@@ -198,8 +198,9 @@ Tree dedispersion mode
 
 The tree dedispersion mode was reviewed in the same way before any of its RTL
 was written. The fixes below are in the specification (Tree dedispersion in
-the interface). The mode is not built yet, so no test covers these rows, and
-each row names the test that it needs.
+the interface). The engine runs tree jobs, but the mode is not yet connected
+at the top level, so each row names the engine-level test that covers it and
+the test that it still needs.
 
 .. list-table::
    :header-rows: 1
@@ -218,9 +219,10 @@ each row names the test that it needs.
      - high
      - A tree job ends at its 256th entry or at its 64th root entry,
        whichever comes first.
-     - Specified. Needs a top-level tree run at C = 1,024 and N_DM = 2,048 in
-       which every trial's row reaches the boxcar stage once, with its own
-       trial number, against the model.
+     - Built in the scheduler. ``dedisp_tree`` seed 1 splits blocks of 150
+       trials at C = 32 into jobs of 256 entries, of 24 roots and of 64 roots,
+       and drains every trial's row once against the model. Still needs a
+       top-level tree run at C = 1,024 and N_DM = 2,048.
    * - T2
      - After a start, rows of the largest trials reach back before the stream
        and hold partial sums for several blocks. Statistics seeded from them
@@ -242,9 +244,11 @@ each row names the test that it needs.
      - A tree job pays its nominal charge at the grant and every clock beyond
        it at its end, and a job that runs for four times its nominal charge
        is stopped and faults its instance with the plan cause.
-     - Specified. Needs that pair at the top level, with the direct instance
-       losing nothing, and a unit test of the late payment and of the
-       four-times limit.
+     - Built in the scheduler and the executor, with the limit at four times
+       the larger of N and K_block. ``dedisp_tree`` seed 1 checks every
+       nominal charge and late payment against the credit, and seed 4 the
+       stop at exactly 4 max(N, K_block) clocks from the grant beside a direct
+       instance that loses nothing. Still needs that pair at the top level.
    * - T4
      - Each root reads and writes a 5-beat record, and two outstanding record
        reads give about one record per 52 clocks at 100 clocks of latency.
@@ -276,4 +280,6 @@ each row names the test that it needs.
      - The engine reports 256 b - 768 as the oldest sample of a tree block,
        leaf samples before the stream's start read as 0, and a leaf shift
        above 768 is a plan fault.
-     - Specified. Needs a plan at the leaf-shift limit and one beyond it.
+     - Built in the scheduler. ``dedisp_tree`` checks that the oldest sample
+       of a tree instance never passes 256 b - 768 of the job it runs. Still
+       needs a plan at the leaf-shift limit and one beyond it.

@@ -9,20 +9,20 @@ Features not yet built
 ----------------------
 
 * The tree dedispersion mode is specified in the interface (Tree
-  dedispersion), with its plan entry and configuration types in
-  ``rtl/cor_tree_pkg.sv``, the fault cause ``FAULT_PLAN`` and the commit
-  result ``COMMIT_PLAN``. The tree executor ``cor_dedisp_tree`` is built as a
-  unit with a bring-up test (``tree_smoke``), but the engine does not
-  instantiate it yet, and the scheduler, the window fetch, the register block
-  and the units after the engine do not implement the mode. The tree registers
-  of that section are not in the register map, and every instance searches in
-  direct mode.
-* The tree executor times a job from its grant, and the first sums of a job
-  need an entry read and a source read, two memory round trips of about 105
-  clocks each at 100 clocks of latency. A job whose charge is small, such as a
-  block's last job with one root entry (56 clocks, stopped at 224), can
-  therefore reach the four-times limit on a valid plan. The executor reads no
-  entry of a job before its grant.
+  dedispersion). The engine runs tree jobs with its executor, scheduler,
+  window fetch, accumulator bank and drain (``dedisp_tree``), but the memory
+  manager has no tree read or write client yet and the register block has no
+  tree registers, plan fault or saturation count inputs. ``cor_top`` therefore
+  ties off the engine's tree clients and leaves its plan fault and saturation
+  outputs open, every instance searches in direct mode, and the sifter does
+  not yet carry a trial's sweep into its trigger requests (its ``sweep``
+  field is undriven, which ``make lint`` reports).
+* A tree job's time runs from its grant, and its leaf loads wait until the
+  direct job before it has computed its last channel block, up to 8,192
+  clocks for 64 trials. That wait counts towards the job's late payment and
+  its four-times limit, whose floor of 16,384 clocks covers it.
+* The late payment of a tree job that a restart ends is charged at the job's
+  end, two clocks after the restart, so the new stream's credit pays it.
 
 Layout
 ------

@@ -222,12 +222,39 @@ Unit tests
        testbench by the Arithmetic rules: a small tree over three blocks with
        a halved sum, row sources read back across block boundaries and samples
        before the start, a chain of doublings that saturates and reads each
-       row just written, a leaf channel beyond C (rule 1), a job stopped at
-       four times its charge (rule 6), and a refused row write followed by a
+       row just written, a leaf channel beyond C (rule 1), a job held by a
+       slow leaf load and stopped at four K_block although four times its
+       charge is far less (rule 6, at exactly 16,384 clocks), a restart while
+       row writes are in flight with no read, write or leaf load of the
+       instance after the kill, stale root rows and the table emptied before
+       the block runs again in full, and a refused row write followed by a
        clean run, with random backpressure. It does not compare with the
        reference model.
      - tree executor, review finding T5
      - 1, 2
+   * - ``dedisp_tree``
+     - Tree jobs through the engine's scheduler, fetcher, window buffer,
+       accumulator bank and drain, with plans of the reference builder and
+       every root row compared with the model's executor, sweep included, and
+       ring positions before the stream holding data that the leaves must
+       read as 0. Seed 1 runs a tree instance of 150 trials at C = 32 whose
+       blocks split into jobs of 256 entries, of 24 roots and of 64 roots, on
+       a load of 0, and checks every nominal charge at the grant and every
+       late payment max(0, E - N) at the job end against the credit, with E
+       measured in the testbench from the grant. Seed 2 mixes a tree and a
+       direct instance, whose rows are checked against the direct sums. Seed
+       3 restarts a tree instance while its row writes are in flight and
+       checks that no read or write burst of it is handed on after the kill,
+       that no job of its new stream is taken while an old-stream write is
+       unanswered, and that the new stream's blocks are searched in full.
+       Seed 4 stalls a tree job's reads until it is stopped exactly 4 max(N,
+       K_block) clocks after its grant with rule 6 and its first entry, while
+       a direct instance goes on. Every seed checks that the oldest sample a
+       tree instance reports never passes 256 b - 768 of the job it runs. SK
+       flags are not set in this test.
+     - engine with tree jobs, plan rule 6, late payment, restart of a tree
+       instance, review finding T3 at engine level
+     - 1 to 4
    * - ``boxcar``
      - Peaks, stale-row markers and records against the integer model of the
        boxcar stage, with pulses injected into the drain beats. Seeds 1 to 4

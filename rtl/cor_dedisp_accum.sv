@@ -19,10 +19,7 @@ module cor_dedisp_accum
     // Tree root rows, written into a bank of their own
     input logic i_root_valid,
     output logic o_root_ready,
-    // The job number serves the executor's stale mark only
-    /* verilator lint_off UNUSEDSIGNAL */
     input cor_tree_root_t i_root,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // Window buffer reads
     output logic o_win_rd_en,
@@ -136,6 +133,11 @@ module cor_dedisp_accum
   logic [BLOCK_W-1:0] root_block_r;
   logic [DM_W-1:0] root_dm_lo_r;
   logic root_take;
+  logic stage_valid_r;
+  // The job number serves the executor's stale mark only
+  /* verilator lint_off UNUSEDSIGNAL */
+  cor_tree_root_t stage_r;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic root_write;
   logic root_last;
   logic root_cut;
@@ -172,8 +174,10 @@ module cor_dedisp_accum
 
   // Take root rows only while no direct row is in the pipeline, into the
   // job's bank, opened at its first root row. A stale row is dropped. A kill
-  // of the bank's instance hands the bank on at once as stale, so the drain
-  // frees it, and the job's later rows come stale and are dropped.
+  // of the bank's instance, or a stale row of it, hands the bank on at once
+  // as stale, so the drain frees it, and the job's later rows come stale and
+  // are dropped. The kill reaches only registers here, because the row's
+  // bank write comes from the executor's registered stale mark.
   always_comb begin
     pipe_empty = (state_r == ST_IDLE);
     for (int s = 0; s < STAGES; s++) begin
@@ -183,14 +187,33 @@ module cor_dedisp_accum
     end
   end
 
-  assign root_cut = root_open_r && i_kill[root_inst_r];
-  assign o_root_ready = pipe_empty && !root_cut && (i_root.stale || root_open_r || free_found);
-  assign root_take = i_root_valid && o_root_ready;
-  assign root_write = root_take && !i_root.stale;
-  assign root_last = root_write && i_root.last_of_job;
+  // Register each root row before its bank write, so that the write starts
+  // at registers of this unit
+  assign root_take = stage_valid_r && pipe_empty && (stage_r.stale || root_open_r || free_found);
+  assign o_root_ready = !stage_valid_r || root_take;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid_r <= 1'b0;
+    end else if (o_root_ready) begin
+      stage_valid_r <= i_root_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (o_root_ready && i_root_valid) begin
+      stage_r <= i_root;
+    end
+  end
+
+  assign root_write = root_take && !stage_r.stale;
+  assign root_last = root_write && stage_r.last_of_job;
   assign root_bank = root_open_r ? root_bank_r : free_bank;
-  assign root_index = root_open_r ? TRIAL_IDX_W'(i_root.trial - root_dm_lo_r) : '0;
-  assign root_lanes = i_root.sum;
+  assign root_index = root_open_r ? TRIAL_IDX_W'(stage_r.trial - root_dm_lo_r) : '0;
+  assign root_lanes = stage_r.sum;
+  assign root_cut = root_open_r ?
+      (i_kill[root_inst_r] || (stage_valid_r && stage_r.stale && stage_r.inst == root_inst_r)) :
+      (root_write && i_kill[stage_r.inst]);
 
   // Walk channels, trials and rows. A row is issued only in the clock phase
   // of its parity, so reads and write-backs keep to opposite halves after any
@@ -343,13 +366,13 @@ module cor_dedisp_accum
             block: root_block_r,
             dm_lo: root_dm_lo_r,
             trials: TRIAL_W'(root_index) + 1'b1,
-            last_of_block: i_root.last_of_block,
+            last_of_block: stage_r.last_of_block,
             tree: 1'b1
         };
         if (!root_open_r) begin
-          o_done.job.inst  <= i_root.inst;
-          o_done.job.block <= i_root.block;
-          o_done.job.dm_lo <= i_root.trial;
+          o_done.job.inst  <= stage_r.inst;
+          o_done.job.block <= stage_r.block;
+          o_done.job.dm_lo <= stage_r.trial;
         end
         o_done.bank <= root_bank;
       end
@@ -358,12 +381,12 @@ module cor_dedisp_accum
       if (root_write && !root_open_r) begin
         bank_busy_r[free_bank] <= 1'b1;
         root_bank_r <= free_bank;
-        root_inst_r <= i_root.inst;
-        root_block_r <= i_root.block;
-        root_dm_lo_r <= i_root.trial;
+        root_inst_r <= stage_r.inst;
+        root_block_r <= stage_r.block;
+        root_dm_lo_r <= stage_r.trial;
       end
       if (root_write) begin
-        root_open_r <= !i_root.last_of_job;
+        root_open_r <= !stage_r.last_of_job;
       end
       if (root_cut) begin
         root_open_r <= 1'b0;
@@ -447,7 +470,7 @@ module cor_dedisp_accum
       assign read = acc_read && (item_r[5].bank == ACC_BANK_W'(b)) && (item_r[5].row[0] == 1'(p));
       logic root;
 
-      assign root = root_write && (root_bank == ACC_BANK_W'(b)) && (i_root.row[0] == 1'(p));
+      assign root = root_write && (root_bank == ACC_BANK_W'(b)) && (stage_r.row[0] == 1'(p));
       assign write = (acc_write && (item_r[8].bank == ACC_BANK_W'(b)) && (item_r[8].row[0] == 1'(p))) || root;
       assign drain = i_drain_rd_en && (i_drain_rd_bank == ACC_BANK_W'(b)) && (i_drain_rd_half == 1'(p));
 
@@ -458,7 +481,7 @@ module cor_dedisp_accum
           .clk(clk),
           .i_en(read || write || drain),
           .i_we(write),
-          .i_addr(root ? {root_index, i_root.row[1]} : write ? {item_r[8].trial, item_r[8].row[1]} :
+          .i_addr(root ? {root_index, stage_r.row[1]} : write ? {item_r[8].trial, item_r[8].row[1]} :
                   read ? {item_r[5].trial, item_r[5].row[1]} : i_drain_rd_addr),
           .i_wdata(root ? root_lanes : sum_r),
           .o_rdata(bank_rdata[b][p])
@@ -502,9 +525,9 @@ module cor_dedisp_accum
       .WIDTH(SWEEP_W)
   ) u_sweep (
       .clk(clk),
-      .i_wr_en(root_write && i_root.row == '0),
+      .i_wr_en(root_write && stage_r.row == '0),
       .i_wr_addr({root_bank, root_index}),
-      .i_wr_data(i_root.sweep),
+      .i_wr_data(stage_r.sweep),
       .i_rd_en(i_drain_rd_en),
       .i_rd_addr({i_drain_rd_bank, i_drain_rd_addr[ACC_ADDR_W-1:1]}),
       .o_rd_data(o_drain_rd_sweep)
@@ -531,7 +554,7 @@ module cor_dedisp_accum
   assert property (@(posedge clk) disable iff (!rst_n) root_take |-> pipe_empty && !issue);
   a_root_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      root_write && root_open_r |-> i_root.trial >= root_dm_lo_r && 32'(i_root.trial - root_dm_lo_r) < NUM_LANES);
+      root_write && root_open_r |-> stage_r.trial >= root_dm_lo_r && 32'(stage_r.trial - root_dm_lo_r) < NUM_LANES);
   a_done_one :
   assert property (@(posedge clk) disable iff (!rst_n) !(direct_done && (root_last || root_cut)));
   a_root_bank_kept :

@@ -416,8 +416,8 @@ module cor_dedisp_tree
 
   // Remember the instance of each job sequence number, and mark the number
   // killed when a kill of that instance arrives. Root rows of a killed job
-  // that leave after the kill, and every row in the clock of the kill, go
-  // out stale.
+  // that leave after the kill go out stale. The mark comes from a register,
+  // because it selects the accumulator's bank writes.
   assign job_take = i_job_valid && o_job_ready;
 
   always_ff @(posedge clk) begin
@@ -441,7 +441,7 @@ module cor_dedisp_tree
 
   always_comb begin
     o_root = root_out;
-    o_root.stale = seq_killed_r[root_out.seq] || kill[root_out.inst];
+    o_root.stale = seq_killed_r[root_out.seq];
   end
 
   assign o_busy_valid = job_active;

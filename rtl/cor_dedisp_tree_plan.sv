@@ -203,9 +203,10 @@ module cor_dedisp_tree_plan
       (!req_valid_r || i_ent_req_ready) &&
       (32'(reserved_r) + 32'(burst_beats) <= FIFO_BEATS);
 
-  // Withdraw a request that is still waiting when its job ends early, so
-  // that no entry read of a killed job is handed on after the kill
-  assign req_withdraw = req_valid_r && !i_ent_req_ready && (!job_active_r || job_killed || job_limit);
+  // Withdraw a request that is still waiting when its job has ended early.
+  // The reads refuse it from the clock of the kill on, so the withdrawal can
+  // wait for the registered end of the job.
+  assign req_withdraw = req_valid_r && !i_ent_req_ready && !job_active_r;
 
   always_comb begin
     reserved_nxt = reserved_r;
@@ -424,10 +425,10 @@ module cor_dedisp_tree_plan
   a_limit_floor :
   assert property (@(posedge clk) disable iff (!rst_n) job_active_r |-> 32'(limit_r) >= TIME_LIMIT_FACTOR * K_BLOCK);
 
-  // No entry read of an ended job is handed on
-  a_no_read_after_end :
+  // An entry read of an ended job is withdrawn in the clock after the end
+  a_read_withdrawn :
   assert property (@(posedge clk) disable iff (!rst_n)
-      o_ent_req_valid |-> job_active_r && (o_ent_req_seq == seq_r));
+      o_ent_req_valid && !i_ent_req_ready && !job_active_r |=> !o_ent_req_valid);
 `endif
 
 endmodule

@@ -115,7 +115,8 @@ module cor_dedisp_tree_read
   // the job control to withdraw it.
   assign req_free = alive_r && (!req_valid_r || i_rd_req_ready) && (out_r < OUT_W'(MAX_OUT));
   assign source_dead = i_kill[burst_next.inst] || i_slot_stale[burst_next.slot];
-  assign take_entry = req_free && i_ent_req_valid && !i_kill[i_ent_req_inst];
+  assign take_entry = req_free && i_ent_req_valid && !i_kill[i_ent_req_inst] && i_job_active &&
+      (i_ent_req_seq == i_job_seq);
   assign take_source = req_free && !i_ent_req_valid && i_reads_valid && !source_dead;
   assign skip_source = req_free && !i_ent_req_valid && i_reads_valid && source_dead;
   assign o_ent_req_ready = take_entry;

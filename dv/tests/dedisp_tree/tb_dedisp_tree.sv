@@ -365,6 +365,21 @@ module tb_dedisp_tree;
     end
   end
 
+  // The oldest sample that a tree instance reports never passes the first
+  // leaf sample of the job it runs, 256 b - 768
+  always @(posedge clk) begin
+    if (rst_n && dut.tree_busy_valid && is_tree[int'(dut.tree_busy_inst)] != 0) begin
+      longint reach;
+      reach = longint'(dut.tree_busy_block) * 256 - 768;
+      if (reach < 0) reach = 0;
+      if (longint'(oldest_sample[dut.tree_busy_inst]) > reach) begin
+        $error("instance %0d reports oldest sample %0d while its job of block %0d reads from %0d",
+               dut.tree_busy_inst, oldest_sample[dut.tree_busy_inst], dut.tree_busy_block, reach);
+        errors++;
+      end
+    end
+  end
+
   // Events for the check
   logic signed [CREDIT_BITS-1:0] credit_seen[NUM_INST];
   int takes[NUM_INST];
