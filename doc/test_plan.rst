@@ -243,8 +243,9 @@ Unit tests
        late payment max(0, E - N) at the job end against the credit, with E
        measured in the testbench from the grant. Seed 2 mixes a tree and a
        direct instance, whose rows are checked against the direct sums. Seed
-       3 restarts a tree instance while its row writes are in flight and
-       checks that no read or write burst of it is handed on after the kill,
+       3 holds the row writes once one is unanswered, restarts the tree
+       instance while a row waits for its request, and checks that no read or
+       write burst of it is handed on after the kill,
        that no job of its new stream is taken while an old-stream write is
        unanswered, and that the new stream's blocks are searched in full.
        Seed 4 stalls a tree job's reads until it is stopped exactly 4 max(N,

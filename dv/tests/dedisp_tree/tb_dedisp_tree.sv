@@ -209,6 +209,7 @@ module tb_dedisp_tree;
   logic wr_ready_r;
   logic drain_ready_r;
   logic tree_stall;
+  logic write_stall;
 
   always @(posedge clk) begin
     rd_ready_r[0] <= ($urandom % 100) < READY_PERCENT;
@@ -219,7 +220,7 @@ module tb_dedisp_tree;
 
   assign rd_req_ready[0] = rst_n && rd_ready_r[0];
   assign rd_req_ready[1] = rst_n && rd_ready_r[1] && !tree_stall;
-  assign wr_req_ready = rst_n && wr_ready_r;
+  assign wr_req_ready = rst_n && wr_ready_r && !write_stall;
   assign drain_ready = rst_n && drain_ready_r;
 
   // Read clients: a window decision a few clocks after the request, data in
@@ -442,6 +443,7 @@ module tb_dedisp_tree;
     delay_wr_data = '0;
     chan_active = '0;
     tree_stall = 1'b0;
+    write_stall = 1'b0;
     for (int i = 0; i < NUM_INST; i++) begin
       inst_cfg[i] = '0;
       inst_load[i] = '0;
@@ -504,6 +506,7 @@ module tb_dedisp_tree;
   // instance of a plan fault as the register block does
   int restarted[NUM_INST];
   longint ring_back_at[NUM_INST];
+  longint write_back_at = -1;
 
   initial begin
     for (int i = 0; i < NUM_INST; i++) begin
@@ -523,9 +526,15 @@ module tb_dedisp_tree;
     if (rst_n) begin
       for (int i = 0; i < NUM_INST; i++) begin
         if (block_done[i]) blocks_done[i] = blocks_done[i] + 1;
+        // Hold the row writes once one is open, so that rows wait for their
+        // requests, and restart while one waits
         if (active[i] != 0 && restarted[i] == 0 && restart_block[i] >= 0 && blocks_done[i] == restart_block[i] &&
-            dut.write_busy[i] && writes_open[i][stream_of[i]%2] != 0 && dut.tree_busy_valid &&
-            int'(dut.tree_busy_inst) == i) begin
+            writes_open[i][stream_of[i]%2] != 0 && dut.tree_busy_valid && int'(dut.tree_busy_inst) == i &&
+            !write_stall) begin
+          write_stall <= 1'b1;
+        end
+        if (active[i] != 0 && restarted[i] == 0 && restart_block[i] >= 0 && write_stall && wr_req_valid &&
+            int'(wr_req.owner) == i && dut.write_busy[i]) begin
           restarted[i] = 1;
           $display("tb_dedisp_tree: restart of instance %0d at cycle %0d with %0d writes open", i,
                    cycle, writes_open[i][stream_of[i]%2]);
@@ -535,8 +544,13 @@ module tb_dedisp_tree;
           blocks_done[i] = 0;
           ring_shown[i] <= '0;
           ring_back_at[i] = cycle + RESTART_RING_CLOCKS;
+          write_back_at = cycle + RESTART_RING_CLOCKS;
         end else if (inst_restart[i] && restarted[i] != 0) begin
           inst_restart[i] <= 1'b0;
+        end
+        if (write_back_at >= 0 && cycle >= write_back_at) begin
+          write_stall <= 1'b0;
+          write_back_at = -1;
         end
         if (ring_back_at[i] >= 0 && cycle >= ring_back_at[i]) begin
           ring_shown[i] <= ring_full(i);
