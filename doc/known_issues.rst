@@ -10,13 +10,14 @@ Features not yet built
 
 * The tree dedispersion mode is specified in the interface (Tree
   dedispersion). The engine runs tree jobs with its executor, scheduler,
-  window fetch, accumulator bank and drain (``dedisp_tree``), but the memory
-  manager has no tree read or write client yet and the register block has no
-  tree registers, plan fault or saturation count inputs. ``cor_top`` therefore
-  ties off the engine's tree clients and leaves its plan fault and saturation
-  outputs open, every instance searches in direct mode, and the sifter does
+  window fetch, accumulator bank and drain (``dedisp_tree``), and its plan
+  faults and saturated sums reach the register block, but the memory manager
+  has no tree read or write client yet. ``cor_top`` therefore ties off the
+  engine's tree clients and builds the register block with ``TREE_ENABLE`` at
+  0, which refuses every commit with ``TREE_MODE[0]`` set with
+  ``COMMIT_RANGE``, so every instance searches in direct mode. The sifter does
   not yet carry a trial's sweep into its trigger requests (its ``sweep``
-  field is undriven, which ``make lint`` reports).
+  field is undriven, which ``make lint`` and ``make elab`` report).
 * A tree job's time runs from its grant, and its leaf loads wait until the
   direct job before it has computed its last channel block, up to 8,192
   clocks for 64 trials. That wait counts towards the job's late payment and

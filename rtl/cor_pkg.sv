@@ -347,14 +347,13 @@ package cor_pkg;
     COMMIT_PLAN = 4'd11
   } cor_commit_e;
 
-  // Tree plan sizes that the instance configuration names
+  // Tree dedispersion configuration of an instance
   localparam int ENTRY_IDX_W = 17;
   localparam int PLAN_CHAN_W = 13;
+  localparam int OFFSET_W = 32;
   localparam int PLAN_OFFSET_LSB = 6;
   localparam int STATE_OFFSET_LSB = 12;
-  localparam int OFFSET_W = 32;
 
-  // Tree configuration of an instance
   typedef struct packed {
     logic tree;
     logic [PLAN_CHAN_W-1:0] chans;

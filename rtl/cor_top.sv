@@ -2,6 +2,7 @@
 
 module cor_top
   import cor_pkg::*;
+  import cor_tree_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -168,6 +169,15 @@ module cor_top
   logic [NUM_INST-1:0] search_restart;
   logic [NUM_INST-1:0] inst_fault;
   cor_fault_e inst_fault_cause[NUM_INST];
+  logic [NUM_INST-1:0] plan_fault;
+  cor_plan_rule_e plan_rule[NUM_INST];
+  logic [ENTRY_IDX_W-1:0] plan_entry[NUM_INST];
+  logic [SAT_INC_W-1:0] tree_sat_count[NUM_INST];
+  logic engine_plan_fault_valid;
+  cor_tree_plan_fault_t engine_plan_fault;
+  logic engine_sat_valid;
+  logic [INST_W-1:0] engine_sat_inst;
+  logic [SAT_COUNT_W-1:0] engine_sat_count;
   logic [SEG_CNT_W-1:0] inst_pinned[NUM_INST];
   logic [LOAD_W-1:0] inst_load[NUM_INST];
 
@@ -242,8 +252,11 @@ module cor_top
   /* verilator lint_off UNUSEDSIGNAL */
   cor_fault_e owner_fault_cause[NUM_OWNERS];
   /* verilator lint_on UNUSEDSIGNAL */
-  // Control registers
-  cor_regs u_regs (
+  // Control registers, refusing tree mode until the memory manager serves the
+  // engine's tree clients
+  cor_regs #(
+      .TREE_ENABLE(1'b0)
+  ) u_regs (
       .clk                 (clk),
       .rst_n               (rst_n),
       .i_s_axil_awvalid    (i_s_axil_awvalid),
@@ -306,6 +319,9 @@ module cor_top
       .o_inst_restart      (inst_restart),
       .i_inst_fault        (inst_fault),
       .i_inst_fault_cause  (inst_fault_cause),
+      .i_inst_plan_fault   (plan_fault),
+      .i_inst_plan_rule    (plan_rule),
+      .i_inst_plan_entry   (plan_entry),
       .i_inst_pinned       (inst_pinned),
       .o_inst_load         (inst_load),
       .i_cand_level        (cand_level),
@@ -325,6 +341,7 @@ module cor_top
       .i_dump_event        (dump_event),
       .i_dump_done_event   (dump_done_event),
       .i_sk_flag_event     (sk_flag_event),
+      .i_tree_sat_count    (tree_sat_count),
       .o_irq_inst          (o_irq_inst),
       .o_irq_global        (o_irq_global)
   );
@@ -611,8 +628,7 @@ module cor_top
       .i_rd_err            (rd_err[RD_FETCH]),
       .i_rd_req_fault      (rd_req_fault[RD_FETCH]),
       .i_rd_req_pass       (rd_req_pass[RD_FETCH]),
-      // The memory manager has no tree clients yet and the register block no
-      // plan fault or tree saturation inputs, so these stay tied off here
+      // The memory manager has no tree clients yet, so these stay tied off here
       /* verilator lint_off PINCONNECTEMPTY */
       .o_tree_rd_req_valid (),
       .i_tree_rd_req_ready (1'b0),
@@ -633,12 +649,12 @@ module cor_top
       .i_tree_wr_resp_err  (1'b0),
       .i_tree_wr_req_fault (1'b0),
       .i_tree_wr_req_pass  (1'b0),
-      .o_plan_fault_valid  (),
-      .o_plan_fault        (),
-      .o_tree_sat_valid    (),
-      .o_tree_sat_inst     (),
-      .o_tree_sat_count    (),
       /* verilator lint_on PINCONNECTEMPTY */
+      .o_plan_fault_valid  (engine_plan_fault_valid),
+      .o_plan_fault        (engine_plan_fault),
+      .o_tree_sat_valid    (engine_sat_valid),
+      .o_tree_sat_inst     (engine_sat_inst),
+      .o_tree_sat_count    (engine_sat_count),
       .o_sk_req_valid      (sk_req_valid),
       .o_sk_req            (sk_req),
       .i_sk_flags          (sk_flags),
@@ -730,6 +746,13 @@ module cor_top
     assign window_en[inst] = (inst_state[inst] != INST_IDLE);
     assign inst_fault[inst] = owner_fault[inst] || overrun[inst];
     assign inst_fault_cause[inst] = overrun[inst] ? FAULT_OVERRUN : owner_fault_cause[inst];
+
+    // Plan faults and saturated tree sums of the engine, by instance
+    assign plan_fault[inst] = engine_plan_fault_valid && (engine_plan_fault.inst == INST_W'(inst));
+    assign plan_rule[inst] = engine_plan_fault.rule;
+    assign plan_entry[inst] = engine_plan_fault.entry;
+    assign tree_sat_count[inst] = (engine_sat_valid && engine_sat_inst == INST_W'(inst)) ?
+        SAT_INC_W'(engine_sat_count) : '0;
   end
   assign window[OWNER_RING_IDX] = ring_window;
   assign window_en[OWNER_RING_IDX] = ring_enable || ring_running;

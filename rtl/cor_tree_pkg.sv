@@ -19,6 +19,9 @@ package cor_tree_pkg;
   localparam int JOB_ENTRIES_MAX = 256;
   localparam int JOB_ROOTS_MAX = 64;
 
+  // Saturated sums an instance reports per clock, at most one per lane
+  localparam int SAT_INC_W = $clog2(NUM_LANES + 1);
+
   // Nominal charges in engine clocks
   localparam int K_ROW = 24;
   localparam int K_ROOT = 56;
