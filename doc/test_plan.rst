@@ -269,12 +269,14 @@ Unit tests
        unanswered, and that the new stream's blocks are searched in full.
        Seed 4 stalls a tree job's reads until it is stopped exactly 4 max(N,
        K_block) clocks after its grant with rule 6 and its first entry, while
-       a direct instance goes on. Every seed checks that the oldest sample a
-       tree instance reports never passes 256 b - 768 of the job it runs. SK
-       flags are not set in this test.
+       a direct instance goes on. Seed 5 restarts a tree instance of 150
+       trials while its root rows are on their way to the accumulator bank,
+       and checks the new stream's rows in full. Every seed checks that the
+       oldest sample a tree instance reports never passes 256 b - 768 of the
+       job it runs. SK flags are not set in this test.
      - engine with tree jobs, plan rule 6, late payment, restart of a tree
        instance, review finding T3 at engine level
-     - 1 to 4
+     - 1 to 5
    * - ``boxcar``
      - Peaks, stale-row markers and records against the integer model of the
        boxcar stage, with pulses injected into the drain beats. Seeds 1 to 4

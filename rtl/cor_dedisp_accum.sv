@@ -200,9 +200,13 @@ module cor_dedisp_accum
     end
   end
 
+  // A kill while a row is taken or held makes it stale, from a register
   always_ff @(posedge clk) begin
     if (o_root_ready && i_root_valid) begin
       stage_r <= i_root;
+      stage_r.stale <= i_root.stale || i_kill[i_root.inst];
+    end else if (i_kill[stage_r.inst]) begin
+      stage_r.stale <= 1'b1;
     end
   end
 
@@ -555,6 +559,11 @@ module cor_dedisp_accum
   a_root_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       root_write && root_open_r |-> stage_r.trial >= root_dm_lo_r && 32'(stage_r.trial - root_dm_lo_r) < NUM_LANES);
+  // No root row of a killed instance is written into a bank after the kill
+  a_root_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      i_kill[stage_r.inst] && stage_valid_r && !root_take |=> !root_write);
+
   a_done_one :
   assert property (@(posedge clk) disable iff (!rst_n) !(direct_done && (root_last || root_cut)));
   a_root_bank_kept :

@@ -18,17 +18,19 @@ WINDOW_SHIFT = 28
 RING_SAMPLES = search.RING_SAMPLES
 
 
-def inst(tree_mode, ndm, nf, blocks, load=0, dm0=0, step=256, restart_block=-1, stall_job=-1):
-    """One instance: mode, trials, N_f, blocks, load, grid, and the block of a
-    restart or the tree job whose reads stall past the time limit."""
+def inst(tree_mode, ndm, nf, blocks, load=0, dm0=0, step=256, restart_block=-1, stall_job=-1, restart_roots=0):
+    """One instance: mode, trials, N_f, blocks, load, grid, the block of a
+    restart, while a row write waits or while root rows leave, and the tree
+    job whose reads stall past the time limit."""
     return {"tree": int(tree_mode), "ndm": ndm, "nf": nf, "blocks": blocks, "load": load, "dm0": dm0,
-            "step": step, "restart_block": restart_block, "stall_job": stall_job}
+            "step": step, "restart_block": restart_block, "stall_job": stall_job, "restart_roots": restart_roots}
 
 
 # Seed 1: a tree instance alone, with more than 64 roots, on zero load so that
 # its credit moves only by charges and late payments. Seed 2: a tree and a
 # direct instance. Seed 3: a restart of a tree instance while its row writes
 # are in flight. Seed 4: a tree job whose reads stall past four K_block.
+# Seed 5: a restart of a tree instance while its root rows leave.
 SCENARIOS = {
     1: {"latency": 100, "instances": {1: inst(True, 150, 8, 3)}},
     2: {"latency": 60, "instances": {0: inst(False, 8, 16, 3, load=1 << 20, step=512),
@@ -37,6 +39,7 @@ SCENARIOS = {
                                      3: inst(False, 4, 16, 4, load=1 << 19, step=256)}},
     4: {"latency": 100, "instances": {0: inst(False, 6, 16, 4, load=1 << 20, step=1024),
                                       3: inst(True, 20, 8, 3, stall_job=2)}},
+    5: {"latency": 60, "instances": {2: inst(True, 150, 8, 3, restart_block=1, restart_roots=1)}},
 }
 
 
@@ -71,7 +74,7 @@ def main():
     for index in range(NUM_INST):
         spec = scenario["instances"].get(index)
         if spec is None:
-            config.append(f"{index} 0 0 0 0 0 1 0 0 0 0 0 0 -1 -1")
+            config.append(f"{index} 0 0 0 0 0 1 0 0 0 0 0 0 -1 -1 0")
             continue
         channels = M // spec["nf"]
         base = index + 1 << WINDOW_SHIFT
@@ -93,7 +96,7 @@ def main():
                   f"{spec['ndm']} trials, {len(plans[index]['jobs'])} jobs per block")
         config.append(f"{index} 1 {spec['tree']} {spec['ndm']} {spec['dm0']} {spec['step']} {spec['nf']} "
                       f"{spec['blocks']} {spec['load']} {plan_offset} {state_offset} {entries} {channels} "
-                      f"{spec['restart_block']} {spec['stall_job']}")
+                      f"{spec['restart_block']} {spec['stall_job']} {spec['restart_roots']}")
 
     (outdir / "config.txt").write_text("\n".join(config) + "\n")
     (outdir / "mem.txt").write_text("\n".join(memory) + "\n")

@@ -47,6 +47,7 @@ module tb_dedisp_tree;
   int chans[NUM_INST];
   int restart_block[NUM_INST];
   int stall_job[NUM_INST];
+  int restart_roots[NUM_INST];
   logic [UFRAC_W-1:0] delay_table[M_SIZE];
   logic [AXI_DATA_W-1:0] mem[longint];
 
@@ -176,7 +177,7 @@ module tb_dedisp_tree;
     for (int i = 0; i < NUM_INST; i++) begin
       fields = $fscanf(
           file,
-          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
           index,
           active[i],
           is_tree[i],
@@ -191,9 +192,10 @@ module tb_dedisp_tree;
           entries[i],
           chans[i],
           restart_block[i],
-          stall_job[i]
+          stall_job[i],
+          restart_roots[i]
       );
-      if (fields != 15 || index != i) $fatal(1, "config.txt: instance %0d unreadable", i);
+      if (fields != 16 || index != i) $fatal(1, "config.txt: instance %0d unreadable", i);
     end
     $fclose(file);
     file = $fopen({outdir, "/mem.txt"}, "r");
@@ -528,13 +530,18 @@ module tb_dedisp_tree;
         if (block_done[i]) blocks_done[i] = blocks_done[i] + 1;
         // Hold the row writes once one is open, so that rows wait for their
         // requests, and restart while one waits
-        if (active[i] != 0 && restarted[i] == 0 && restart_block[i] >= 0 && blocks_done[i] == restart_block[i] &&
-            writes_open[i][stream_of[i]%2] != 0 && dut.tree_busy_valid && int'(dut.tree_busy_inst) == i &&
-            !write_stall) begin
+        if (active[i] != 0 && restarted[i] == 0 && restart_block[i] >= 0 && restart_roots[i] == 0 &&
+            blocks_done[i] == restart_block[i] && writes_open[i][stream_of[i]%2] != 0 &&
+            dut.tree_busy_valid && int'(dut.tree_busy_inst) == i && !write_stall) begin
           write_stall <= 1'b1;
         end
-        if (active[i] != 0 && restarted[i] == 0 && restart_block[i] >= 0 && write_stall && wr_req_valid &&
-            int'(wr_req.owner) == i && dut.write_busy[i]) begin
+        // Or restart while a root row of a later trial is offered to the
+        // accumulator, so that the kill meets root rows on their way
+        if (active[i] != 0 && restarted[i] == 0 && restart_block[i] >= 0 &&
+            ((restart_roots[i] == 0 && write_stall && wr_req_valid && int'(wr_req.owner) == i &&
+              dut.write_busy[i]) ||
+             (restart_roots[i] != 0 && blocks_done[i] == restart_block[i] && dut.root_valid &&
+              int'(dut.root.inst) == i && dut.root.trial >= 70))) begin
           restarted[i] = 1;
           $display("tb_dedisp_tree: restart of instance %0d at cycle %0d with %0d writes open", i,
                    cycle, writes_open[i][stream_of[i]%2]);
