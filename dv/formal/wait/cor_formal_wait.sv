@@ -3,6 +3,7 @@
 module cor_formal_wait
   import cor_pkg::*;
   import cor_dedisp_pkg::*;
+  import cor_tree_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -15,6 +16,9 @@ module cor_formal_wait
     input logic [TIME_W-1:0] i_ring_samples[NUM_INST],
     input logic [NUM_INST-1:0] i_fault,
     input logic i_job_ready,
+    input logic i_tree_end_valid,
+    input cor_tree_job_end_t i_tree_end,
+    input logic [NUM_INST-1:0] i_write_busy,
     input logic [NUM_INST-1:0] i_reading_valid,
     input logic [BLOCK_W-1:0] i_reading_block[NUM_INST]
 );
@@ -22,7 +26,12 @@ module cor_formal_wait
   logic [NUM_INST-1:0] kill;
   logic [NUM_INST-1:0] stream_bank;
   logic job_valid;
+  logic job_tree;
   cor_dedisp_job_t job;
+  cor_tree_job_t tree_job;
+  logic [INST_W-1:0] job_inst;
+  cor_inst_cfg_t block_cfg[NUM_INST];
+  logic [NUM_INST-1:0] kill_held;
   logic [TIME_W-1:0] oldest_sample[NUM_INST];
 
   cor_dedisp_sched u_sched (
@@ -37,10 +46,21 @@ module cor_formal_wait
       .i_ring_samples(i_ring_samples),
       .i_fault(i_fault),
       .o_kill(kill),
+      .o_kill_held(kill_held),
       .o_stream_bank(stream_bank),
       .i_job_ready(i_job_ready),
+      .i_job_taken(job_valid && i_job_ready),
       .o_job_valid(job_valid),
+      .o_job_tree(job_tree),
       .o_job(job),
+      .o_tree_job(tree_job),
+      .i_tree_end_valid(i_tree_end_valid),
+      .i_tree_end(i_tree_end),
+      .i_tree_busy_valid(1'b0),
+      .i_tree_busy_inst('0),
+      .i_tree_busy_block('0),
+      .i_write_busy(i_write_busy),
+      .o_block_cfg(block_cfg),
       .i_reading_valid(i_reading_valid),
       .i_reading_block(i_reading_block),
       .o_oldest_sample(oldest_sample)
@@ -70,8 +90,9 @@ module cor_formal_wait
   logic grant_seen;
   logic [NUM_INST-1:0] granted;
 
+  assign job_inst = job_tree ? tree_job.inst : job.inst;
   assign grant_seen = job_valid && !job_valid_r;
-  assign granted = grant_seen ? (NUM_INST'(1) << job.inst) : '0;
+  assign granted = grant_seen ? (NUM_INST'(1) << job_inst) : '0;
 
   // Record which instances were granted while each one waited
   logic [NUM_INST-1:0][NUM_INST-1:0] since_r;
