@@ -68,7 +68,8 @@ other size is the shipped one.
      - smtbmc bitwuzla
      - unbounded, k-induction at depth 6
    * - ``formal_wait``
-     - ``cor_formal_wait``, ``cor_dedisp_sched``
+     - ``cor_formal_wait``, ``cor_dedisp_sched`` with its descriptor and
+       tree job modules
      - shipped (4 instances)
      - abc pdr
      - unbounded
@@ -193,7 +194,11 @@ eligible, that a grant goes only to a ready instance that is not being
 killed, and that the scheduler grants in the clock after an eligible
 instance finds the fetcher free. Configurations, loads, ring fill levels,
 instance states, restarts, faults and fetcher stalls are all free, so the
-proof covers any mix of job sizes, stalls and restarts.
+proof covers any mix of job sizes, stalls and restarts. The tree mode bit of
+each configuration, the tree job ends and the tree row writes in flight are
+free as well, so tree instances, their late payments and their waits after a
+restart are inside the proof. A job is handed on in the first clock in which
+the engine is ready for one.
 
 Assumptions: none beyond reset.
 
