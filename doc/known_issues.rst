@@ -9,14 +9,14 @@ Features not yet built
 ----------------------
 
 * The tree dedispersion mode is specified in the interface (Tree
-  dedispersion), with its plan entry types in
-  ``rtl/cor_tree_pkg.sv``, the fault cause ``FAULT_PLAN`` and the commit
-  result ``COMMIT_PLAN``. The boxcar stage, the sifter and the trigger unit
-  take a tree trial's sweep for the warm-up, the peak time and the trigger
-  span, but the engine does not implement the mode yet and drains every row
-  with a sweep of 0, so the register block of ``cor_top`` is built with
-  ``TREE_ENABLE`` at 0 and refuses every commit with ``TREE_MODE[0]`` set
-  with ``COMMIT_RANGE``, and every instance searches in direct mode.
+  dedispersion) and built in the engine, the memory manager, the register
+  block, the boxcar stage, the sifter and the trigger unit.
+* A tree job's time runs from its grant, and its leaf loads wait until the
+  direct job before it has computed its last channel block, up to 8,192
+  clocks for 64 trials. That wait counts towards the job's late payment and
+  its four-times limit, whose floor of 16,384 clocks covers it.
+* The late payment of a tree job that a restart ends is charged at the job's
+  end, two clocks after the restart, so the new stream's credit pays it.
 
 Layout
 ------

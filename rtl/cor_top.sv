@@ -173,6 +173,11 @@ module cor_top
   cor_plan_rule_e plan_rule[NUM_INST];
   logic [ENTRY_IDX_W-1:0] plan_entry[NUM_INST];
   logic [SAT_INC_W-1:0] tree_sat_count[NUM_INST];
+  logic engine_plan_fault_valid;
+  cor_tree_plan_fault_t engine_plan_fault;
+  logic engine_sat_valid;
+  logic [INST_W-1:0] engine_sat_inst;
+  logic [SAT_COUNT_W-1:0] engine_sat_count;
   logic [SEG_CNT_W-1:0] inst_pinned[NUM_INST];
   logic [LOAD_W-1:0] inst_load[NUM_INST];
 
@@ -251,7 +256,8 @@ module cor_top
   /* verilator lint_off UNUSEDSIGNAL */
   cor_fault_e owner_fault_cause[NUM_OWNERS];
   /* verilator lint_on UNUSEDSIGNAL */
-  // Control registers, refusing tree mode until the engine executes plans
+  // Control registers, refusing tree mode until the memory manager serves the
+  // engine's tree clients
   cor_regs #(
       .TREE_ENABLE(1'b0)
   ) u_regs (
@@ -605,38 +611,65 @@ module cor_top
 
   // Dedispersion engine
   cor_dedisp u_dedisp (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .i_inst_cfg      (inst_cfg),
-      .i_inst_state    (inst_state),
-      .i_inst_restart  (search_restart),
-      .i_inst_load     (inst_load),
-      .i_chan_active   (chan_active),
-      .i_delay_wr_valid(delay_wr_valid),
-      .i_delay_wr_addr (delay_wr_addr),
-      .i_delay_wr_data (delay_wr_data),
-      .o_delay_hold    (delay_hold),
-      .i_ring_samples  (ring_samples),
-      .o_oldest_sample (oldest_sample),
-      .o_rd_req_valid  (rd_req_valid[RD_FETCH]),
-      .i_rd_req_ready  (rd_req_ready[RD_FETCH]),
-      .o_rd_req        (rd_req[RD_FETCH]),
-      .i_rd_data_valid (rd_data_valid[RD_FETCH]),
-      .i_rd_data       (rd_data),
-      .i_rd_last       (rd_last[RD_FETCH]),
-      .i_rd_err        (rd_err[RD_FETCH]),
-      .i_rd_req_fault  (rd_req_fault[RD_FETCH]),
-      .i_rd_req_pass   (rd_req_pass[RD_FETCH]),
-      .o_sk_req_valid  (sk_req_valid),
-      .o_sk_req        (sk_req),
-      .i_sk_flags      (sk_flags),
-      .o_drain_valid   (drain_valid),
-      .i_drain_ready   (drain_ready),
-      .o_drain         (drain),
-      .o_block_done    (block_done),
-      .o_fetch_busy    (fetch_busy),
-      .o_block_start   (block_start),
-      .o_block_cfg     (block_cfg)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .i_inst_cfg          (inst_cfg),
+      .i_inst_state        (inst_state),
+      .i_inst_restart      (search_restart),
+      .i_inst_load         (inst_load),
+      .i_chan_active       (chan_active),
+      .i_delay_wr_valid    (delay_wr_valid),
+      .i_delay_wr_addr     (delay_wr_addr),
+      .i_delay_wr_data     (delay_wr_data),
+      .o_delay_hold        (delay_hold),
+      .i_ring_samples      (ring_samples),
+      .o_oldest_sample     (oldest_sample),
+      .o_rd_req_valid      (rd_req_valid[RD_FETCH]),
+      .i_rd_req_ready      (rd_req_ready[RD_FETCH]),
+      .o_rd_req            (rd_req[RD_FETCH]),
+      .i_rd_data_valid     (rd_data_valid[RD_FETCH]),
+      .i_rd_data           (rd_data),
+      .i_rd_last           (rd_last[RD_FETCH]),
+      .i_rd_err            (rd_err[RD_FETCH]),
+      .i_rd_req_fault      (rd_req_fault[RD_FETCH]),
+      .i_rd_req_pass       (rd_req_pass[RD_FETCH]),
+      // The memory manager has no tree clients yet, so these stay tied off here
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_tree_rd_req_valid (),
+      .i_tree_rd_req_ready (1'b0),
+      .o_tree_rd_req       (),
+      .i_tree_rd_data_valid(1'b0),
+      .i_tree_rd_data      ('0),
+      .i_tree_rd_last      (1'b0),
+      .i_tree_rd_err       (1'b0),
+      .i_tree_rd_req_fault (1'b0),
+      .i_tree_rd_req_pass  (1'b0),
+      .o_tree_wr_req_valid (),
+      .i_tree_wr_req_ready (1'b0),
+      .o_tree_wr_req       (),
+      .o_tree_wr_data_valid(),
+      .i_tree_wr_data_ready(1'b0),
+      .o_tree_wr_data      (),
+      .i_tree_wr_resp_valid(1'b0),
+      .i_tree_wr_resp_err  (1'b0),
+      .i_tree_wr_req_fault (1'b0),
+      .i_tree_wr_req_pass  (1'b0),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .o_plan_fault_valid  (engine_plan_fault_valid),
+      .o_plan_fault        (engine_plan_fault),
+      .o_tree_sat_valid    (engine_sat_valid),
+      .o_tree_sat_inst     (engine_sat_inst),
+      .o_tree_sat_count    (engine_sat_count),
+      .o_sk_req_valid      (sk_req_valid),
+      .o_sk_req            (sk_req),
+      .i_sk_flags          (sk_flags),
+      .o_drain_valid       (drain_valid),
+      .i_drain_ready       (drain_ready),
+      .o_drain             (drain),
+      .o_block_done        (block_done),
+      .o_fetch_busy        (fetch_busy),
+      .o_block_start       (block_start),
+      .o_block_cfg         (block_cfg)
   );
 
   // Give the boxcar stage and the sifter the block settings that the engine
@@ -719,11 +752,12 @@ module cor_top
     assign inst_fault[inst] = owner_fault[inst] || overrun[inst];
     assign inst_fault_cause[inst] = overrun[inst] ? FAULT_OVERRUN : owner_fault_cause[inst];
 
-    // The engine raises no plan fault and no tree saturation until it executes plans
-    assign plan_fault[inst] = 1'b0;
-    assign plan_rule[inst] = PLAN_OK;
-    assign plan_entry[inst] = '0;
-    assign tree_sat_count[inst] = '0;
+    // Plan faults and saturated tree sums of the engine, by instance
+    assign plan_fault[inst] = engine_plan_fault_valid && (engine_plan_fault.inst == INST_W'(inst));
+    assign plan_rule[inst] = engine_plan_fault.rule;
+    assign plan_entry[inst] = engine_plan_fault.entry;
+    assign tree_sat_count[inst] = (engine_sat_valid && engine_sat_inst == INST_W'(inst)) ?
+        SAT_INC_W'(engine_sat_count) : '0;
   end
   assign window[OWNER_RING_IDX] = ring_window;
   assign window_en[OWNER_RING_IDX] = ring_enable || ring_running;
