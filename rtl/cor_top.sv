@@ -256,10 +256,9 @@ module cor_top
   /* verilator lint_off UNUSEDSIGNAL */
   cor_fault_e owner_fault_cause[NUM_OWNERS];
   /* verilator lint_on UNUSEDSIGNAL */
-  // Control registers, refusing tree mode until the memory manager serves the
-  // engine's tree clients
+  // Control registers
   cor_regs #(
-      .TREE_ENABLE(1'b0)
+      .TREE_ENABLE(1'b1)
   ) u_regs (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -633,28 +632,25 @@ module cor_top
       .i_rd_err            (rd_err[RD_FETCH]),
       .i_rd_req_fault      (rd_req_fault[RD_FETCH]),
       .i_rd_req_pass       (rd_req_pass[RD_FETCH]),
-      // The memory manager has no tree clients yet, so these stay tied off here
-      /* verilator lint_off PINCONNECTEMPTY */
-      .o_tree_rd_req_valid (),
-      .i_tree_rd_req_ready (1'b0),
-      .o_tree_rd_req       (),
-      .i_tree_rd_data_valid(1'b0),
-      .i_tree_rd_data      ('0),
-      .i_tree_rd_last      (1'b0),
-      .i_tree_rd_err       (1'b0),
-      .i_tree_rd_req_fault (1'b0),
-      .i_tree_rd_req_pass  (1'b0),
-      .o_tree_wr_req_valid (),
-      .i_tree_wr_req_ready (1'b0),
-      .o_tree_wr_req       (),
-      .o_tree_wr_data_valid(),
-      .i_tree_wr_data_ready(1'b0),
-      .o_tree_wr_data      (),
-      .i_tree_wr_resp_valid(1'b0),
-      .i_tree_wr_resp_err  (1'b0),
-      .i_tree_wr_req_fault (1'b0),
-      .i_tree_wr_req_pass  (1'b0),
-      /* verilator lint_on PINCONNECTEMPTY */
+      .o_tree_rd_req_valid (rd_req_valid[RD_TREE]),
+      .i_tree_rd_req_ready (rd_req_ready[RD_TREE]),
+      .o_tree_rd_req       (rd_req[RD_TREE]),
+      .i_tree_rd_data_valid(rd_data_valid[RD_TREE]),
+      .i_tree_rd_data      (rd_data),
+      .i_tree_rd_last      (rd_last[RD_TREE]),
+      .i_tree_rd_err       (rd_err[RD_TREE]),
+      .i_tree_rd_req_fault (rd_req_fault[RD_TREE]),
+      .i_tree_rd_req_pass  (rd_req_pass[RD_TREE]),
+      .o_tree_wr_req_valid (wr_req_valid[WR_TREE]),
+      .i_tree_wr_req_ready (wr_req_ready[WR_TREE]),
+      .o_tree_wr_req       (wr_req[WR_TREE]),
+      .o_tree_wr_data_valid(wr_data_valid[WR_TREE]),
+      .i_tree_wr_data_ready(wr_data_ready[WR_TREE]),
+      .o_tree_wr_data      (wr_data[WR_TREE]),
+      .i_tree_wr_resp_valid(wr_resp_valid[WR_TREE]),
+      .i_tree_wr_resp_err  (wr_resp_err[WR_TREE]),
+      .i_tree_wr_req_fault (wr_req_fault[WR_TREE]),
+      .i_tree_wr_req_pass  (wr_req_pass[WR_TREE]),
       .o_plan_fault_valid  (engine_plan_fault_valid),
       .o_plan_fault        (engine_plan_fault),
       .o_tree_sat_valid    (engine_sat_valid),
@@ -762,13 +758,6 @@ module cor_top
   assign window[OWNER_RING_IDX] = ring_window;
   assign window_en[OWNER_RING_IDX] = ring_enable || ring_running;
 
-  // Tree clients stay idle until the engine executes plans
-  assign wr_req_valid[WR_TREE] = 1'b0;
-  assign wr_req[WR_TREE] = '0;
-  assign wr_data_valid[WR_TREE] = 1'b0;
-  assign wr_data[WR_TREE] = '0;
-  assign rd_req_valid[RD_TREE] = 1'b0;
-  assign rd_req[RD_TREE] = '0;
   assign ring_fault = ring_writer_fault || owner_fault[OWNER_RING_IDX];
 
 `ifndef SYNTHESIS
