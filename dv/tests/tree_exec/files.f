@@ -1,0 +1,8 @@
+rtl/cor_pkg.sv
+-f rtl/asap7/cor_asap7.f
+rtl/cor_ram_sp.sv
+rtl/cor_ram_1r1w.sv
+rtl/cor_fifo.sv
+-f rtl/cor_dedisp.f
+dv/tb/cor_tb_pkg.sv
+dv/tests/tree_exec/tb_tree_exec.sv
