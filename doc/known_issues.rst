@@ -192,6 +192,18 @@ Design shortfalls
   the FFT's and detector's stated tolerance, can move a sample by up to 127
   codes, and in the model about 5% of channels saturate at t = 16.
 
+* The tree executor (``cor_dedisp_tree``) fails its unit test
+  ``tree_exec``, a listed known failure. Under Verilator every negative root
+  sample leaves it with bits 19 to 16 clear, so its extension from 16 to 20
+  bits is read as unsigned by one simulator and signed by the other. Its own
+  assertion ``a_job_roots`` fails at the grant of some jobs with root entries
+  (seeds 1 and 8) and ``a_entry_stable`` a few clocks after a kill (seeds 4
+  and 5), although the rows and roots of those runs match the model in the
+  product simulator.
+* A row write or read of a killed tree instance was still issued up to 4
+  clocks after its kill in ``tree_exec``. The test allows 8 clocks, because
+  the interface gives no figure for how soon a kill drops pending entries.
+
 Timing
 ------
 
@@ -336,6 +348,13 @@ Verification
 * The splits of the register block, the boxcar stage, the engine's fetcher,
   the ring writer and the dump reader were checked by their unit and
   top-level tests, not by an equivalence proof.
+* ``tree_exec`` models the window fetch as a separate unit that loads a
+  channel block 612 clocks after its request in the charge seeds, and does
+  not share the read data bus with the executor's reads. It drives the
+  window fetch's loaded flag high from the end of a load until the half's
+  release, because the executor waits on a level. The interface gives
+  neither the loaded and release protocol nor an ID or outstanding cap for
+  the executor's memory clients.
 * No test exercises the port checks for write data ahead of its address,
   because the memory manager sends write data only after its address.
 * The unit testbenches of the requantizer, ring and dump reader check that

@@ -200,6 +200,30 @@ Unit tests
        job after a wait for a ready block or a restart is printed only.
      - admission charge, review finding 4
      - 1 to 21
+   * - ``tree_exec``
+     - The tree executor alone against the model's executor. A scheduler
+       model grants jobs split as the interface says, a memory model behind
+       the read and write clients answers with random latency (to 400 clocks
+       for writes), random gaps and refusals of bursts outside the window, and
+       a window fetch model fills the window buffer halves from the ring
+       samples as the fetch places them, zeroing flagged SK windows and
+       filling samples before the stream with noise. Every root row, every
+       row write in plan order, the state area at the end of each block and
+       the saturation counts are compared bit for bit. The memory model fails
+       any read of a state row issued before the response of an earlier
+       write that overlaps it. Seed 1 runs a reference plan at C = 64 beside a
+       random plan of one 16-channel block, seed 2 a plan whose every entry
+       reads the row of the entry before under long write latency and a plan
+       that saturates, seed 3 rules 1 to 5 at chosen entries with several
+       broken at once (lowest rule, entry, rows of earlier entries only),
+       seed 4 the four-times limit on two jobs and a row write outside the
+       window followed by a restart that reads that row, seed 5 kills in
+       mid-traffic and a read error while another instance runs, seed 6 a
+       reset in mid-traffic and a job in the first clock after it. Seeds 7 and
+       8 check every job against its nominal charge at 100 clocks of latency
+       on the reference plans of C = 64, N_DM = 64 and C = 256, N_DM = 256.
+     - tree executor, review findings T1, T3 and T5
+     - 1 to 8
    * - ``boxcar``
      - Peaks, stale-row markers and records against the integer model of the
        boxcar stage, with pulses injected into the drain beats. Seeds 1 to 4
