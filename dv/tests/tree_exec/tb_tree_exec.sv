@@ -71,7 +71,8 @@ module tb_tree_exec;
   logic [WIN_BANKS-1:0][UNIT_BITS-1:0] win_rd_data;
   logic root_valid;
   logic root_ready;
-  cor_tree_root_t root;
+  cor_tree_root_t root_row;
+  logic [NUM_LANES*ACC_W-1:0] root_sums;
 
   cor_dedisp_tree dut (
       .clk(clk),
@@ -120,9 +121,12 @@ module tb_tree_exec;
       .i_win_rd_data(win_rd_data),
       .o_root_valid(root_valid),
       .i_root_ready(root_ready),
-      .o_root(root)
+      .o_root(root_row)
   );
   always #1 clk = !clk;
+
+  // Lane sums are the last field of a root row
+  assign root_sums = root_row[NUM_LANES*ACC_W-1:0];
 
   // Scenario
   string outdir;
@@ -331,12 +335,26 @@ module tb_tree_exec;
       if (fields != 3) $fatal(1, "bad leaf line");
     end
     for (int p = 0; p < num_plans; p = p + 1) begin
-      fields = $fscanf(file, "%d %d %d %d %d", plan_chans[p], plan_ndm[p], plan_count[p],
-                       plan_jobs[p], plan_slots[p]);
+      fields = $fscanf(
+          file,
+          "%d %d %d %d %d",
+          plan_chans[p],
+          plan_ndm[p],
+          plan_count[p],
+          plan_jobs[p],
+          plan_slots[p]
+      );
       if (fields != 5 || plan_jobs[p] > MAX_PLAN_JOBS) $fatal(1, "bad plan line %0d", p);
       for (int j = 0; j < plan_jobs[p]; j = j + 1) begin
-        fields = $fscanf(file, "%d %d %d %d %d", job_first[p][j], job_count[p][j],
-                         job_roots[p][j], job_trial[p][j], job_nominal[p][j]);
+        fields = $fscanf(
+            file,
+            "%d %d %d %d %d",
+            job_first[p][j],
+            job_count[p][j],
+            job_roots[p][j],
+            job_trial[p][j],
+            job_nominal[p][j]
+        );
         if (fields != 5) $fatal(1, "bad job line");
       end
     end
@@ -386,8 +404,9 @@ module tb_tree_exec;
     $readmemh({outdir, "/leaf.hex"}, leaf_words);
     $readmemh({outdir, "/sk.hex"}, sk_words);
     log_file = $fopen({outdir, "/log.txt"}, "w");
-    $display("tb_tree_exec: %0d plans, %0d streams, read latency %0d to %0d, write latency %0d to %0d",
-             num_plans, num_streams, rd_lat_min, rd_lat_max, wr_lat_min, wr_lat_max);
+    $display(
+        "tb_tree_exec: %0d plans, %0d streams, read latency %0d to %0d, write latency %0d to %0d",
+        num_plans, num_streams, rd_lat_min, rd_lat_max, wr_lat_min, wr_lat_max);
   end
 
   // Fill a window buffer half as the window fetch places a channel block
@@ -477,7 +496,8 @@ module tb_tree_exec;
   // Next stream of an instance that has not started
   function automatic int next_stream(int inst, int after_reset);
     for (int s = 0; s < num_streams; s = s + 1) begin
-      if (st_inst[s] == inst && st_state[s] == ST_IDLE && st_after_reset[s] == after_reset) return s;
+      if (st_inst[s] == inst && st_state[s] == ST_IDLE && st_after_reset[s] == after_reset)
+        return s;
     end
     return -1;
   endfunction
@@ -504,7 +524,7 @@ module tb_tree_exec;
       $display("tb_tree_exec: kill of instance %0d (stream %0d, %s) at cycle %0d", inst, s, why,
                cycle + 1);
     end
-    inst_pending[inst] = 0;
+    inst_pending[inst]  = 0;
     inst_kill_due[inst] = -1;
     if (job_valid && int'(job.inst) == inst) job_valid <= 1'b0;
   endtask
@@ -525,7 +545,7 @@ module tb_tree_exec;
     rb_len.delete();
     rb_inst.delete();
     rbeat_q.delete();
-    rb_beat = 0;
+    rb_beat   = 0;
     rdec_last = 0;
     wq.delete();
     wdec_due.delete();
@@ -533,7 +553,7 @@ module tb_tree_exec;
     wresp_due.delete();
     wresp_q.delete();
     open_writes.delete();
-    wdec_last = 0;
+    wdec_last  = 0;
     wresp_last = 0;
     fetch_due.delete();
     fetch_q.delete();
@@ -546,7 +566,7 @@ module tb_tree_exec;
       gq_job[i].delete();
       gq_cycle[i].delete();
       gq_charge[i].delete();
-      inst_pending[i] = 0;
+      inst_pending[i]  = 0;
       inst_kill_due[i] = -1;
     end
   endtask
@@ -564,8 +584,8 @@ module tb_tree_exec;
       job <= make_job(s, st_block[s], st_job[s]);
       job_valid <= 1'b1;
       job_stream = s;
-      job_index = st_job[s];
-      job_block = st_block[s];
+      job_index  = st_job[s];
+      job_block  = st_block[s];
       return;
     end
     job_valid <= 1'b0;
@@ -639,7 +659,8 @@ module tb_tree_exec;
     kill <= '0;
     // Loaded stays high from the end of a half's load until its release
     leaf_loaded <= {
-      half_state[1] == HALF_LOADED && !leaf_release[1], half_state[0] == HALF_LOADED && !leaf_release[0]
+      half_state[1] == HALF_LOADED && !leaf_release[1],
+      half_state[0] == HALF_LOADED && !leaf_release[0]
     };
     rd_req_fault <= 1'b0;
     rd_req_pass <= 1'b0;
@@ -679,7 +700,7 @@ module tb_tree_exec;
       rst_n <= 1'b0;
       reset_left = reset_len;
       reset_done = 1;
-      reset_at = -1;
+      reset_at   = -1;
       for (int s = 0; s < num_streams; s = s + 1) begin
         if (st_state[s] == ST_RUN || st_state[s] == ST_WAIT) st_state[s] = ST_CUT;
       end
@@ -701,8 +722,11 @@ module tb_tree_exec;
     // Write busy while a row write of the instance is unanswered
     for (int i = 0; i < NUM_INST; i = i + 1) begin
       if (inst_outstanding[i] > 0 && !write_busy[i]) begin
-        fail($sformatf("instance %0d has %0d row writes unanswered but write busy is low", i,
-                       inst_outstanding[i]));
+        fail($sformatf(
+             "instance %0d has %0d row writes unanswered but write busy is low",
+             i,
+             inst_outstanding[i]
+             ));
       end
     end
 
@@ -714,8 +738,8 @@ module tb_tree_exec;
       s = job_stream;
       inst = st_inst[s];
       if (int'(job.inst) != inst) fail("granted job is not the presented stream's");
-      $fdisplay(log_file, "G %0d %0d %0d %0d %0d %0d %0d %0d %0d", cycle, s, inst, job_block, job_index,
-                job.first_entry, job.entries, job.roots, job.charge);
+      $fdisplay(log_file, "G %0d %0d %0d %0d %0d %0d %0d %0d %0d", cycle, s, inst, job_block,
+                job_index, job.first_entry, job.entries, job.roots, job.charge);
       // Forget jobs of the instance's last stream that never ended
       if (st_granted[s] == 0) begin
         gq_stream[inst].delete();
@@ -735,14 +759,15 @@ module tb_tree_exec;
       st_granted[s] = st_granted[s] + 1;
       st_job[s] = st_job[s] + 1;
       if (st_job[s] == plan_jobs[st_plan[s]]) begin
-        st_job[s] = 0;
+        st_job[s]   = 0;
         st_block[s] = st_block[s] + 1;
       end
       grants_total++;
       rr_next = (inst + 1) % NUM_INST;
       if (st_kill_job[s] == st_granted[s]) st_kill_at[s] = cycle + st_kill_offset[s];
       if (st_err_job[s] == st_granted[s]) st_err_at[s] = cycle + 20;
-      if (reset_grant > 0 && grants_total == reset_grant && !reset_done) reset_at = cycle + reset_offset;
+      if (reset_grant > 0 && grants_total == reset_grant && !reset_done)
+        reset_at = cycle + reset_offset;
       last_progress = cycle;
     end
 
@@ -789,7 +814,9 @@ module tb_tree_exec;
     leaf_load_ready <= rng.chance(leaf_ready_pct);
     root_ready <= rng.chance(root_ready_pct);
     wr_data_ready <= wq.size() > 0 && wq[wq.size()-1].beats < 8 || wr_req_valid && wr_req_ready ?
-        rng.chance(wdata_ready_pct) : 1'b0;
+        rng.chance(
+        wdata_ready_pct
+    ) : 1'b0;
   endtask
 
   // New requests of a killed instance before its next stream starts
@@ -803,12 +830,13 @@ module tb_tree_exec;
       if ((rd_req_valid && rd_req_ready && int'(rd_req.owner) == i) ||
           (wr_req_valid && wr_req_ready && int'(wr_req.owner) == i) ||
           (leaf_load_valid && leaf_load_ready && int'(leaf_load.inst) == i)) begin
-        if (cycle - inst_kill_edge[i] > kill_latency) kill_latency = int'(cycle - inst_kill_edge[i]);
+        if (cycle - inst_kill_edge[i] > kill_latency)
+          kill_latency = int'(cycle - inst_kill_edge[i]);
       end
       // Requests already waiting when the kill has taken effect may still be taken
       if (cycle == inst_kill_edge[i] + KILL_GRACE) begin
-        rd_held[i] = rd_req_valid && !rd_req_ready && int'(rd_req.owner) == i;
-        wr_held[i] = wr_req_valid && !wr_req_ready && int'(wr_req.owner) == i;
+        rd_held[i]   = rd_req_valid && !rd_req_ready && int'(rd_req.owner) == i;
+        wr_held[i]   = wr_req_valid && !wr_req_ready && int'(wr_req.owner) == i;
         leaf_held[i] = leaf_load_valid && !leaf_load_ready && int'(leaf_load.inst) == i;
         continue;
       end
@@ -818,11 +846,13 @@ module tb_tree_exec;
         rd_held[i] = 0;
       end
       if (wr_req_valid && wr_req_ready && int'(wr_req.owner) == i) begin
-        if (!wr_held[i]) fail($sformatf("row write of killed instance %0d issued after the kill", i));
+        if (!wr_held[i])
+          fail($sformatf("row write of killed instance %0d issued after the kill", i));
         wr_held[i] = 0;
       end
       if (leaf_load_valid && leaf_load_ready && int'(leaf_load.inst) == i) begin
-        if (!leaf_held[i]) fail($sformatf("leaf load of killed instance %0d issued after the kill", i));
+        if (!leaf_held[i])
+          fail($sformatf("leaf load of killed instance %0d issued after the kill", i));
         leaf_held[i] = 0;
       end
     end
@@ -837,8 +867,8 @@ module tb_tree_exec;
       longint bytes;
       bit pass;
       longint due;
-      inst  = int'(rd_req.owner);
-      addr  = longint'(rd_req.addr);
+      inst = int'(rd_req.owner);
+      addr = longint'(rd_req.addr);
       bytes = 64 * (longint'(rd_req.len) + 1);
       last_progress = cycle;
       s = (inst < NUM_INST) ? stream_of(inst) : -1;
@@ -847,14 +877,23 @@ module tb_tree_exec;
         s = 0;
       end
       if (addr[5:0] != 0) fail($sformatf("read at %h not beat-aligned", addr));
-      if ((addr >> 12) != ((addr + bytes - 1) >> 12)) fail($sformatf("read at %h of %0d bytes crosses 4 KB", addr, bytes));
-      if (!in_area(s, addr, bytes)) fail($sformatf("read at %h of %0d bytes outside the plan and state area of stream %0d", addr, bytes, s));
+      if ((addr >> 12) != ((addr + bytes - 1) >> 12))
+        fail($sformatf("read at %h of %0d bytes crosses 4 KB", addr, bytes));
+      if (!in_area(s, addr, bytes))
+        fail($sformatf(
+             "read at %h of %0d bytes outside the plan and state area of stream %0d", addr, bytes, s
+             ));
 
       // A state row read after the response of every earlier write to it
       foreach (open_writes[n]) begin
         if (addr < open_writes[n].addr + 64 * open_writes[n].len && open_writes[n].addr < addr + bytes) begin
-          fail($sformatf("read at %h of %0d bytes issued before the response of write %0d at %h", addr,
-                         bytes, open_writes[n].idx, open_writes[n].addr));
+          fail($sformatf(
+               "read at %h of %0d bytes issued before the response of write %0d at %h",
+               addr,
+               bytes,
+               open_writes[n].idx,
+               open_writes[n].addr
+               ));
         end
       end
       pass = in_window(s, addr, bytes);
@@ -868,9 +907,11 @@ module tb_tree_exec;
         rb_due.push_back(cycle + longint'(rng.range(rd_lat_min, rd_lat_max)));
         rb_len.push_back(int'(rd_req.len) + 1);
         rb_inst.push_back(inst);
-        for (int b = 0; b <= int'(rd_req.len); b = b + 1) rbeat_q.push_back(mem_read((addr >> 6) + b));
+        for (int b = 0; b <= int'(rd_req.len); b = b + 1)
+        rbeat_q.push_back(mem_read((addr >> 6) + b));
       end else begin
-        $display("tb_tree_exec: read at %h of instance %0d refused at cycle %0d", addr, inst, cycle);
+        $display("tb_tree_exec: read at %h of instance %0d refused at cycle %0d", addr, inst,
+                 cycle);
         if (live(inst)) inst_fault_event[inst] = cycle;
         schedule_kill(inst, "refused read");
       end
@@ -928,7 +969,8 @@ module tb_tree_exec;
         s = 0;
       end
       burst.stream = s;
-      if (burst.len != ROW_SLOT_BEATS) fail($sformatf("row write at %h of %0d beats", burst.addr, burst.len));
+      if (burst.len != ROW_SLOT_BEATS)
+        fail($sformatf("row write at %h of %0d beats", burst.addr, burst.len));
       if (burst.addr % 512 != 0) fail($sformatf("row write at %h not slot-aligned", burst.addr));
       if (burst.addr < st_state_addr[s] ||
           burst.addr + 512 > st_state_addr[s] + 512 * longint'(plan_slots[st_plan[s]])) begin
@@ -1014,8 +1056,9 @@ module tb_tree_exec;
       burst = wresp_q.pop_front();
       void'(wresp_due.pop_front());
       wr_resp_valid <= 1'b1;
-      wr_resp_err <= 1'b0;
-      for (int b = 0; b < ROW_SLOT_BEATS; b = b + 1) mem[(burst.addr>>6)+b] = wr_store[longint'(burst.idx)*8+b];
+      wr_resp_err   <= 1'b0;
+      for (int b = 0; b < ROW_SLOT_BEATS; b = b + 1)
+      mem[(burst.addr>>6)+b] = wr_store[longint'(burst.idx)*8+b];
       inst_outstanding[burst.inst] = inst_outstanding[burst.inst] - 1;
       foreach (open_writes[k]) begin
         if (open_writes[k].idx == burst.idx) begin
@@ -1023,7 +1066,8 @@ module tb_tree_exec;
           break;
         end
       end
-      $fwrite(log_file, "W %0d %0d %0d %0d %h", cycle, burst.idx, burst.stream, burst.inst, burst.addr);
+      $fwrite(log_file, "W %0d %0d %0d %0d %h", cycle, burst.idx, burst.stream, burst.inst,
+              burst.addr);
       for (int b = 0; b < ROW_SLOT_BEATS; b = b + 1) begin
         $fwrite(log_file, " %h", wr_store[longint'(burst.idx)*8+b]);
         wr_store.delete(longint'(burst.idx) * 8 + b);
@@ -1043,16 +1087,21 @@ module tb_tree_exec;
       inst = int'(leaf_load.inst);
       s = inst_stream[inst];
       last_progress = cycle;
-      $fdisplay(log_file, "L %0d %0d %0d %0d %0d", cycle, h, inst, leaf_load.block, leaf_load.cblock);
-      if (half_state[h] != HALF_FREE) fail($sformatf("leaf load into half %0d, which is not released", h));
+      $fdisplay(log_file, "L %0d %0d %0d %0d %0d", cycle, h, inst, leaf_load.block,
+                leaf_load.cblock);
+      if (half_state[h] != HALF_FREE)
+        fail($sformatf("leaf load into half %0d, which is not released", h));
       if (s < 0) begin
         fail($sformatf("leaf load for instance %0d, which has no stream", inst));
       end else begin
         if (longint'(leaf_load.base) != st_base[s]) fail("leaf load with a wrong base");
-        if (int'(leaf_load.chans) != plan_chans[st_plan[s]]) fail("leaf load with a wrong channel count");
+        if (int'(leaf_load.chans) != plan_chans[st_plan[s]])
+          fail("leaf load with a wrong channel count");
         if (int'(leaf_load.sk_code) != st_sk[s]) fail("leaf load with a wrong SK window code");
-        if (BLOCK_CHANS * int'(leaf_load.cblock) >= plan_chans[st_plan[s]]) fail("leaf load of a channel block past C");
-        if (int'(leaf_load.block) >= st_blocks[s]) fail("leaf load of a block the stream does not run");
+        if (BLOCK_CHANS * int'(leaf_load.cblock) >= plan_chans[st_plan[s]])
+          fail("leaf load of a channel block past C");
+        if (int'(leaf_load.block) >= st_blocks[s])
+          fail("leaf load of a block the stream does not run");
       end
       half_state[h] = HALF_LOADING;
       half_load[h] = leaf_load;
@@ -1074,7 +1123,8 @@ module tb_tree_exec;
     end
     for (int h = 0; h < 2; h = h + 1) begin
       if (leaf_release[h]) begin
-        if (half_state[h] != HALF_LOADED) fail($sformatf("release of half %0d, which is not loaded", h));
+        if (half_state[h] != HALF_LOADED)
+          fail($sformatf("release of half %0d, which is not loaded", h));
         half_state[h] = HALF_FREE;
         $fdisplay(log_file, "f %0d %0d", cycle, h);
       end
@@ -1082,8 +1132,10 @@ module tb_tree_exec;
     if (win_rd_en) begin
       int h;
       h = int'(win_rd_half);
-      if (half_state[h] != HALF_LOADED) fail($sformatf("window read of half %0d, which is not loaded", h));
-      for (int b = 0; b < WIN_BANKS; b = b + 1) win_rd_data[b] <= win_mem[h][b][int'(win_rd_addr[b])][int'(win_rd_lane)];
+      if (half_state[h] != HALF_LOADED)
+        fail($sformatf("window read of half %0d, which is not loaded", h));
+      for (int b = 0; b < WIN_BANKS; b = b + 1)
+      win_rd_data[b] <= win_mem[h][b][int'(win_rd_addr[b])][int'(win_rd_lane)];
     end
   endtask
 
@@ -1091,11 +1143,13 @@ module tb_tree_exec;
   task automatic sink_root();
     if (root_valid && root_ready) begin
       int inst;
-      inst = int'(root.inst);
+      inst = int'(root_row.inst);
       last_progress = cycle;
-      $fwrite(log_file, "R %0d %0d %0d %0d %0d %0d %0d %0d %0d", cycle, inst, last_stream[inst], root.block,
-              root.trial, root.row, root.sweep, root.last_of_job, root.last_of_block);
-      for (int l = 0; l < NUM_LANES; l = l + 1) $fwrite(log_file, " %05h", root.sum[l]);
+      $fwrite(log_file, "R %0d %0d %0d %0d %0d %0d %0d %0d %0d", cycle, inst, last_stream[inst],
+              root_row.block, root_row.trial, root_row.row, root_row.sweep, root_row.last_of_job,
+              root_row.last_of_block);
+      for (int l = 0; l < NUM_LANES; l = l + 1)
+      $fwrite(log_file, " %05h", root_sums[ACC_W*l+:ACC_W]);
       $fwrite(log_file, "\n");
     end
   endtask
@@ -1107,11 +1161,12 @@ module tb_tree_exec;
       inst = int'(job_end.inst);
       last_progress = cycle;
       if (gq_stream[inst].size() == 0) begin
-        $fdisplay(log_file, "E %0d %0d -1 -1 -1 -1 -1 %0d %0d", cycle, inst, job_end.clocks, job_end.limit);
-      end else begin
-        $fdisplay(log_file, "E %0d %0d %0d %0d %0d %0d %0d %0d %0d", cycle, inst, gq_stream[inst][0],
-                  gq_block[inst][0], gq_job[inst][0], gq_cycle[inst][0], gq_charge[inst][0], job_end.clocks,
+        $fdisplay(log_file, "E %0d %0d -1 -1 -1 -1 -1 %0d %0d", cycle, inst, job_end.clocks,
                   job_end.limit);
+      end else begin
+        $fdisplay(log_file, "E %0d %0d %0d %0d %0d %0d %0d %0d %0d", cycle, inst,
+                  gq_stream[inst][0], gq_block[inst][0], gq_job[inst][0], gq_cycle[inst][0],
+                  gq_charge[inst][0], job_end.clocks, job_end.limit);
         void'(gq_stream[inst].pop_front());
         void'(gq_block[inst].pop_front());
         void'(gq_job[inst].pop_front());
@@ -1137,13 +1192,15 @@ module tb_tree_exec;
         schedule_kill(i, "fault output");
       end
       if (inst_fault_event[i] >= 0 && cycle > inst_fault_event[i] + FAULT_REPORT_CLOCKS) begin
-        if (!inst_fault_seen[i]) fail($sformatf("no fault output for instance %0d after its refused or failed burst", i));
+        if (!inst_fault_seen[i])
+          fail($sformatf("no fault output for instance %0d after its refused or failed burst", i));
         inst_fault_event[i] = -1;
       end
       if (inst_fault_event[i] >= 0 && inst_fault_seen[i]) inst_fault_event[i] = -1;
     end
     if (sat_valid) begin
-      $fdisplay(log_file, "S %0d %0d %0d %0d", cycle, sat_inst, last_stream[int'(sat_inst)], sat_count);
+      $fdisplay(log_file, "S %0d %0d %0d %0d", cycle, sat_inst, last_stream[int'(sat_inst)],
+                sat_count);
     end
   endtask
 
@@ -1170,15 +1227,15 @@ module tb_tree_exec;
       if (cycle - last_progress > IDLE_LIMIT) begin
         fail($sformatf("watchdog: no progress for %0d cycles", IDLE_LIMIT));
         for (int s = 0; s < num_streams; s = s + 1) begin
-          $display("tb_tree_exec: stream %0d state %0d block %0d job %0d granted %0d", s, st_state[s],
-                   st_block[s], st_job[s], st_granted[s]);
+          $display("tb_tree_exec: stream %0d state %0d block %0d job %0d granted %0d", s,
+                   st_state[s], st_block[s], st_job[s], st_granted[s]);
         end
         for (int i = 0; i < NUM_INST; i = i + 1) begin
-          $display("tb_tree_exec: instance %0d pending %0d outstanding %0d busy %0d", i, inst_pending[i],
-                   inst_outstanding[i], write_busy[i]);
+          $display("tb_tree_exec: instance %0d pending %0d outstanding %0d busy %0d", i,
+                   inst_pending[i], inst_outstanding[i], write_busy[i]);
         end
-        $display("tb_tree_exec: halves %0d %0d, job valid %0d ready %0d", half_state[0], half_state[1],
-                 job_valid, job_ready);
+        $display("tb_tree_exec: halves %0d %0d, job valid %0d ready %0d", half_state[0],
+                 half_state[1], job_valid, job_ready);
         finished = 1;
       end
     end
@@ -1187,8 +1244,8 @@ module tb_tree_exec;
     for (int h = 0; h < 2; h = h + 1) begin
       if (half_state[h] == HALF_LOADING) fail($sformatf("half %0d still loading at the end", h));
     end
-    $display("tb_tree_exec: %0d jobs granted, %0d row writes, halves at the end %0d %0d", grants_total,
-             wr_idx, half_state[0], half_state[1]);
+    $display("tb_tree_exec: %0d jobs granted, %0d row writes, halves at the end %0d %0d",
+             grants_total, wr_idx, half_state[0], half_state[1]);
     $display("tb_tree_exec: a killed instance's last request was taken %0d clocks after its kill",
              kill_latency);
     $fdisplay(log_file, "Z %0d %0d", cycle, errors);
@@ -1201,19 +1258,29 @@ module tb_tree_exec;
   // Payloads stay stable while valid waits for ready
   a_rd_req_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rd_req_valid && !rd_req_ready |=> rd_req_valid && $stable(rd_req));
+      rd_req_valid && !rd_req_ready |=> rd_req_valid && $stable(
+      rd_req
+  ));
   a_wr_req_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wr_req_valid && !wr_req_ready |=> wr_req_valid && $stable(wr_req));
+      wr_req_valid && !wr_req_ready |=> wr_req_valid && $stable(
+      wr_req
+  ));
   a_wr_data_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wr_data_valid && !wr_data_ready |=> wr_data_valid && $stable(wr_data));
+      wr_data_valid && !wr_data_ready |=> wr_data_valid && $stable(
+      wr_data
+  ));
   a_leaf_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      leaf_load_valid && !leaf_load_ready |=> leaf_load_valid && $stable(leaf_load));
+      leaf_load_valid && !leaf_load_ready |=> leaf_load_valid && $stable(
+      leaf_load
+  ));
   a_root_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      root_valid && !root_ready |=> root_valid && $stable(root));
+      root_valid && !root_ready |=> root_valid && $stable(
+      root_row
+  ));
 
   // Outputs stay quiet in reset and in the first clock after it
   a_quiet_after_reset :
