@@ -224,6 +224,17 @@ Unit tests
        on the reference plans of C = 64, N_DM = 64 and C = 256, N_DM = 256.
      - tree executor, review findings T1, T3 and T5
      - 1 to 8
+   * - ``tree_smoke``
+     - Bring-up of the tree executor alone against a plan evaluated in the
+       testbench by the Arithmetic rules: a small tree over three blocks with
+       a halved sum, row sources read back across block boundaries and samples
+       before the start, a chain of doublings that saturates and reads each
+       row just written, a leaf channel beyond C (rule 1), a job stopped at
+       four times its charge (rule 6), and a refused row write followed by a
+       clean run, with random backpressure. It does not compare with the
+       reference model.
+     - tree executor, review finding T5
+     - 1, 2
    * - ``boxcar``
      - Peaks, stale-row markers and records against the integer model of the
        boxcar stage, with pulses injected into the drain beats. Seeds 1 to 4
