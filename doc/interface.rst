@@ -1310,7 +1310,7 @@ Rule  The entry or job faults when
       above 5
 5     the root bit is set in an entry before R - N_DM, or clear in an entry
       from R - N_DM on
-6     a job runs for four times its nominal charge (see Sharing the engine),
+6     a job runs for 4 max(N, K_block) clocks (see Sharing the engine),
       with ``TREE_FAULT[16:0]`` the job's first entry
 ====  ========================================================================
 
@@ -1344,12 +1344,16 @@ jobs as it does direct jobs, and charges N to the instance's credit at the
 grant. A tree job ends in the clock in which its last entry's sums have been
 formed. If it took E clocks from its grant to its end, the credit pays
 E - N more at that clock when E exceeds N, so a plan that runs slower than its
-charge costs only its own instance's credit. A job still running at E = 4 N
-is stopped in that clock and faults its instance with rule 6. The longest
-tree job is then 4 x (64 K_root + 192 K_row + K_block), 49,152 clocks.
+charge costs only its own instance's credit. A job still running at
+E = 4 max(N, K_block) is stopped in that clock and faults its instance with
+rule 6. The floor of 4 K_block = 16,384 clocks covers the memory round trips
+that even a job of one root entry needs. The longest tree job is then
+4 x (64 K_root + 192 K_row + K_block), 49,152 clocks.
 
-The engine keeps within the nominal charge of every job of a plan that the
-reference builder writes, at 100 clocks of memory latency.
+A single job can take longer than its nominal charge, because its first sums
+wait for memory. The engine keeps within the nominal charge of every block, the
+sum over its jobs, of a plan that the reference builder writes, at 100 clocks
+of memory latency.
 
 Admission charges a tree instance
 
@@ -1380,8 +1384,10 @@ Restart, stop and fault
 '''''''''''''''''''''''
 
 A restart, a stop or a fault of a tree instance drops its pending entries.
-Reads and writes that the engine has issued for it complete, and their data
-and responses are discarded. The engine starts no job of the instance's new
+The engine issues no read or write burst of the instance after that clock.
+Bursts that it issued before complete, and their data and responses are
+discarded. Root rows of the instance that reach the boxcar stage after that
+clock are stale, as in direct mode (see Restart). The engine starts no job of the instance's new
 stream until every row write of its old stream has been answered, so a
 write of the old stream never lands after a write of the new stream. The
 other instances are not affected.
@@ -1394,6 +1400,59 @@ multiple of 256, a leaf source is read through the window fetch, the entry
 itself a quarter of a beat, and the row write 8 beats. A root entry also
 reads and writes its trial's 5-beat boxcar record. While tree jobs run, the
 dump reader gets less read bandwidth.
+
+Building and loading a plan
+'''''''''''''''''''''''''''
+
+The project's model holds the reference plan builder
+(``dv/model/cor_model/tree_plan.py``). You give it the delay table entries of
+the instance channels and the sweep of every trial, which is its delay in
+samples from the top of the band (u = 0) to the bottom (u = 1), and it returns
+the entries, the ring length and slots of every row, and the size of the
+state area. With ``dv/model`` on the Python path, a plan for N_DM trials with
+sweeps 0 to N_DM - 1 samples is built from the M values that you load into the
+delay table as follows::
+
+   from cor_model import search, tree, tree_plan
+
+   units = search.table_entries(delay_table, nf)
+   plan = tree_plan.build_plan(units, list(range(ndm)))
+   place = plan.layout()
+
+The builder stops with an error when a trial would need a leaf shift above
+768, which the engine faults, or a shift above 4,095, which an entry cannot
+hold. A root's sweep field is its trial's delay of the bottom channel, so
+that a peak's time less the sweep refers to the top of the band.
+
+The plan and the state area must lie inside the instance's window and
+outside its filterbank ring and records. ``plan.layout()`` places the plan at
+the first 64-byte boundary after the records and the state area at the next
+4 KB boundary after the plan, and ``place.window_bytes`` is the smallest
+window that holds them. The size check of the commit covers only the ring and
+the records, so you must make the window this large yourself. Otherwise the
+first row burst outside it faults the instance with ``FAULT_WINDOW``.
+
+Write ``plan.image()``, 16 R bytes, at the window base plus
+``place.plan_offset`` before you commit. The engine reads the plan again for
+every block, so leave it in place while the instance runs. The state area
+needs no initial value. Then set these registers and commit.
+
+==================  ==========================================================
+Register            Value
+==================  ==========================================================
+``NDM``             N_DM, the number of root entries
+``TREE_MODE``       1 + C x 2^16, tree mode with C_plan = C
+``TREE_ENTRIES``    R, which is ``plan.count``
+``TREE_PLAN``       ``place.plan_offset``
+``TREE_STATE``      ``place.state_offset``
+``WIN_SIZE_LO/HI``  at least ``place.window_bytes``
+==================  ==========================================================
+
+``tree.TreeConfig(C, R, plan_offset, state_offset).registers()`` gives the
+four tree register values. ``plan.load(nt, M)`` gives the load that admission
+will charge, the same value that ``LOAD`` shows after the commit is accepted,
+so you can check the load sum of your instances against ``LOAD_LIMIT``
+beforehand. The roots carry the scale 2^-h, where h is ``plan.halvings``.
 
 Triggers, pins and dumps
 ------------------------

@@ -9,7 +9,8 @@ from common import Checks
 
 from cor_model import search, search_pulse, search_sched, tree, tree_exec, tree_plan
 
-# Reference sizes of the plan, with the entry counts it gives
+# Reference sizes, with the entry count of a full table that holds every
+# delay between the band edges of every node, (log2 C - 1)(N_DM - 1) + C - 2 + N_DM
 REFERENCE = ((256, 1024, 8439), (1024, 2048, 21493), (4096, 2048, 28659))
 TARGET_SNR = 10.0
 MAX_LOSS = 0.05
@@ -210,7 +211,7 @@ def test_executor(checks, rng):
         entries = random_plan(rng, channels, ndm, rows)
         samples = rng.integers(-128, 128, size=(256 * blocks, channels))
         if seed < 2:
-            samples = (1 - 2 * seed) * (np.abs(samples) // 4 + 96)
+            samples = (1 - 2 * seed) * (np.abs(samples) // 4 + 95)
         sk_zero = np.zeros(samples.shape, dtype=bool)
         sk_zero[256:512, 2] = True
         sk_zero[1024:1280, 5] = True
@@ -335,8 +336,9 @@ def test_builder(checks):
         started = time.time()
         plan = tree_plan.plan_for(tree_plan.band_table(channels), 1, ndm)
         took = time.time() - started
-        print(f"[tree] C {channels} N_DM {ndm}: {plan.count} entries per block against {plan_count} in the plan "
-              f"({plan.count - plan_count:+d}), {plan.count - ndm} rows by level {plan.level_entries}, "
+        print(f"[tree] C {channels} N_DM {ndm}: {plan.count} entries per block against {plan_count} in a full "
+              f"table of band-edge delays ({plan.count - plan_count:+d}), {plan.count - ndm} rows by level "
+              f"{plan.level_entries}, "
               f"state area {plan.state_bytes} bytes ({plan.state_bytes / 2 ** 20:.1f} MB), "
               f"plan {plan.count * 16} bytes, h = {plan.halvings}, built in {took:.1f} s", flush=True)
         label = f"C {channels} N_DM {ndm}"
@@ -353,8 +355,9 @@ def test_builder(checks):
         low, high = row_bounds(plan)
         checks.check(f"{label}: halving keeps every row within 16 bits", low >= -32768 and high <= 32767,
                      f"worst range {low} to {high}")
-        checks.check(f"{label}: fewer entries than the plan's count, which measures delays between band edges",
-                     ndm < plan.count <= plan_count)
+        full = (channels.bit_length() - 2) * (ndm - 1) + channels - 2 + ndm
+        checks.check(f"{label}: fewer entries than a full table of band-edge delays",
+                     full == plan_count and ndm < plan.count <= plan_count)
         slots_end = max(entry.row + (1 << entry.ring) for entry in plan.entries if not entry.root)
         checks.check(f"{label}: state area holds every slot", slots_end == plan.state_slots)
         sweeps = plan.root_sweeps()
@@ -380,30 +383,45 @@ def test_halving(checks):
 def test_pulse(checks):
     M = 64
     table = tree_plan.band_table(M)
-    cfg = search.SearchConfig(ndm=64, dm0=0, dm_step=256, nf=1, nt=1, norm_log2=7, warmup=3)
-    plan = tree_plan.plan_for(table, 1, cfg.ndm)
+    units = search.table_entries(table, 1)
+
+    # Follow the grid rule, one trial step of about the pulse's width
+    cases = [(11, 1, 1, 12), (12, 2, 1, 12), (13, 4, 4, 12), (14, 4, 4, None)]
+    plans = {step: tree_plan.build_plan(units, [step * d for d in range(64)]) for step in (1, 4)}
     blocks = 16
-    for seed, dm, width in ((11, 37.3, 4), (12, 12.6, 2), (13, 55.0, 8)):
+    for seed, width, step, block in cases:
         started = time.time()
+        plan = plans[step]
+        cfg = search.SearchConfig(ndm=64, dm0=0, dm_step=256 * step, nf=1, nt=1, norm_log2=7, warmup=3)
+        first_searched = cfg.warmup + tree.ceil_div(max(plan.root_sweeps()), 256)
         rng = np.random.default_rng(seed)
-        pulse = search_pulse.Pulse(dm=dm, sample=256 * 12 + int(rng.integers(0, 200)), width=width, snr=TARGET_SNR)
+        dm = float(rng.uniform(2, 62))
+        if block is None:
+            # Put the pulse in the first searched block of the largest trials
+            dm = 62.6
+            block = first_searched
+        pulse = search_pulse.Pulse(dm=dm, sample=256 * block + int(rng.integers(0, 100)), width=width,
+                                   snr=TARGET_SNR)
         count = 256 * blocks
-        power = search_pulse.pulse_power(cfg, M, table, pulse, count, rng)
-        excise = np.zeros(count, dtype=bool)
+        power = search_pulse.pulse_power(cfg, M, table, pulse, count + 256, rng)
+        excise = np.zeros(count + 256, dtype=bool)
         found = {}
         for integer in (False, True):
             out, _ = search.normalize(np.floor(power) if integer else power, excise, cfg.norm_log2, integer=integer)
             _, best, run = tree_exec.search_tree(out, plan, cfg, blocks, integer=integer)
             found[integer] = best
+        _, direct = search_pulse.run_search(power, excise, cfg, table, integer=False)
         end = pulse.sample + width - 1
         detail = ", ".join(f"{'integer' if key else 'float'} DM {best.dm} t {best.sample} w {1 << best.width_log2} "
                            f"S/N {best.snr:.2f}" for key, best in found.items())
-        print(f"[tree] pulse DM {dm} t {end} w {width}: {detail}, {time.time() - started:.1f} s", flush=True)
+        print(f"[tree] pulse DM {dm:.1f} t {end} w {width} on a grid of {step}: {detail}, direct search DM "
+              f"{direct.dm} S/N {direct.snr:.2f}, {time.time() - started:.1f} s", flush=True)
         for integer, best in found.items():
             name = "integer" if integer else "float"
             checks.check(f"pulse seed {seed}: {name} run finds the trial within one", abs(best.dm - dm) <= 1)
             checks.check(f"pulse seed {seed}: {name} time less the sweep is the top-of-band time",
-                         abs(best.sample - end) <= width and abs(best.width_log2 - np.log2(width)) <= 1)
+                         abs(best.sample - end) <= width and abs(best.width_log2 - np.log2(width)) <= 1
+                         and best.block >= first_searched)
         checks.check(f"pulse seed {seed}: float S/N near {TARGET_SNR}", 0.7 * TARGET_SNR <= found[False].snr
                      <= 1.3 * TARGET_SNR)
         checks.check(f"pulse seed {seed}: integer S/N loss at most 5%",
@@ -442,7 +460,7 @@ def test_warmup(checks, rng):
 
 
 def test_jobs(checks):
-    cases = [(19477, 2048, "the builder's R"), (21493, 2048, "the plan's R")]
+    cases = [(19477, 2048, "the builder's R"), (21493, 2048, "R 21,493")]
     for entries, ndm, label in cases:
         jobs = tree.split_jobs(entries, ndm)
         seen = []
@@ -452,22 +470,21 @@ def test_jobs(checks):
             contiguous &= job.first == position and job.count > 0
             position += job.count
             seen.extend(job.trials(entries, ndm))
-        trials = [index - (entries - ndm) for index in range(entries - ndm, entries)]
-        checks.check(f"T1 case with {label}: jobs cover every entry once in order", contiguous and position == entries)
-        checks.check(f"T1 case with {label}: every trial once with its own number", seen == trials
-                     and seen == list(range(ndm)))
+        label = f"C 1,024, N_DM 2,048 with {label}"
+        checks.check(f"{label}: jobs cover every entry once in order", contiguous and position == entries)
+        checks.check(f"{label}: the jobs' roots are every trial once, in order", seen == list(range(ndm)))
         largest = max(job.count for job in jobs)
         roots = max(job.roots for job in jobs)
-        checks.check(f"T1 case with {label}: no job over 256 entries or 64 roots", largest <= 256 and roots <= 64,
+        checks.check(f"{label}: no job over 256 entries or 64 roots", largest <= 256 and roots <= 64,
                      f"{len(jobs)} jobs, largest {largest} entries and {roots} roots")
         ends = all(job.count == 256 or job.roots == 64 or job.first + job.count == entries for job in jobs)
-        checks.check(f"T1 case with {label}: each job ends at 256 entries, 64 roots or R - 1", ends)
+        checks.check(f"{label}: each job ends at 256 entries, 64 roots or R - 1", ends)
         total = sum(job.nominal for job in jobs)
-        checks.check(f"T1 case with {label}: nominal charges add up to the block's clocks",
+        checks.check(f"{label}: nominal charges add up to the block's clocks",
                      total == tree.block_clocks(entries, ndm) and jobs[0].first_of_block
                      and not any(job.first_of_block for job in jobs[1:]))
 
-    # Check the spec's failing job of the T1 case
+    # Check the job that holds the first root entries at R 21,493
     jobs = tree.split_jobs(21493, 2048)
     boundary = [job for job in jobs if job.first <= 19456 < job.first + job.count][0]
     checks.check("the job holding entry 19,456 has at most 64 roots", boundary.roots <= 64,
@@ -490,6 +507,11 @@ def test_load(checks):
     exact = (21493 - 2048) * 24 + 2048 * 56 + 4096
     block_period = 64 * 4 * 4096
     checks.check("load is the engine share of a block period", got == -(-exact * (1 << 24) // block_period))
+
+    got_registers = tree.TreeConfig(1024, 21493, 0x1000040, 0x2001000).registers()
+    checks.check("tree register values", got_registers == {
+        "TREE_MODE": 0x04000001, "TREE_ENTRIES": 0x53F5, "TREE_PLAN": 0x1000040, "TREE_STATE": 0x2001000},
+        f"{got_registers}")
 
     cfg = search.SearchConfig(ndm=2048, nf=4, nt=4)
     config = tree.TreeConfig(channels=1024, entries=21493)
@@ -545,16 +567,31 @@ def test_scheduler(checks):
     first = result.tree_jobs[0]
     later = [grant for grant in result.grants if grant[0] == 0 and grant[2] > first.grant]
     checks.check("a job at five times its charge is stopped at 4 N and faults with rule 6",
-                 len(result.faults) == 1 and result.faults[0][3] == tree.RULE_TIME
-                 and first.faulted and first.end == first.grant + 4 * first.job.nominal and not later,
+                 len(result.faults) == 1 and result.faults[0][3] == tree.RULE_TIME and first.job.nominal == 10240
+                 and first.faulted and first.end == first.grant + 40960 and not later,
                  f"fault {result.faults}, job {first.job.nominal} clocks granted at {first.grant}")
     fast_blocks = sum(1 for record in result.blocks if record.inst == 1)
     checks.check("the direct instance runs on after the fault", fast_blocks >= 55
                  and not result.overruns and result.worst_wait(1) <= 2.5, f"{fast_blocks} blocks")
-    edge = [search_sched.Stream(slow, 0, True, search_sched.TreeJobs(entries, lambda b, j: 4 * j.nominal - 200))]
+    edge = [search_sched.Stream(slow, 0, True, search_sched.TreeJobs(entries, lambda b, j: j.limit - 400))]
     result = search_sched.simulate(edge, M, 2 * 64 * slow.nt * M)
-    checks.check("a job that ends just before 4 N does not fault", not result.faults
-                 and all(record.elapsed < 4 * record.job.nominal for record in result.tree_jobs))
+    checks.check("a job that ends just before its limit does not fault", not result.faults
+                 and all(record.elapsed < record.job.limit for record in result.tree_jobs))
+
+    # Give a small job the floor of 4 K_block
+    roots = search.SearchConfig(ndm=128, nf=1, nt=4, nsk=256)
+    for clocks, faults in ((4 * 3584 + 1000, False), (16500, True)):
+        def timing(block, job, clocks=clocks):
+            return job.nominal if job.first_of_block else clocks
+
+        streams = [search_sched.Stream(roots, 0, True, search_sched.TreeJobs(128, timing))]
+        result = search_sched.simulate(streams, M, 3 * 64 * roots.nt * M)
+        second = result.tree_jobs[1]
+        stopped = second.faulted and second.end == second.grant + 16384
+        checks.check(f"a 64-root job of {second.job.nominal} clocks that runs {clocks} clocks "
+                     f"{'faults at 16,384' if faults else 'does not fault'}",
+                     second.job.nominal == 3584 and (stopped if faults else not result.faults),
+                     f"E {second.elapsed}")
 
 
 def main():
