@@ -204,14 +204,14 @@ Design shortfalls
 * The tree executor (``cor_dedisp_tree``) fails its unit test
   ``tree_exec``, a listed known failure. Under Verilator every negative root
   sample leaves it with bits 19 to 16 clear, so its extension from 16 to 20
-  bits is read as unsigned by one simulator and signed by the other. Its own
-  assertion ``a_job_roots`` fails at the grant of some jobs with root entries
-  (seeds 1 and 8) and ``a_entry_stable`` a few clocks after a kill (seeds 4
-  and 5), although the rows and roots of those runs match the model in the
-  product simulator.
-* A row write or read of a killed tree instance was still issued up to 4
-  clocks after its kill in ``tree_exec``. The test allows 8 clocks, because
-  the interface gives no figure for how soon a kill drops pending entries.
+  bits is read as unsigned by one simulator and signed by the other. Reads
+  and row writes of a killed instance are still taken 1 to 4 clocks after the
+  kill (seed 3), where the interface allows none after that clock. A job
+  whose nominal charge is 40 clocks is stopped with rule 6 after 160 clocks
+  instead of 4 K_block = 16,384 (seed 4). Its own assertion ``a_job_roots``
+  fails at the grant of some jobs with root entries (seeds 1 and 8) and
+  ``a_entry_stable`` a few clocks after a kill (seeds 4 and 5), although the
+  rows and roots of those runs match the model in the product simulator.
 
 Timing
 ------

@@ -223,12 +223,16 @@ Unit tests
        reads the row of the entry before under long write latency and a plan
        that saturates, seed 3 rules 1 to 5 at chosen entries with several
        broken at once (lowest rule, entry, rows of earlier entries only),
-       seed 4 the four-times limit on two jobs and a row write outside the
-       window followed by a restart that reads that row, seed 5 kills in
+       seed 4 the four-times limit on a legal plan that chains every row, at
+       its own charges, and on a job charged 40 clocks, and a row write
+       outside the window followed by a restart that reads that row, seed 5
+       kills in
        mid-traffic and a read error while another instance runs, seed 6 a
-       reset in mid-traffic and a job in the first clock after it. Seeds 7 and
-       8 check every job against its nominal charge at 100 clocks of latency
-       on the reference plans of C = 64, N_DM = 64 and C = 256, N_DM = 256.
+       reset in mid-traffic and a job in the first clock after it. No burst
+       of a killed instance may be taken after its kill. Seeds 7 and 8 check
+       every block against the sum of its jobs' nominal charges at 100 clocks
+       of latency on the reference plans of C = 64, N_DM = 64 and C = 256,
+       N_DM = 256, and print the clocks per entry.
      - tree executor, review findings T1, T3 and T5
      - 1 to 8
    * - ``tree_smoke``

@@ -196,7 +196,7 @@ def main():
                 checker.fail(f"{tag} never ran")
             continue
         expected_fault = model.fault
-        charged_low = stream["charge_job"] > 0
+        limit_job = stream["limit_job"]
         window_short = stream["window"] < (1 << 24)
         complete = state[n] == "done"
         print(f"check: {tag}: {plan['name']}, {len(grants[n])} jobs granted, {len(accepted[n])} row writes, "
@@ -255,7 +255,8 @@ def main():
         for end in ends[n]:
             cycle, _, _, block, job, grant, charge, clocks, limit = end
             spec = model.jobs[job]
-            if limit or kill_cycle[n] is not None and cycle >= kill_cycle[n]:
+            stops = [c for c in [kill_cycle[n]] + fault_outputs[n] + [f[0] for f in faults[n]] if c is not None]
+            if limit or stops and cycle >= min(stops):
                 continue
             if expected_fault and spec.first + spec.count > expected_fault[0]:
                 continue
@@ -267,6 +268,8 @@ def main():
                          f"{len(accepted[n])} and {len(roots[n])} came")
 
         # Job ends: clocks from the grant, the limit flag, and the charge
+        block_clocks = {}
+        block_charge = {}
         for end in ends[n]:
             cycle, _, _, block, job, grant, charge, clocks, limit = end
             spec = model.jobs[job]
@@ -275,17 +278,23 @@ def main():
                 continue
             if abs(elapsed - clocks) > 1:
                 checker.fail(f"{tag}: job {job} of block {block} reports {clocks} clocks, {elapsed} passed")
-            if limit and clocks != 4 * charge:
-                checker.fail(f"{tag}: job {job} of block {block} stopped at {clocks} clocks, limit {4 * charge}")
-            if not limit and clocks >= 4 * charge:
-                checker.fail(f"{tag}: job {job} of block {block} ran {clocks} clocks past its limit {4 * charge}")
+            stop = tree.TIME_LIMIT_FACTOR * max(charge, tree.K_BLOCK)
+            if limit and clocks != stop:
+                checker.fail(f"{tag}: job {job} of block {block} stopped at {clocks} clocks, limit {stop}")
+            if not limit and clocks >= stop:
+                checker.fail(f"{tag}: job {job} of block {block} ran {clocks} clocks past its limit {stop}")
             if rate:
-                per_entry = clocks / spec.count
-                verdict = "within" if clocks <= charge else "OVER"
                 print(f"check: {tag}: block {block} job {job}: {spec.count} entries ({spec.roots} roots), "
-                      f"{clocks} clocks against a charge of {charge}, {per_entry:.1f} per entry, {verdict}")
-                if clocks > charge:
-                    checker.fail(f"{tag}: block {block} job {job} took {clocks} clocks, charge {charge}")
+                      f"{clocks} clocks against a charge of {charge}, {clocks / spec.count:.1f} per entry")
+                block_clocks[block] = block_clocks.get(block, 0) + clocks
+                block_charge[block] = block_charge.get(block, 0) + charge
+        # The nominal charge holds for each block, the sum over its jobs
+        for block in sorted(block_clocks):
+            verdict = "within" if block_clocks[block] <= block_charge[block] else "OVER"
+            print(f"check: {tag}: block {block}: {block_clocks[block]} clocks against a charge of "
+                  f"{block_charge[block]}, {block_clocks[block] / plan['count']:.1f} clocks per entry, {verdict}")
+            if block_clocks[block] > block_charge[block]:
+                checker.fail(f"{tag}: block {block} took {block_clocks[block]} clocks, charge {block_charge[block]}")
         if complete and len(ends[n]) != len(grants[n]):
             checker.fail(f"{tag}: {len(grants[n])} jobs granted, {len(ends[n])} ended")
 
@@ -296,11 +305,11 @@ def main():
                 checker.fail(f"{tag}: plan faults {faults[n]}, expected rule {rule} at entry {index}")
             else:
                 print(f"check: {tag}: plan fault rule {rule} at entry {index} as expected")
-        elif charged_low:
-            grant = grants[n][stream["charge_job"] - 1] if len(grants[n]) >= stream["charge_job"] else None
+        elif limit_job:
+            grant = grants[n][limit_job - 1] if len(grants[n]) >= limit_job else None
             limited = [end for end in ends[n] if end[8]]
             if grant is None:
-                checker.fail(f"{tag}: the job with the low charge was never granted")
+                checker.fail(f"{tag}: the job that should meet the limit was never granted")
             else:
                 first = grant[5]
                 if len(faults[n]) != 1 or faults[n][0][1:] != (tree.RULE_TIME, first):
@@ -323,7 +332,7 @@ def main():
                 checker.fail(f"{tag}: the instance did not stop at the refused write")
         if stream["err_job"] and state[n] == "cut" and not fault_outputs[n]:
             checker.fail(f"{tag}: no fault output for the read error")
-        if not (expected_fault or charged_low or window_short or stream["err_job"]) and fault_outputs[n]:
+        if not (expected_fault or limit_job or window_short or stream["err_job"]) and fault_outputs[n]:
             checker.fail(f"{tag}: fault output at cycle {fault_outputs[n][0]} with no fault")
 
         # Saturated samples

@@ -238,7 +238,8 @@ def scenario(seed, rng):
     A stream runs one plan on one instance from block 0. Streams of one
     instance run in list order, each after the one before has ended, been
     killed or been cut by the reset. kill_job kills the stream kill_offset
-    clocks after the grant of its job of that number (from 1). err_job gives
+    clocks after the grant of its job of that number (from 1). limit_job is
+    the job (from 1) that runs into the four-times limit. err_job gives
     a read error on the instance's first read beat 20 clocks or more after
     the grant of that job. charge_job sets that job's nominal charge to
     charge_value. after_reset streams start in the first clock after the
@@ -257,6 +258,7 @@ def scenario(seed, rng):
     def add_stream(inst, plan, blocks, **extra):
         stream = {"inst": inst, "plan": plan, "blocks": blocks, "kill_job": 0, "kill_offset": 0,
                   "start_delay": 0, "after_reset": 0, "charge_job": 0, "charge_value": 0, "err_job": 0,
+                  "limit_job": 0,
                   "window": WINDOW_BYTES}
         stream.update(extra)
         streams.append(stream)
@@ -298,16 +300,18 @@ def scenario(seed, rng):
             add_stream(inst, good, 2 if inst < 2 else 1, start_delay=int(rng.integers(0, 100)))
         sk[0] = 1
     elif seed == 4:
-        # Four-times limit, and a refused row write followed by a restart with a larger window
+        # Four-times limit on a legal plan that chains every row under its own
+        # charges and on a job whose charge is set low, each instance then
+        # restarted, and a refused row write followed by a restart with a
+        # larger window
         ref = reference_plan(1024, 16, range(0, 64))
         plan_ref = add_plan(ref.entries, ref.channels, ref.ndm, "reference C 64")
-        add_stream(0, plan_ref, 2, charge_job=1, charge_value=40)
+        slow = random_plan(rng, 32, 240, 8, chain=True)
+        plan_slow = add_plan(slow, 32, 8, "chain C 32 of 240 rows")
+        add_stream(0, plan_slow, 2, limit_job=1)
         add_stream(0, plan_ref, 2, start_delay=30)
-        rand = random_plan(rng, 32, 280, 30)
-        plan_rand = add_plan(rand, 32, 30, "random C 32")
-        nominal = tree.split_jobs(len(rand), 30)[1].nominal
-        add_stream(1, plan_rand, 2, charge_job=3, charge_value=nominal // 8)
-        add_stream(1, plan_rand, 1)
+        add_stream(1, plan_slow, 2, charge_job=1, charge_value=40, limit_job=1)
+        add_stream(1, add_plan(random_plan(rng, 32, 280, 30), 32, 30, "random C 32"), 1)
         # The window ends at the row of entry 20, which entry 21 reads, so
         # entry 20 is the first row write outside it
         chain = random_plan(rng, 32, 40, 16, chain=True)

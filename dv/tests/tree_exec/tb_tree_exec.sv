@@ -12,7 +12,7 @@ module tb_tree_exec;
   localparam int LEAF_WORDS = 8192;
   localparam int SK_WINDOW_WORDS = 16;
   localparam int IDLE_LIMIT = 40000;
-  localparam int KILL_GRACE = 8;
+  localparam int LEAF_KILL_GRACE = 8;
   localparam int SETTLE_CLOCKS = 16;
   localparam int FAULT_REPORT_CLOCKS = 64;
   localparam int HALF_FREE = 0;
@@ -230,8 +230,6 @@ module tb_tree_exec;
   int gq_charge[NUM_INST][$];
 
   // Requests held valid at a kill, which may still be taken
-  bit rd_held[NUM_INST];
-  bit wr_held[NUM_INST];
   bit leaf_held[NUM_INST];
 
   // Read client: decisions in order, then data after the latency
@@ -636,8 +634,6 @@ module tb_tree_exec;
       inst_last_end[i] = 0;
       inst_fault_event[i] = -1;
       inst_fault_seen[i] = 0;
-      rd_held[i] = 0;
-      wr_held[i] = 0;
       leaf_held[i] = 0;
     end
     wr_idx = 0;
@@ -833,23 +829,24 @@ module tb_tree_exec;
         if (cycle - inst_kill_edge[i] > kill_latency)
           kill_latency = int'(cycle - inst_kill_edge[i]);
       end
-      // Requests already waiting when the kill has taken effect may still be taken
-      if (cycle == inst_kill_edge[i] + KILL_GRACE) begin
-        rd_held[i]   = rd_req_valid && !rd_req_ready && int'(rd_req.owner) == i;
-        wr_held[i]   = wr_req_valid && !wr_req_ready && int'(wr_req.owner) == i;
+      // No read or write burst of the instance is taken after the kill's clock
+      if (cycle > inst_kill_edge[i] && rd_req_valid && rd_req_ready && int'(rd_req.owner) == i)
+        fail($sformatf(
+             "read of killed instance %0d taken %0d clocks after the kill",
+             i,
+             cycle - inst_kill_edge[i]
+             ));
+      if (cycle > inst_kill_edge[i] && wr_req_valid && wr_req_ready && int'(wr_req.owner) == i)
+        fail($sformatf(
+             "row write of killed instance %0d taken %0d clocks after the kill",
+             i,
+             cycle - inst_kill_edge[i]
+             ));
+
+      // A leaf load already waiting a few clocks after the kill may still be taken
+      if (cycle == inst_kill_edge[i] + LEAF_KILL_GRACE)
         leaf_held[i] = leaf_load_valid && !leaf_load_ready && int'(leaf_load.inst) == i;
-        continue;
-      end
-      if (cycle <= inst_kill_edge[i] + KILL_GRACE) continue;
-      if (rd_req_valid && rd_req_ready && int'(rd_req.owner) == i) begin
-        if (!rd_held[i]) fail($sformatf("read of killed instance %0d issued after the kill", i));
-        rd_held[i] = 0;
-      end
-      if (wr_req_valid && wr_req_ready && int'(wr_req.owner) == i) begin
-        if (!wr_held[i])
-          fail($sformatf("row write of killed instance %0d issued after the kill", i));
-        wr_held[i] = 0;
-      end
+      if (cycle <= inst_kill_edge[i] + LEAF_KILL_GRACE) continue;
       if (leaf_load_valid && leaf_load_ready && int'(leaf_load.inst) == i) begin
         if (!leaf_held[i])
           fail($sformatf("leaf load of killed instance %0d issued after the kill", i));
@@ -1255,30 +1252,37 @@ module tb_tree_exec;
     $finish;
   end
 
-  // Payloads stay stable while valid waits for ready
+  // Payloads stay stable while valid waits for ready, except that a kill
+  // withdraws the instance's memory requests
+  logic rd_req_wait;
+  logic wr_req_wait;
+  logic wr_data_wait;
+  logic leaf_wait;
+  logic root_wait;
+  assign rd_req_wait = rd_req_valid && !rd_req_ready && kill == '0;
+  assign wr_req_wait = wr_req_valid && !wr_req_ready && kill == '0;
+  assign wr_data_wait = wr_data_valid && !wr_data_ready;
+  assign leaf_wait = leaf_load_valid && !leaf_load_ready;
+  assign root_wait = root_valid && !root_ready;
+
   a_rd_req_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rd_req_valid && !rd_req_ready |=> rd_req_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) rd_req_wait |=> rd_req_valid && $stable(
       rd_req
   ));
   a_wr_req_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      wr_req_valid && !wr_req_ready |=> wr_req_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) wr_req_wait |=> wr_req_valid && $stable(
       wr_req
   ));
   a_wr_data_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      wr_data_valid && !wr_data_ready |=> wr_data_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) wr_data_wait |=> wr_data_valid && $stable(
       wr_data
   ));
   a_leaf_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      leaf_load_valid && !leaf_load_ready |=> leaf_load_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) leaf_wait |=> leaf_load_valid && $stable(
       leaf_load
   ));
   a_root_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      root_valid && !root_ready |=> root_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) root_wait |=> root_valid && $stable(
       root_row
   ));
 
