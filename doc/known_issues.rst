@@ -202,10 +202,7 @@ Design shortfalls
   codes, and in the model about 5% of channels saturate at t = 16.
 
 * The tree executor (``cor_dedisp_tree``) fails its unit test
-  ``tree_exec``, a listed known failure. Under Verilator every negative root
-  sample leaves it with bits 19 to 16 clear, so its extension from 16 to 20
-  bits is read as unsigned by one simulator and signed by the other. Reads
-  and row writes of a killed instance are still taken 1 to 4 clocks after the
+  ``tree_exec``, a listed known failure. Reads and row writes of a killed instance are still taken 1 to 4 clocks after the
   kill (seed 3), where the interface allows none after that clock. A job
   whose nominal charge is 40 clocks is stopped with rule 6 after 160 clocks
   instead of 4 K_block = 16,384 (seed 4). Its own assertion ``a_job_roots``
