@@ -202,8 +202,9 @@ Design shortfalls
   codes, and in the model about 5% of channels saturate at t = 16.
 
 * The tree executor (``cor_dedisp_tree``) fails its unit test
-  ``tree_exec``, a listed known failure. Reads and row writes of a killed instance are still taken 1 to 4 clocks after the
-  kill (seed 3), where the interface allows none after that clock. A job
+  ``tree_exec``, a listed known failure. Reads and row writes of a killed
+  instance are still taken 1 to 4 clocks after the kill (seed 3), where the
+  interface allows none after that clock. A job
   whose nominal charge is 40 clocks is stopped with rule 6 after 160 clocks
   instead of 4 K_block = 16,384 (seed 4). Its own assertion ``a_job_roots``
   fails at the grant of some jobs with root entries (seeds 1 and 8) and
@@ -354,6 +355,9 @@ Verification
 * The splits of the register block, the boxcar stage, the engine's fetcher,
   the ring writer and the dump reader were checked by their unit and
   top-level tests, not by an equivalence proof.
+* ``tree_exec`` lets leaf loads of a killed instance be taken up to 8 clocks
+  after the kill, because the interface limits only its read and write
+  bursts.
 * ``tree_exec`` models the window fetch as a separate unit that loads a
   channel block 612 clocks after its request in the charge seeds, and does
   not share the read data bus with the executor's reads. It drives the
