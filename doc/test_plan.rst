@@ -548,7 +548,8 @@ instance ID and full byte enables.
      - 1, 2
    * - ``top_search_admission``
      - Every refusal reason, commits in mid-traffic and window overlaps, and
-       a tree mode commit refused with ``COMMIT_RANGE`` in the shipped build.
+       tree mode commits refused with ``COMMIT_RANGE`` (R below N_DM) and
+       ``COMMIT_PLAN`` (a plan for another channel count).
      - second-review cases 2 and 3
      - 1, 2
    * - ``top_search_pins``

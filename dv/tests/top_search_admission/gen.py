@@ -28,6 +28,7 @@ FAULT_AXI_RESP = 2
 RESP_SLVERR = 2
 TREE_MODE = 0xB0
 TREE_ENTRIES = 0xB4
+COMMIT_PLAN = 11
 
 
 # The pin, dump and quota-cut part runs in top_search_pins, because pins are not built yet
@@ -145,12 +146,16 @@ def refusals(script, admit, insts):
     script.write(ss.inst_reg(3, ss.NORM), d.cfg.norm_log2 | (3 << 4))
     ss.commit(script, 3, ss.COMMIT_RANGE, ss.STATE_IDLE)
 
-    # Tree mode with a plan that suits D, refused because this build has no tree executor
-    script.log("tree mode: expecting 1")
+    # Tree mode with fewer entries than trials, then with a plan for another channel count
+    script.log("tree mode with R below N_DM: expecting 1")
     ss.write_instance(script, 3, d)
-    script.write(ss.inst_reg(3, TREE_ENTRIES), d.cfg.ndm)
+    script.write(ss.inst_reg(3, TREE_ENTRIES), d.cfg.ndm - 1)
     script.write(ss.inst_reg(3, TREE_MODE), 1 | ((ss.M // d.cfg.nf) << 16))
     ss.commit(script, 3, ss.COMMIT_RANGE, ss.STATE_IDLE)
+    script.log(f"tree mode with a plan for {ss.M // d.cfg.nf + 16} channels: expecting {COMMIT_PLAN}")
+    script.write(ss.inst_reg(3, TREE_ENTRIES), d.cfg.ndm)
+    script.write(ss.inst_reg(3, TREE_MODE), 1 | ((ss.M // d.cfg.nf + 16) << 16))
+    ss.commit(script, 3, COMMIT_PLAN, ss.STATE_IDLE)
     script.write(ss.inst_reg(3, TREE_MODE), 0)
 
     # Delay, step and N_f, each also masking a later reason
