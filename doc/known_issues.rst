@@ -9,14 +9,14 @@ Features not yet built
 ----------------------
 
 * The tree dedispersion mode is specified in the interface (Tree
-  dedispersion), with its plan entry types in
-  ``rtl/cor_tree_pkg.sv``, the fault cause ``FAULT_PLAN`` and the commit
-  result ``COMMIT_PLAN``. The boxcar stage, the sifter and the trigger unit
-  take a tree trial's sweep for the warm-up, the peak time and the trigger
-  span, but the engine does not implement the mode yet and drains every row
-  with a sweep of 0, so the register block of ``cor_top`` is built with
-  ``TREE_ENABLE`` at 0 and refuses every commit with ``TREE_MODE[0]`` set
-  with ``COMMIT_RANGE``, and every instance searches in direct mode.
+  dedispersion) and built in the engine, the memory manager, the register
+  block, the boxcar stage, the sifter and the trigger unit.
+* A tree job's time runs from its grant, and its leaf loads wait until the
+  direct job before it has computed its last channel block, up to 8,192
+  clocks for 64 trials. That wait counts towards the job's late payment and
+  its four-times limit, whose floor of 16,384 clocks covers it.
+* The late payment of a tree job that a restart ends is charged at the job's
+  end, two clocks after the restart, so the new stream's credit pays it.
 
 Layout
 ------
@@ -256,6 +256,16 @@ Design shortfalls
   the FFT's and detector's stated tolerance, can move a sample by up to 127
   codes, and in the model about 5% of channels saturate at t = 16.
 
+* The tree executor (``cor_dedisp_tree``) fails its unit test
+  ``tree_exec``, a listed known failure. Reads and row writes of a killed
+  instance are still taken 1 to 4 clocks after the kill (seed 3), where the
+  interface allows none after that clock. A job
+  whose nominal charge is 40 clocks is stopped with rule 6 after 160 clocks
+  instead of 4 K_block = 16,384 (seed 4). Its own assertion ``a_job_roots``
+  fails at the grant of some jobs with root entries (seeds 1 and 8) and
+  ``a_entry_stable`` a few clocks after a kill (seeds 4 and 5), although the
+  rows and roots of those runs match the model in the product simulator.
+
 Timing
 ------
 
@@ -422,6 +432,16 @@ Verification
 * The splits of the register block, the boxcar stage, the engine's fetcher,
   the ring writer and the dump reader were checked by their unit and
   top-level tests, not by an equivalence proof.
+* ``tree_exec`` lets leaf loads of a killed instance be taken up to 8 clocks
+  after the kill, because the interface limits only its read and write
+  bursts.
+* ``tree_exec`` models the window fetch as a separate unit that loads a
+  channel block 612 clocks after its request in the charge seeds, and does
+  not share the read data bus with the executor's reads. It drives the
+  window fetch's loaded flag high from the end of a load until the half's
+  release, because the executor waits on a level. The interface gives
+  neither the loaded and release protocol nor an ID or outstanding cap for
+  the executor's memory clients.
 * No test exercises the port checks for write data ahead of its address,
   because the memory manager sends write data only after its address.
 * The unit testbenches of the requantizer, ring and dump reader check that

@@ -266,6 +266,75 @@ Unit tests
        holds back.
      - admission charge, review finding 4
      - 1 to 21, 25 to 28
+   * - ``tree_exec``
+     - The tree executor alone against the model's executor. A scheduler
+       model grants jobs split as the interface says, a memory model behind
+       the read and write clients answers with random latency (to 400 clocks
+       for writes), random gaps and refusals of bursts outside the window, and
+       a window fetch model fills the window buffer halves from the ring
+       samples as the fetch places them, zeroing flagged SK windows and
+       filling samples before the stream with noise. Every root row, every
+       row write in plan order, the state area at the end of each block and
+       the saturation counts are compared bit for bit. The memory model fails
+       any read of a state row issued before the response of an earlier
+       write that overlaps it. Seed 1 runs a reference plan at C = 64 beside a
+       random plan of one 16-channel block, seed 2 a plan whose every entry
+       reads the row of the entry before under long write latency and a plan
+       that saturates, seed 3 rules 1 to 5 at chosen entries with several
+       broken at once (lowest rule, entry, rows of earlier entries only),
+       seed 4 the four-times limit on a legal plan that chains every row, at
+       its own charges, and on a job charged 40 clocks, and a row write
+       outside the window followed by a restart that reads that row, seed 5
+       kills in
+       mid-traffic and a read error while another instance runs, seed 6 a
+       reset in mid-traffic and a job in the first clock after it. No burst
+       of a killed instance may be taken after its kill. Seeds 7 and 8 check
+       every block against the sum of its jobs' nominal charges at 100 clocks
+       of latency on the reference plans of C = 64, N_DM = 64 and C = 256,
+       N_DM = 256, and print the clocks per entry.
+     - tree executor, review findings T1, T3 and T5
+     - 1 to 8
+   * - ``tree_smoke``
+     - Bring-up of the tree executor alone against a plan evaluated in the
+       testbench by the Arithmetic rules: a small tree over three blocks with
+       a halved sum, row sources read back across block boundaries and samples
+       before the start, a chain of doublings that saturates and reads each
+       row just written, a leaf channel beyond C (rule 1), a job held by a
+       slow leaf load and stopped at four K_block although four times its
+       charge is far less (rule 6, at exactly 16,384 clocks), a restart while
+       row writes are in flight with no read, write or leaf load of the
+       instance after the kill, stale root rows and the table emptied before
+       the block runs again in full, and a refused row write followed by a
+       clean run, with random backpressure. It does not compare with the
+       reference model.
+     - tree executor, review finding T5
+     - 1, 2
+   * - ``dedisp_tree``
+     - Tree jobs through the engine's scheduler, fetcher, window buffer,
+       accumulator bank and drain, with plans of the reference builder and
+       every root row compared with the model's executor, sweep included, and
+       ring positions before the stream holding data that the leaves must
+       read as 0. Seed 1 runs a tree instance of 150 trials at C = 32 whose
+       blocks split into jobs of 256 entries, of 24 roots and of 64 roots, on
+       a load of 0, and checks every nominal charge at the grant and every
+       late payment max(0, E - N) at the job end against the credit, with E
+       measured in the testbench from the grant. Seed 2 mixes a tree and a
+       direct instance, whose rows are checked against the direct sums. Seed
+       3 holds the row writes once one is unanswered, restarts the tree
+       instance while a row waits for its request, and checks that no read or
+       write burst of it is handed on after the kill,
+       that no job of its new stream is taken while an old-stream write is
+       unanswered, and that the new stream's blocks are searched in full.
+       Seed 4 stalls a tree job's reads until it is stopped exactly 4 max(N,
+       K_block) clocks after its grant with rule 6 and its first entry, while
+       a direct instance goes on. Seed 5 restarts a tree instance of 150
+       trials while its root rows are on their way to the accumulator bank,
+       and checks the new stream's rows in full. Every seed checks that the
+       oldest sample a tree instance reports never passes 256 b - 768 of the
+       job it runs. SK flags are not set in this test.
+     - engine with tree jobs, plan rule 6, late payment, restart of a tree
+       instance, review finding T3 at engine level
+     - 1 to 5
    * - ``boxcar``
      - Peaks, stale-row markers and records against the integer model of the
        boxcar stage, with pulses injected into the drain beats. Seeds 1 to 4
@@ -479,7 +548,8 @@ instance ID and full byte enables.
      - 1, 2
    * - ``top_search_admission``
      - Every refusal reason, commits in mid-traffic and window overlaps, and
-       a tree mode commit refused with ``COMMIT_RANGE`` in the shipped build.
+       tree mode commits refused with ``COMMIT_RANGE`` (R below N_DM) and
+       ``COMMIT_PLAN`` (a plan for another channel count).
      - second-review cases 2 and 3
      - 1, 2
    * - ``top_search_pins``
