@@ -54,6 +54,7 @@ module tb_tree_exec;
   cor_mem_req_t wr_req;
   logic wr_data_valid;
   logic wr_data_ready;
+  logic wr_pull;
   logic [AXI_DATA_W-1:0] wr_data;
   logic wr_resp_valid;
   logic wr_resp_err;
@@ -124,6 +125,9 @@ module tb_tree_exec;
       .o_root(root_row)
   );
   always #1 clk = !clk;
+
+  // The memory manager pulls a write beat only while the client offers one
+  assign wr_data_ready = wr_pull && wr_data_valid;
 
   // Lane sums are the last field of a root row
   assign root_sums = root_row[NUM_LANES*ACC_W-1:0];
@@ -603,7 +607,7 @@ module tb_tree_exec;
     rd_req_fault = 1'b0;
     rd_req_pass = 1'b0;
     wr_req_ready = 1'b0;
-    wr_data_ready = 1'b0;
+    wr_pull = 1'b0;
     wr_resp_valid = 1'b0;
     wr_resp_err = 1'b0;
     wr_req_fault = 1'b0;
@@ -809,7 +813,7 @@ module tb_tree_exec;
     wr_req_ready <= rng.chance(wr_ready_pct);
     leaf_load_ready <= rng.chance(leaf_ready_pct);
     root_ready <= rng.chance(root_ready_pct);
-    wr_data_ready <= wq.size() > 0 && wq[wq.size()-1].beats < 8 || wr_req_valid && wr_req_ready ?
+    wr_pull <= wq.size() > 0 && wq[wq.size()-1].beats < 8 || wr_req_valid && wr_req_ready ?
         rng.chance(
         wdata_ready_pct
     ) : 1'b0;
@@ -1253,14 +1257,18 @@ module tb_tree_exec;
   end
 
   // Payloads stay stable while valid waits for ready, except that a kill
-  // withdraws the instance's memory requests
+  // withdraws the instance's memory requests. A plan fault, a refused burst
+  // or an error response is a kill of its instance from the clock in which
+  // the executor reports it, ahead of the external kill that follows.
   logic rd_req_wait;
   logic wr_req_wait;
   logic wr_data_wait;
   logic leaf_wait;
   logic root_wait;
-  assign rd_req_wait = rd_req_valid && !rd_req_ready && kill == '0;
-  assign wr_req_wait = wr_req_valid && !wr_req_ready && kill == '0;
+  logic any_kill;
+  assign any_kill = kill != '0 || fault != '0 || plan_fault_valid;
+  assign rd_req_wait = rd_req_valid && !rd_req_ready && !any_kill;
+  assign wr_req_wait = wr_req_valid && !wr_req_ready && !any_kill;
   assign wr_data_wait = wr_data_valid && !wr_data_ready;
   assign leaf_wait = leaf_load_valid && !leaf_load_ready;
   assign root_wait = root_valid && !root_ready;
