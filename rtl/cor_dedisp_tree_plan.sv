@@ -408,9 +408,10 @@ module cor_dedisp_tree_plan
   ) && $stable(
       o_ent_req_len
   ));
+  // Entry held until taken, unless a kill or the time limit ends the job
   a_entry_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      o_entry_valid && !i_entry_ready && !i_kill[job_r.inst] |=> job_killed || (o_entry_valid && $stable(
+      o_entry_valid && !i_entry_ready && !i_kill[job_r.inst] && !job_limit |=> job_killed || (o_entry_valid && $stable(
       o_entry
   )));
 
