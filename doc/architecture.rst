@@ -352,9 +352,10 @@ state rows, but its leaf loads wait until the accumulator has released every
 half that holds a direct job's window. A granted direct job waits until the
 executor has released its halves and sent its last root row. A half
 therefore never holds a direct job's window and a tree job's leaves at once,
-and the buffer's one read port is never asked for twice in a clock. Note that
-a tree job's time from its grant includes any wait of its leaves for the last
-channel block of the direct job before it. A tree job pays its nominal charge
+and the buffer's one read port is never asked for twice in a clock. The
+executor counts a tree job's time from its start, which is the end of that
+wait when the direct job before it still computes at the grant, so the wait is
+neither paid late nor counted towards the time limit. A tree job pays its nominal charge
 at the grant and, at its end, every clock it took beyond it, in a clock in
 which its instance is not granted. The scheduler splits each tree block into
 jobs of at most 256 entries and 64 root entries in
@@ -427,9 +428,12 @@ Port group                Meaning
 ========================  ======================================================
 ``i_job``                 one granted job (``cor_tree_job_t``), taken only when
                           the previous job has ended
-``o_job_end``             the job's end, clocks from its grant (the job carries
-                          the clocks it waited before its take) and whether the
-                          four-times limit stopped it, once per taken job
+``i_prior_busy``          a direct job before the tree job still holds the
+                          window buffer, so the job has not started
+``o_job_end``             the job's end, clocks from its start (the job carries
+                          the clocks it waited from its grant to its take) and
+                          whether the four-times limit stopped it, once per
+                          taken job
 ``i_kill``                per instance, drops its entries and table entries, and
                           its issued reads and writes complete unused
 ``o_write_busy``          per instance, a row write is still unanswered

@@ -1358,7 +1358,8 @@ record read and write-back. The scheduler grants tree
 jobs as it does direct jobs, and charges N to the instance's credit at the
 grant. A tree job starts at its grant or at the end of the job before it,
 whichever is later, and ends in the clock in which its last entry's sums have
-been formed. If it took E clocks from its start to its end, the credit pays
+been formed. A direct job ends when its last channel block has been computed
+and the window buffer holds none of its channels. If it took E clocks from its start to its end, the credit pays
 E - N more at that clock when E exceeds N, so a plan that runs slower than its
 charge costs only its own instance's credit. A job that has not ended when E
 reaches 4 max(N, K_block) is stopped in that clock and faults its instance

@@ -11,10 +11,6 @@ Features not yet built
 * The tree dedispersion mode is specified in the interface (Tree
   dedispersion) and built in the engine, the memory manager, the register
   block, the boxcar stage, the sifter and the trigger unit.
-* A tree job's time runs from its grant, and its leaf loads wait until the
-  direct job before it has computed its last channel block, up to 8,192
-  clocks for 64 trials. That wait counts towards the job's late payment and
-  its four-times limit, whose floor of 16,384 clocks covers it.
 * The late payment of a tree job that a restart ends is charged at the job's
   end, two clocks after the restart, so the new stream's credit pays it.
 

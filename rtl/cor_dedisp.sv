@@ -315,6 +315,7 @@ module cor_dedisp
       .rst_n(rst_n),
       .i_job_valid(tree_job_valid),
       .o_job_ready(tree_job_ready),
+      .i_prior_busy(!direct_idle),
       .i_job(tree_job),
       .o_job_end_valid(tree_end_valid),
       .o_job_end(tree_end),

@@ -13,6 +13,9 @@ module cor_dedisp_tree
     output logic o_job_ready,
     input cor_tree_job_t i_job,
 
+    // A direct job before the tree job still holds the window buffer
+    input logic i_prior_busy,
+
     // Job ends
     output logic o_job_end_valid,
     output cor_tree_job_end_t o_job_end,
@@ -192,6 +195,7 @@ module cor_dedisp_tree
       .i_job_valid(i_job_valid),
       .o_job_ready(o_job_ready),
       .i_job(i_job),
+      .i_prior_busy(i_prior_busy),
       .o_job_end_valid(o_job_end_valid),
       .o_job_end(o_job_end),
       .i_last_done(last_done),

@@ -12,6 +12,9 @@ module cor_dedisp_tree_plan
     output logic o_job_ready,
     input cor_tree_job_t i_job,
 
+    // A direct job before the tree job still holds the window buffer
+    input logic i_prior_busy,
+
     // Job ends
     output logic o_job_end_valid,
     output cor_tree_job_end_t o_job_end,
@@ -63,6 +66,7 @@ module cor_dedisp_tree_plan
   logic alive_r;
   logic job_active_r;
   logic job_stale_r;
+  logic started_r;
   cor_tree_job_t job_r;
   logic [JOB_SEQ_W-1:0] seq_r;
   logic [CLOCKS_W-1:0] clocks_r;
@@ -133,6 +137,7 @@ module cor_dedisp_tree_plan
     if (!rst_n) begin
       job_active_r <= 1'b0;
       job_stale_r <= 1'b0;
+      started_r <= 1'b0;
       seq_r <= '0;
       clocks_r <= '0;
       o_job_end_valid <= 1'b0;
@@ -142,12 +147,20 @@ module cor_dedisp_tree_plan
       o_plan_fault_valid <= 1'b0;
       clocks_r <= clocks_r + 1'b1;
 
-      // Start a job, stale at once if its instance is being killed
+      // Count from the end of the direct job before, if that is later than
+      // the grant
+      if (!started_r) begin
+        started_r <= !i_prior_busy;
+        clocks_r  <= CLOCKS_W'(!i_prior_busy);
+      end
+
+      // Take a job, stale at once if its instance is being killed
       if (job_take) begin
         job_active_r <= 1'b1;
         job_stale_r <= i_kill[i_job.inst];
+        started_r <= !i_prior_busy;
         seq_r <= seq_r + 1'b1;
-        clocks_r <= i_job.waited + 1'b1;
+        clocks_r <= i_prior_busy ? '0 : i_job.waited + 1'b1;
       end
 
       // End at the last sums, a kill or the time limit
@@ -423,6 +436,8 @@ module cor_dedisp_tree_plan
   // The time limit stops a job at four times its charge, at least four K_block
   a_limit_bound :
   assert property (@(posedge clk) disable iff (!rst_n) job_active_r |-> clocks_r <= limit_r);
+  a_wait_uncounted :
+  assert property (@(posedge clk) disable iff (!rst_n) job_active_r && !started_r |-> clocks_r == '0);
   a_limit_floor :
   assert property (@(posedge clk) disable iff (!rst_n) job_active_r |-> 32'(limit_r) >= TIME_LIMIT_FACTOR * K_BLOCK);
 

@@ -94,10 +94,12 @@ def check_rows(events, index, spec, rows, sweeps, errors):
 
 
 def check_charges(events, index, jobs, errors):
-    """Nominal charge at each grant, late payment max(0, E - N) at each end, from a zero load."""
+    """Nominal charge at each grant, late payment max(0, E - N) at each end, from a zero load.
+    A job starts at its grant or at the end of the direct job before it, whichever is later."""
     credit = 0
     expected = []
     grant = None
+    start = None
     charge = None
     job_index = 0
     for kind, values in events:
@@ -107,6 +109,7 @@ def check_charges(events, index, jobs, errors):
             expected.append(0)
         if kind == "G" and values[1] == index:
             grant, charge = values[0], values[2]
+            start = grant
             job = jobs[job_index % len(jobs)]
             if charge != job.nominal or values[3] != job.first or values[4] != job.count:
                 fail(errors, f"instance {index}: job at entry {values[3]} of {values[4]} charged {charge}, "
@@ -114,10 +117,13 @@ def check_charges(events, index, jobs, errors):
             job_index += 1
             credit = max(credit - 2 * charge, -CREDIT_LIMIT)
             expected.append(credit)
+        if kind == "I" and grant is not None and start == grant and values[0] > grant:
+            start = values[0]
         if kind == "E" and values[1] == index and grant is not None:
-            elapsed = values[0] - grant
+            elapsed = values[0] - start
             if values[2] != elapsed:
-                fail(errors, f"instance {index}: job end reports {values[2]} clocks, {elapsed} from the grant")
+                fail(errors, f"instance {index}: job end reports {values[2]} clocks, {elapsed} from its start "
+                             f"(grant {grant}, start {start})")
             late = tree.late_payment(charge, elapsed)
             # A job stopped by the limit faults its instance, whose credit
             # returns to zero instead

@@ -330,6 +330,7 @@ module tb_dedisp_tree;
   // row write of the old stream is unanswered
   logic [NUM_INST-1:0] killed_r;
   logic job_valid_r;
+  logic direct_idle_r;
   logic tree_take;
 
   assign tree_take = dut.tree_job_valid && dut.tree_job_ready;
@@ -390,13 +391,19 @@ module tb_dedisp_tree;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      job_valid_r <= 1'b0;
+      job_valid_r   <= 1'b0;
+      direct_idle_r <= 1'b1;
       for (int i = 0; i < NUM_INST; i++) begin
         credit_seen[i] <= '0;
         takes[i] <= 0;
       end
     end else begin
-      job_valid_r <= dut.job_valid;
+      job_valid_r   <= dut.job_valid;
+      // The clock after a direct job ends, as the grant is logged the clock after it
+      direct_idle_r <= dut.direct_idle;
+      if (dut.direct_idle && !direct_idle_r) begin
+        $fdisplay(events, "I %0d", cycle + 1);
+      end
       if (dut.job_valid && !job_valid_r && dut.job_tree) begin
         $fdisplay(events, "G %0d %0d %0d %0d %0d", cycle, dut.tree_job.inst, dut.tree_job.charge,
                   dut.tree_job.first_entry, dut.tree_job.entries);

@@ -89,6 +89,7 @@ module tb_tree_smoke;
       .i_job_valid(job_valid),
       .o_job_ready(job_ready),
       .i_job(job),
+      .i_prior_busy(1'b0),
       .o_job_end_valid(job_end_valid),
       .o_job_end(job_end),
       .i_kill(kill),
