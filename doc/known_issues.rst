@@ -222,16 +222,6 @@ Design shortfalls
   the FFT's and detector's stated tolerance, can move a sample by up to 127
   codes, and in the model about 5% of channels saturate at t = 16.
 
-* The tree executor (``cor_dedisp_tree``) fails its unit test
-  ``tree_exec``, a listed known failure. Reads and row writes of a killed
-  instance are still taken 1 to 4 clocks after the kill (seed 3), where the
-  interface allows none after that clock. A job
-  whose nominal charge is 40 clocks is stopped with rule 6 after 160 clocks
-  instead of 4 K_block = 16,384 (seed 4). Its own assertion ``a_job_roots``
-  fails at the grant of some jobs with root entries (seeds 1 and 8) and
-  ``a_entry_stable`` a few clocks after a kill (seeds 4 and 5), although the
-  rows and roots of those runs match the model in the product simulator.
-
 Timing
 ------
 
