@@ -247,7 +247,7 @@ the test that it still needs.
      - Built in the scheduler and the executor, with the limit at four times
        the larger of N and K_block. ``dedisp_tree`` seed 1 checks every
        nominal charge and late payment against the credit, and seed 4 the
-       stop at exactly 4 max(N, K_block) clocks from the grant beside a direct
+       stop at exactly 4 max(N, K_block) clocks from its start beside a direct
        instance that loses nothing. Still needs that pair at the top level.
    * - T4
      - Each root reads and writes a 5-beat record, and two outstanding record

@@ -318,7 +318,8 @@ Unit tests
        blocks split into jobs of 256 entries, of 24 roots and of 64 roots, on
        a load of 0, and checks every nominal charge at the grant and every
        late payment max(0, E - N) at the job end against the credit, with E
-       measured in the testbench from the grant. Seed 2 mixes a tree and a
+       measured in the testbench from the job's start, the later of its grant
+       and the end of the direct job before it. Seed 2 mixes a tree and a
        direct instance, whose rows are checked against the direct sums. Seed
        3 holds the row writes once one is unanswered, restarts the tree
        instance while a row waits for its request, and checks that no read or
@@ -326,7 +327,7 @@ Unit tests
        that no job of its new stream is taken while an old-stream write is
        unanswered, and that the new stream's blocks are searched in full.
        Seed 4 stalls a tree job's reads until it is stopped exactly 4 max(N,
-       K_block) clocks after its grant with rule 6 and its first entry, while
+       K_block) clocks after its start with rule 6 and its first entry, while
        a direct instance goes on. Seed 5 restarts a tree instance of 150
        trials while its root rows are on their way to the accumulator bank,
        and checks the new stream's rows in full. Every seed checks that the

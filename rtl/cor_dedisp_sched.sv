@@ -412,7 +412,7 @@ module cor_dedisp_sched
     return held;
   endfunction
 
-  // A tree job that took E clocks from its grant against its nominal charge N
+  // A tree job that took E clocks from its start against its nominal charge N
   // pays E - N more when E exceeds N, in half clocks
   always_ff @(posedge clk) begin
     if (!rst_n) begin

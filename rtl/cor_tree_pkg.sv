@@ -90,7 +90,7 @@ package cor_tree_pkg;
     logic [CHARGE_W+1:0] waited;
   } cor_tree_job_t;
 
-  // End of a tree job, clocks counted from its grant
+  // End of a tree job, clocks counted from its start
   typedef struct packed {
     logic [INST_W-1:0] inst;
     logic [CHARGE_W+1:0] clocks;

@@ -290,7 +290,7 @@ def simulate(streams, M, clocks, write_latency=64, start_latency=150, overhead=0
             start = now + start_latency * TICKS
         end = start + ticks + overhead * TICKS
         if choice.tree is not None:
-            end, last = tree_job_end(choice, block, job, now, start, result)
+            end, last = tree_job_end(choice, block, job, now, max(engine_free, now), start, result)
         result.grants.append((choice.index, block, now / TICKS, start / TICKS, end / TICKS))
         result.busy_clocks += (end - start) / TICKS
         if last:
@@ -309,28 +309,28 @@ def simulate(streams, M, clocks, write_latency=64, start_latency=150, overhead=0
     return result
 
 
-def tree_job_end(item, block, job, grant_tick, start, result):
+def tree_job_end(item, block, job, grant_tick, origin, start, result):
     """End tick of a granted tree job, with its late payment or its fault.
 
     The job pays its nominal charge at the grant, and E - N more at its end
-    when it took E > N clocks from the grant. A job still running at
-    E = 4 max(N, K_block) is stopped then and faults its instance, which
-    leaves the schedule. The engine decides the next job the job's lead
-    before its end.
+    when it took E > N clocks from its origin, the later of the grant and the
+    end of the job before it. A job still running at E = 4 max(N, K_block) is
+    stopped then and faults its instance, which leaves the schedule. The
+    engine decides the next job the job's lead before its end.
     """
     nominal = item.jobs[job].nominal * TICKS
     end = start + item.execution_ticks(block, job)
-    limit = grant_tick + item.jobs[job].limit * TICKS
+    limit = origin + item.jobs[job].limit * TICKS
     faulted = end >= limit
     if faulted:
         end = limit
         item.stopped = True
         result.faults.append((item.index, block, item.jobs[job].first, tree.RULE_TIME, end / TICKS))
-    late = tree.late_payment(nominal, end - grant_tick)
+    late = tree.late_payment(nominal, end - origin)
     if late and not faulted:
         item.payments.append((end, late * search.ENGINE_LOAD))
     result.tree_jobs.append(TreeJobRecord(item.index, block, item.jobs[job], grant_tick / TICKS, start / TICKS,
-                                          end / TICKS, (end - grant_tick) / TICKS, late / TICKS, faulted))
+                                          end / TICKS, (end - origin) / TICKS, late / TICKS, faulted))
     last = job == len(item.jobs) - 1 and not faulted
     return end, last
 

@@ -251,7 +251,7 @@ class Job:
 
     @property
     def limit(self):
-        """Clocks from the grant at which the job is stopped with rule 6, 4 max(N, K_block)."""
+        """Clocks from its start at which the job is stopped with rule 6, 4 max(N, K_block)."""
         return TIME_LIMIT_FACTOR * max(self.nominal, K_BLOCK)
 
     def trials(self, entries, ndm):

@@ -167,16 +167,18 @@ def main():
                 fail(errors, f"instance {index}: {len(faults)} plan faults after {len(grants)} grants")
             else:
                 grant = grants[spec["stall_job"]]
+                ends = [values[0] for kind, values in events if kind == "I" and grant[0] < values[0] <= faults[0][0]]
+                start = ends[0] if ends else grant[0]
                 job = jobs[spec["stall_job"] % len(jobs)]
                 limit = tree.TIME_LIMIT_FACTOR * max(job.nominal, tree.K_BLOCK)
                 if faults[0][2] != tree.RULE_TIME or faults[0][3] != job.first:
                     fail(errors, f"instance {index}: fault rule {faults[0][2]} entry {faults[0][3]}, "
                                  f"expected rule {tree.RULE_TIME} entry {job.first}")
-                if faults[0][0] - grant[0] != limit:
-                    fail(errors, f"instance {index}: limit fault {faults[0][0] - grant[0]} clocks after the "
-                                 f"grant, expected {limit}")
-                print(f"instance {index}: stopped {faults[0][0] - grant[0]} clocks after its grant, "
-                      f"4 max(N, K_block) = {limit}")
+                if faults[0][0] - start != limit:
+                    fail(errors, f"instance {index}: limit fault {faults[0][0] - start} clocks after the "
+                                 f"start, expected {limit}")
+                print(f"instance {index}: stopped {faults[0][0] - start} clocks after its start "
+                      f"({start - grant[0]} after its grant), 4 max(N, K_block) = {limit}")
         else:
             if faults:
                 fail(errors, f"instance {index}: unexpected plan fault {faults[0]}")
