@@ -11,10 +11,6 @@ Features not yet built
 * The tree dedispersion mode is specified in the interface (Tree
   dedispersion) and built in the engine, the memory manager, the register
   block, the boxcar stage, the sifter and the trigger unit.
-* A tree job's time runs from its grant, and its leaf loads wait until the
-  direct job before it has computed its last channel block, up to 8,192
-  clocks for 64 trials. That wait counts towards the job's late payment and
-  its four-times limit, whose floor of 16,384 clocks covers it.
 * The late payment of a tree job that a restart ends is charged at the job's
   end, two clocks after the restart, so the new stream's credit pays it.
 
@@ -255,16 +251,6 @@ Design shortfalls
   samples of such a stream are then ill-conditioned: one LSB of power, within
   the FFT's and detector's stated tolerance, can move a sample by up to 127
   codes, and in the model about 5% of channels saturate at t = 16.
-
-* The tree executor (``cor_dedisp_tree``) fails its unit test
-  ``tree_exec``, a listed known failure. Reads and row writes of a killed
-  instance are still taken 1 to 4 clocks after the kill (seed 3), where the
-  interface allows none after that clock. A job
-  whose nominal charge is 40 clocks is stopped with rule 6 after 160 clocks
-  instead of 4 K_block = 16,384 (seed 4). Its own assertion ``a_job_roots``
-  fails at the grant of some jobs with root entries (seeds 1 and 8) and
-  ``a_entry_stable`` a few clocks after a kill (seeds 4 and 5), although the
-  rows and roots of those runs match the model in the product simulator.
 
 Timing
 ------
