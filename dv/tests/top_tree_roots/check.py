@@ -1,0 +1,126 @@
+#!/usr/bin/env python3
+"""Tree roots test: every trial's record after every block, and the candidates, against the model."""
+
+import os
+import sys
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, os.path.join(HERE, "..", "top_tree_pulse"))
+sys.path.insert(0, HERE)
+
+import gen  # noqa: E402
+import tree_stim as ts  # noqa: E402
+from tree_stim import io, search, ss  # noqa: E402
+
+
+def record_writes(log, inst):
+    """Values written to each beat of each trial's record, in store order."""
+    writes = {}
+    for _, address, data in log:
+        offset = address - inst.record_address(0)
+        d, beat = divmod(offset // search.BEAT_BYTES, ts.RECORD_BEATS)
+        writes.setdefault((d, beat), []).append(data)
+    return writes
+
+
+def check_records(verdict, writes, records, inst):
+    """Every trial's record once per block, each equal to the model's record of that block."""
+    ndm = inst.plan.ndm
+    blocks = len(records)
+    counts = {}
+    wrong = []
+    for d in range(ndm):
+        seen = [len(writes.get((d, beat), [])) for beat in range(ts.RECORD_BEATS)]
+        counts[tuple(seen)] = counts.get(tuple(seen), 0) + 1
+        if seen != [blocks] * ts.RECORD_BEATS:
+            wrong.append(f"trial {d}: {seen} writes of its five beats")
+            continue
+        for block in range(blocks):
+            got = ts.record_fields([writes[(d, beat)][block] for beat in range(ts.RECORD_BEATS)])
+            want = records[block][d]
+            if got != want:
+                parts = []
+                if got[0] != want[0]:
+                    first = next(k for k in range(len(want[0])) if got[0][k] != want[0][k])
+                    parts.append(f"y differs from value {first} ({got[0][first]}, model {want[0][first]})")
+                if got[1] != want[1]:
+                    parts.append(f"mean {got[1]}, model {want[1]}")
+                if got[2] != want[2]:
+                    parts.append(f"variance {got[2]}, model {want[2]}")
+                held = [(k, e) for k in range(blocks) for e in range(ndm) if records[k][e] == got]
+                wrong.append(f"trial {d} block {block}: {', '.join(parts)}; the written record is the model's "
+                             f"record of (block, trial) {held[:3]}")
+    verdict.info(f"record beat write counts over the trials: {counts}")
+    verdict.extend(wrong)
+    verdict.check(not wrong, f"{ndm} trials: each record written once per block for {blocks} blocks and equal "
+                  f"to the model's record of its own trial")
+
+
+def main():
+    outdir, seed = sys.argv[1], int(sys.argv[2])
+    verdict = io.Verdict("top_tree_roots")
+    stim = gen.stimulus(seed)
+    inst = stim.inst
+    cfg = inst.cfg
+    regs = io.read_regs(outdir)
+    frames, _ = gen.model_stream(stim, seed)
+    verdict.info(f"seed {seed}: {ts.describe(inst, gen.M)}")
+    verdict.info(f"root trials of the jobs: {[(group[0], group[-1]) for group in gen.root_trials(inst)]}")
+
+    start = regs.get("inst0_START_FRAME")
+    verdict.check(start is not None, f"START_FRAME read ({start})")
+    if start is None:
+        verdict.finish()
+    samples = (stim.frames - start) // gen.NT
+    blocks = samples // search.BLOCK
+    verdict.check(regs.get("inst0_BLOCK_COUNT") == blocks,
+                  f"BLOCK_COUNT {regs.get('inst0_BLOCK_COUNT')}, expected {blocks} from F0 {start}")
+    blocks = min(blocks, stim.blocks)
+    verdict.check(regs.get("inst0_LOAD") == inst.load(gen.M),
+                  f"LOAD {regs.get('inst0_LOAD')}, plan load {inst.load(gen.M)}")
+
+    # Ring against the model, then the model run on the ring's samples
+    model_int, _ = ts.stream_samples(frames, start, cfg, integer=True)
+    memory = io.read_memory(os.path.join(outdir, "ring.txt"), search.BEAT_BYTES)
+    ring, present = ts.ring_samples(memory, inst.base, inst.channels, search.BLOCK * blocks)
+    verdict.check(present.all(), f"every ring tile of the {blocks} blocks present "
+                  f"({int(present.sum())} of {present.size})")
+    ts.compare_ring(verdict, "ring", ring, present, model_int)
+    exact = ts.tree_search(ring, inst.plan, cfg, blocks, integer=True)
+    ts.check_instance_state(verdict, "instance 0", regs, "inst0_", exact.saturated)
+
+    # Records of every trial after every block
+    log = ts.read_write_log(os.path.join(outdir, "records.txt"))
+    if log is None:
+        verdict.check(False, "no record write log")
+        verdict.finish()
+    verdict.info(f"{len(log)} record beats written")
+    check_records(verdict, record_writes(log, inst), exact.records, inst)
+
+    # Candidates, with the pulses found at their own trials
+    found = ts.parse_candidates(regs, "cand0", gen.READS)
+    if found is None:
+        verdict.check(False, "candidate reads missing from the log")
+        verdict.finish()
+    for item in found:
+        verdict.info(f"design candidate {ss.describe(item)} peaks {item.peaks} extent {item.dm_extent}")
+    verdict.check(len(exact.result.queued) < gen.READS, f"{len(exact.result.queued)} model candidates, "
+                  f"fewer than the {gen.READS} read")
+    ts.match_exact(verdict, "candidates", found, exact.result.queued, cfg, exact.events)
+    ts.check_times(verdict, "candidates", found, samples)
+    # Rows labelled with another job's trials would move a pulse's candidate out of its job
+    groups = gen.root_trials(inst)
+    for number, pulse in enumerate(stim.pulses):
+        end = ss.pulse_sample(pulse, cfg, start)
+        trial = stim.trials[number]
+        group = next(group for group in groups if group[0] <= trial <= group[-1])
+        near = [item for item in found if abs(item.sample - end) <= 8]
+        best = max(near, key=lambda item: item.snr) if near else None
+        verdict.check(best is not None and group[0] <= best.dm <= group[-1] and abs(best.dm - trial) <= 8,
+                      f"pulse {number} at trial {trial:.2f}, t {end}, in the job of trials {group[0]} to "
+                      f"{group[-1]}: {ss.describe(best) if best else 'no candidate'}")
+    verdict.finish()
+
+
+if __name__ == "__main__":
+    main()
