@@ -522,7 +522,59 @@ instance ID and full byte enables.
        both simulators.
      - flood target
      - 1, 2
+   * - ``top_tree_pulse``
+     - Dispersed pulses at a matched-filter S/N of 10 searched by one tree
+       instance with the reference builder's plan, on the grid rule of Pulse
+       S/N and DM grid: widths of 1, 2, 4 and 8 frames at M = 1,024 and
+       N_t = 1 (C = 128 and N_DM = 256, C = 128 and N_DM = 160, C = 64 and
+       N_DM = 128, C = 128 and N_DM = 64), 16 frames at M = 512 and 32 frames
+       at M = 256 (C = 128, N_DM = 64), four pulses each, and 64 and 128
+       frames at M = 256 (C = 256, N_DM = 32), two pulses each. Each plan is
+       the largest that admission takes at 86% to 91% of the limit, except
+       the two widest, whose four blocks leave room for one block of warm-up
+       beyond W. The ring against the model within two codes, every
+       candidate equal to the integer model run on the ring's own samples
+       (time, DM, width, peaks and extent, S/N within 2%), every candidate
+       time at the top of the band and not negative, each pulse within one
+       trial of its position and its S/N within 5% of the floating-point
+       tree. A miss that the integer model on the same ring makes too is
+       printed as a target miss. The check prints the count within one
+       trial, the worst trial distance, the loss against the float tree and
+       the S/N against the model's direct search on the same samples.
+     - search target in tree mode
+     - 1 to 8
+   * - ``top_tree_roots``
+     - A tree instance with several root jobs a block (C = 128 and N_DM =
+       256 in four root jobs, C = 64 and N_DM = 320 in five, the last rows
+       and the first roots sharing a job), its state area filled with
+       random bytes. Every record write-back is logged at the memory port,
+       and each trial's record must be written exactly once per block and
+       equal, after every block, to the integer model's record of that trial
+       run on the ring's samples. Candidates against the same model, and a
+       pulse in each root job found inside its own job's trials.
+     - review finding T1
+     - 1, 2
+   * - ``top_tree_warmup``
+     - A tree instance (C = 32, N_DM = 64, bottom sweeps 0 to 304, warm-ups
+       of 2, 3 and 4 blocks) searched in three streams of noise: after its
+       start, after a commit that moves its state area (seeds 1 and 3) or
+       its plan (seed 2), and after a mode commit that keeps M = 256 with
+       every bank swapped. A threshold of 3.9 lets noise make candidates.
+       No candidate's best peak lies in its trial's warm-up, every
+       candidate equals the integer model run on the stream's ring, no block
+       of the first stream is counted after the restart, and each stream's
+       first frame is checked. A pulse in the first searched block of the
+       largest trials, in the first, second or third stream by seed, is
+       found at the model's time, DM and width with a time that is not
+       negative.
+     - review finding T2
+     - 1, 2, 3
 
+
+The tree tests preload the plan and the state area with the harness command
+``mem_load FILE``, and ``top_tree_roots`` logs the record write-backs with
+``mem_write_log LOW HIGH FILE``, which writes every stored write beat in the
+range with its clock.
 
 The isolation tests use these harness commands of ``dv/tb/tb_top.sv``. An
 error rule gives an error response to the bursts of one direction, one ID and
