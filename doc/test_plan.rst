@@ -526,13 +526,13 @@ instance ID and full byte enables.
      - Dispersed pulses at a matched-filter S/N of 10 searched by one tree
        instance with the reference builder's plan, on the grid rule of Pulse
        S/N and DM grid: widths of 1, 2, 4 and 8 frames at M = 1,024 and
-       N_t = 1 (C = 128 and N_DM = 256, C = 128 and N_DM = 160, C = 64 and
-       N_DM = 128, C = 128 and N_DM = 64), 16 frames at M = 512 and 32 frames
-       at M = 256 (C = 128, N_DM = 64), four pulses each, and 64 and 128
+       N_t = 1 (C = 128 and N_DM = 192, C = 128 and N_DM = 128, C = 64 and
+       N_DM = 96, C = 128 and N_DM = 48), 16 frames at M = 512 and 32 frames
+       at M = 256 (C = 128, N_DM = 48), four pulses each, and 64 and 128
        frames at M = 256 (C = 256, N_DM = 32), two pulses each. Each plan is
-       the largest that admission takes at 86% to 91% of the limit, except
-       the two widest, whose four blocks leave room for one block of warm-up
-       beyond W. The ring against the model within two codes, every
+       among the largest that admission takes, at 84% to 91% of the limit,
+       except the two widest, whose four blocks leave room for one block of
+       warm-up beyond W. The ring against the model within two codes, every
        candidate equal to the integer model run on the ring's own samples
        (time, DM, width, peaks and extent, S/N within 2%), every candidate
        time at the top of the band and not negative, each pulse within one
@@ -544,8 +544,8 @@ instance ID and full byte enables.
      - search target in tree mode
      - 1 to 8
    * - ``top_tree_roots``
-     - A tree instance with several root jobs a block (C = 128 and N_DM =
-       256 in four root jobs, C = 64 and N_DM = 320 in five, the last rows
+     - A tree instance with several root jobs a block (C = 64 and N_DM =
+       256 in four root jobs, C = 32 and N_DM = 320 in six, the last rows
        and the first roots sharing a job), its state area filled with
        random bytes. Every record write-back is logged at the memory port,
        and each trial's record must be written exactly once per block and
@@ -555,7 +555,7 @@ instance ID and full byte enables.
      - review finding T1
      - 1, 2
    * - ``top_tree_warmup``
-     - A tree instance (C = 32, N_DM = 64, bottom sweeps 0 to 304, warm-ups
+     - A tree instance (C = 32, N_DM = 56, bottom sweeps 0 to 265, warm-ups
        of 2, 3 and 4 blocks) searched in three streams of noise: after its
        start, after a commit that moves its state area (seeds 1 and 3) or
        its plan (seed 2), and after a mode commit that keeps M = 256 with

@@ -30,8 +30,8 @@ class Setup:
 
 
 SETUPS = {
-    1: Setup(2, 256),
-    2: Setup(4, 320),
+    1: Setup(4, 256),
+    2: Setup(8, 320),
 }
 
 
