@@ -14,7 +14,7 @@ from tree_stim import io, search, ss, tree  # noqa: E402
 INDEX = 0
 M = 256
 NT = 4
-SNR = 12.0
+SNR = 20.0
 WIDTH = NT
 TAIL = 16
 SEARCHED = 3

@@ -102,9 +102,9 @@ def check_stream(verdict, number, regs, frames, inst, stim, seed):
                   and best.sample >= 0,
                   f"{label}: pulse ending at {end} found at {ss.describe(best)}, model "
                   f"t {want.sample} DM {want.dm} w {1 << want.width_log2}")
-    verdict.check(best.dm >= gen.NDM - 4 and block == warmup[best.dm],
-                  f"{label}: pulse row in block {block}, the first searched block of trial {best.dm} "
-                  f"({int(warmup[best.dm])})")
+    verdict.check(best.dm >= gen.NDM - 4 and block == int(max(warmup)) and block >= warmup[best.dm],
+                  f"{label}: pulse found at trial {best.dm} in block {block}, the first searched block of "
+                  f"the largest trial ({int(max(warmup))})")
 
 
 def main():
