@@ -57,7 +57,7 @@ lint: lists
 # Read the whole design in synthesis and refuse latches, loops and bad drivers.
 # The checks on built logic cover one top per run, so each unit top is read as
 # well, which also covers a unit that the top does not yet instantiate.
-ELAB_UNITS := cor_ingest cor_pfb cor_fft cor_requant cor_ring cor_mem cor_regs cor_detect cor_normalize cor_dedisp cor_boxcar cor_sifter
+ELAB_UNITS := cor_ingest cor_pfb cor_fft cor_requant cor_ring cor_mem cor_regs cor_detect cor_normalize cor_dedisp cor_dedisp_tree cor_boxcar cor_sifter
 
 elab: lists
 	@status=0; \
@@ -152,9 +152,14 @@ gen-check:
 
 # Run every test on both simulators, counting coverage in Verilator. The
 # coverage build of the top testbench took over 20 minutes on a loaded
-# machine, so builds get an hour.
+# machine, so builds get an hour. The runs that a test's release= key names
+# run in release-test instead, which a release runs beside synth and pnr.
 test:
 	$(PYTHON) dv/run.py -j $(JOBS) --coverage --build-timeout 3600 --build-dir $(BUILD)/tests
+
+.PHONY: release-test
+release-test:
+	$(PYTHON) dv/run.py -j $(JOBS) --release --build-timeout 3600 --build-dir $(BUILD)/release
 
 # Merge the coverage of the last make test and check it against its targets
 .PHONY: coverage

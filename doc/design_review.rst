@@ -65,13 +65,14 @@ issues.
        bursts, and the next job is chosen one channel block early so that its
        first window loads during the current job.
      - Fixed. The fetcher keeps 14 reads in flight. ``top_search_rate`` runs
-       the review's N_DM = 14 case at 97% load and N_DM = 1 at C = 16, and
-       ``dedisp`` seeds 4 and 13 check the fetch-heavy case (N_DM = 1, a
-       delay of 4,095, C = 16) within the 1,229 engine clocks per block
-       charged by admission. ``dedisp`` seed 19 takes 8,605 engine clocks
-       for a fetch-bound block of 128 channels against 9,828 charged.
-       ``dedisp_charge`` checks every job run against its charge and finds
-       one run of seed 14 at 1.114 (known issue).
+       the review's N_DM = 14 case at 98% of the load limit and N_DM = 1 at
+       C = 16, and ``dedisp`` seeds 4 and 13 check the fetch-heavy case
+       (N_DM = 1, a delay of 4,095, C = 16) within the 1,292.5 engine clocks
+       per block charged by admission. ``dedisp`` seed 19 takes 8,604.5
+       engine clocks for a fetch-bound block of 128 channels against 10,340
+       charged. ``dedisp_charge`` checks every job run against its charge,
+       which includes the load of each job's first window behind a short job
+       before it, and finds every run within 0.97 of it.
    * - 5
      - The pin walk read segment P's sequence number, the writer chose P as its
        next segment in the following clock from a bitmap where P was still
@@ -136,8 +137,8 @@ issues.
        does not fit is refused with ``COMMIT_LOAD``.
      - ``regs`` (loads and refusals against the test's own formula) and
        ``top_search_admission``. The engine meets the charge in the
-       fetch-heavy and fetch-bound blocks of row 4, and one run of jobs of
-       ``dedisp_charge`` seed 14 exceeds it (known issue).
+       fetch-heavy and fetch-bound blocks of row 4 and in every job run of
+       ``dedisp_charge``.
    * - 10
      - Windows were checked only against their own bounds, so two instance
        windows, or an instance window and the ring window, could overlap, and
@@ -197,8 +198,9 @@ Tree dedispersion mode
 
 The tree dedispersion mode was reviewed in the same way before any of its RTL
 was written. The fixes below are in the specification (Tree dedispersion in
-the interface). The mode is not built yet, so no test covers these rows, and
-each row names the test that it needs.
+the interface). The engine runs tree jobs, but the mode is not yet connected
+at the top level, so each row names the engine-level test that covers it and
+the test that it still needs.
 
 .. list-table::
    :header-rows: 1
@@ -217,9 +219,10 @@ each row names the test that it needs.
      - high
      - A tree job ends at its 256th entry or at its 64th root entry,
        whichever comes first.
-     - Specified. Needs a top-level tree run at C = 1,024 and N_DM = 2,048 in
-       which every trial's row reaches the boxcar stage once, with its own
-       trial number, against the model.
+     - Built in the scheduler. ``dedisp_tree`` seed 1 splits blocks of 150
+       trials at C = 32 into jobs of 256 entries, of 24 roots and of 64 roots,
+       and drains every trial's row once against the model. Still needs a
+       top-level tree run at C = 1,024 and N_DM = 2,048.
    * - T2
      - After a start, rows of the largest trials reach back before the stream
        and hold partial sums for several blocks. Statistics seeded from them
@@ -241,9 +244,11 @@ each row names the test that it needs.
      - A tree job pays its nominal charge at the grant and every clock beyond
        it at its end, and a job that runs for four times its nominal charge
        is stopped and faults its instance with the plan cause.
-     - Specified. Needs that pair at the top level, with the direct instance
-       losing nothing, and a unit test of the late payment and of the
-       four-times limit.
+     - Built in the scheduler and the executor, with the limit at four times
+       the larger of N and K_block. ``dedisp_tree`` seed 1 checks every
+       nominal charge and late payment against the credit, and seed 4 the
+       stop at exactly 4 max(N, K_block) clocks from the grant beside a direct
+       instance that loses nothing. Still needs that pair at the top level.
    * - T4
      - Each root reads and writes a 5-beat record, and two outstanding record
        reads give about one record per 52 clocks at 100 clocks of latency.
@@ -275,4 +280,6 @@ each row names the test that it needs.
      - The engine reports 256 b - 768 as the oldest sample of a tree block,
        leaf samples before the stream's start read as 0, and a leaf shift
        above 768 is a plan fault.
-     - Specified. Needs a plan at the leaf-shift limit and one beyond it.
+     - Built in the scheduler. ``dedisp_tree`` checks that the oldest sample
+       of a tree instance never passes 256 b - 768 of the job it runs. Still
+       needs a plan at the leaf-shift limit and one beyond it.

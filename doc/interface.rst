@@ -471,35 +471,44 @@ channels and 4 rows) and a bound on its window fetch clocks (9 per row tile,
 for 8 beats per tile at 0.96 beats per clock). A job that fetches longer than
 it computes would otherwise overload an admitted engine.
 
+The window of a job's first channel block loads while the job before it
+computes its last channel block, which can take as little as 64 clocks (16
+channels of one trial). Each job therefore also pays E_j, the smaller of the
+compute and fetch clocks of a 32-channel block of the job less those 64. It
+pays E_j x M/256 engine clocks, its cost at M = 256, so that the load does not
+depend on M and a mode change never moves an admitted sum.
+
    D_max = ceil((DM0 + (N_DM - 1) DMSTEP) / 2^8)
 
    T = ceil((D_max + 256) / 16) + 1
 
    W = sum over the block's jobs j of max(128 g_j, 9 T)
 
-   load = ceil(2^13 x W / (N_f x N_t))
+   E = sum over the block's jobs j of max(0, min(128 g_j, 9 T) - 64)
+
+   load = ceil(2^10 x (8 W + N_f x E) / (N_f x N_t))
 
 The block's N_DM trials form J = ceil(N_DM / 64) jobs of nearly equal size.
 The first (N_DM mod J) jobs have ceil(N_DM / J) trials and the others
 floor(N_DM / J), so 65 trials make jobs of 33 and 32. A block of the instance
-lasts 64 N_t M clocks, and the engine spends W x C/32 clocks on it, so its
-share is W / (2^11 N_f N_t) and the factor is 2^24 / 2^11 = 2^13. When compute
-dominates, the load is ceil(2^20 N_DM / (N_f N_t)). The load does not depend
-on M.
+lasts 64 N_t M clocks, and the engine is charged W x C/32 + E x M/256 clocks
+for it, so its share is W / (2^11 N_f N_t) + E / (2^14 N_t), and the load is
+that share times 2^24. When compute dominates, the load is ceil(2^10 (2^10
+N_DM + N_f E) / (N_f N_t)), a little above 2^20 N_DM / (N_f N_t).
 
 The commit is refused with ``COMMIT_LOAD`` if the sum of the loads of the
 running instances, with the committing instance's new load in place of its
 old one, exceeds ``LOAD_LIMIT`` = floor(14.4 x 2^20) = 15,099,494, which is 90%
 of the engine. Idle and faulted instances count 0.
 
-==========================================  ======  ====  ========  ==========
-Configuration                               D_max   T     W         load
-==========================================  ======  ====  ========  ==========
-N_DM 65, DM0 0, DMSTEP 256, N_f 1, N_t 16   64      21    8,320     4,259,840
-N_DM 14, DM0 0, DMSTEP 2,048, N_f 1, N_t 1  104     24    1,792     14,680,064
-N_DM 1, DM0 1,048,320, N_f 1, N_t 1         4,095   273   2,457     20,127,744
-N_DM 1, DM0 1,048,320, N_f 1, N_t 2         4,095   273   2,457     10,063,872
-==========================================  ======  ====  ========  ==========
+==========================================  ======  ====  ========  =====  ==========
+Configuration                               D_max   T     W         E      load
+==========================================  ======  ====  ========  =====  ==========
+N_DM 65, DM0 0, DMSTEP 256, N_f 1, N_t 16   64      21    8,320     250    4,275,840
+N_DM 14, DM0 0, DMSTEP 2,048, N_f 1, N_t 1  104     24    1,792     152    14,835,712
+N_DM 1, DM0 1,048,320, N_f 1, N_t 1         4,095   273   2,457     64     20,193,280
+N_DM 1, DM0 1,048,320, N_f 1, N_t 2         4,095   273   2,457     64     10,096,640
+==========================================  ======  ====  ========  =====  ==========
 
 The third configuration is refused on its own, because its window fetch alone
 exceeds the limit.
@@ -921,18 +930,22 @@ Scheduler
 
 The engine computes one job at a time. It decides the next job as soon as the
 current job has issued the reads of its last channel block, so the next job's
-first window loads while the current job computes. The engine serves the
+first window loads while the current job computes. In the clock after an
+instance's active configuration changes, the engine decides no job. The engine serves the
 running instances by deficit round-robin on credits.
 
 * Every running instance has a signed credit in engine clocks, which is 0 when
   its stream starts or restarts. It gains ``LOAD`` x 2^-24 engine clocks per
-  clock and pays (C / 32) x max(128 g, 9 T) for every granted job of g
-  trials. C / 32 counts the job's channel blocks, and a last block of 16
-  channels counts one half.
+  clock and pays (C / 32) x max(128 g, 9 T) + (M / 256) x max(0, min(128 g,
+  9 T) - 64) for every granted job of g trials, the job's terms of W and E in
+  Admission. C / 32 counts the job's channel blocks, and a last block of 16
+  channels counts one half. Over a block period an instance therefore earns
+  what its block's jobs pay, rounded up.
 * An instance with no ready job holds its credit at or below zero, so it saves
   no credit while it waits for its data.
-* Every credit is held between minus and plus the largest job, 2^20 engine
-  clocks.
+* Every credit is held between minus and plus 2^20 engine clocks, the
+  compute of the largest job. A job of 64 trials at C = 4,096 with a large
+  D_max pays up to 38,288 clocks more, and that part of its debt is dropped.
 * At each job decision the last granted instance is placed last in the
   round-robin order. The grant goes to the first instance in that order with
   a ready job and a credit that is not negative, and failing that to the
@@ -1338,7 +1351,10 @@ The job's nominal charge, in engine clocks, is
    N = K_row x (non-root entries) + K_root x (root entries) + K_block for the
    block's first job only,
 
-with K_row = 24, K_root = 56 and K_block = 4,096. The scheduler grants tree
+with K_row = 32, K_root = 56 and K_block = 4,096. K_row covers a row's
+8-beat write when the filterbank writers run at their full rate beside the
+ring writer within the port's 8 outstanding writes, and K_root a root's
+record read and write-back. The scheduler grants tree
 jobs as it does direct jobs, and charges N to the instance's credit at the
 grant. A tree job starts at its grant or at the end of the job before it,
 whichever is later, and ends in the clock in which its last entry's sums have
@@ -1349,7 +1365,7 @@ reaches 4 max(N, K_block) is stopped in that clock and faults its instance
 with rule 6. The next job may be decided before a tree job ends, and it is
 granted by the rules of Scheduler. The floor of 4 K_block = 16,384 clocks covers the memory round trips
 that even a job of one root entry needs. The longest tree job is then
-4 x (64 K_root + 192 K_row + K_block), 49,152 clocks.
+4 x (64 K_root + 192 K_row + K_block), 55,296 clocks.
 
 A single job can take longer than its nominal charge, because its first sums
 wait for memory. The engine keeps within the nominal charge of every block, the
@@ -1363,8 +1379,8 @@ Admission charges a tree instance
 against the same ``LOAD_LIMIT``. A block of the instance lasts 64 N_t M
 clocks and the engine spends (R - N_DM) K_row + N_DM K_root + K_block clocks
 on it, which gives the factor 2^24 / 64 = 2^20 / 4. For example C = 1,024,
-N_DM = 2,048, R = 21,493 and N_t = 4 at M = 4,096 give a load of 9,367,424,
-about 56% of the engine. The tree load depends on M, so the mode commit rules
+N_DM = 2,048, R = 21,493 and N_t = 4 at M = 4,096 give a load of
+11,856,384, about 71% of the engine. The tree load depends on M, so the mode commit rules
 above keep a tree instance's load unchanged.
 
 Candidates and triggers
@@ -1402,7 +1418,61 @@ Per entry, a state row source takes 8 read beats, or 9 when its shift is not a
 multiple of 256, a leaf source is read through the window fetch, the entry
 itself a quarter of a beat, and the row write 8 beats. A root entry also
 reads and writes its trial's 5-beat boxcar record. While tree jobs run, the
-dump reader gets less read bandwidth.
+dump reader gets less read bandwidth. The tree clients and their caps are in
+the memory port tables (see Memory port).
+
+Building and loading a plan
+'''''''''''''''''''''''''''
+
+The project's model holds the reference plan builder
+(``dv/model/cor_model/tree_plan.py``). You give it the delay table entries of
+the instance channels and the sweep of every trial, which is its delay in
+samples from the top of the band (u = 0) to the bottom (u = 1), and it returns
+the entries, the ring length and slots of every row, and the size of the
+state area. With ``dv/model`` on the Python path, a plan for N_DM trials with
+sweeps 0 to N_DM - 1 samples is built from the M values that you load into the
+delay table as follows::
+
+   from cor_model import search, tree, tree_plan
+
+   units = search.table_entries(delay_table, nf)
+   plan = tree_plan.build_plan(units, list(range(ndm)))
+   place = plan.layout()
+
+The builder stops with an error when a trial would need a leaf shift above
+768, which the engine faults, or a shift above 4,095, which an entry cannot
+hold. A root's sweep field is its trial's delay of the bottom channel, so
+that a peak's time less the sweep refers to the top of the band.
+
+The plan and the state area must lie inside the instance's window and
+outside its filterbank ring and records. ``plan.layout()`` places the plan at
+the first 64-byte boundary after the records and the state area at the next
+4 KB boundary after the plan, and ``place.window_bytes`` is the smallest
+window that holds them. The size check of the commit covers only the ring and
+the records, so you must make the window this large yourself. Otherwise the
+first row burst outside it faults the instance with ``FAULT_WINDOW``.
+
+Write ``plan.image()``, 16 R bytes, at the window base plus
+``place.plan_offset`` before you commit. The engine reads the plan again for
+every block, so leave it in place while the instance runs. The state area
+needs no initial value. Then set these registers and commit.
+
+==================  ==========================================================
+Register            Value
+==================  ==========================================================
+``NDM``             N_DM, the number of root entries
+``TREE_MODE``       1 + C x 2^16, tree mode with C_plan = C
+``TREE_ENTRIES``    R, which is ``plan.count``
+``TREE_PLAN``       ``place.plan_offset``
+``TREE_STATE``      ``place.state_offset``
+``WIN_SIZE_LO/HI``  at least ``place.window_bytes``
+==================  ==========================================================
+
+``tree.TreeConfig(C, R, plan_offset, state_offset).registers()`` gives the
+four tree register values. ``plan.load(nt, M)`` gives the load that admission
+will charge, the same value that ``LOAD`` shows after the commit is accepted,
+so you can check the load sum of your instances against ``LOAD_LIMIT``
+beforehand. The roots carry the scale 2^-h, where h is ``plan.halvings``.
 
 Building and loading a plan
 '''''''''''''''''''''''''''
@@ -1704,18 +1774,25 @@ ID    Client                     Direction  Window  Bursts
 1..4  filterbank writer of       write      own     row tile pieces
       instance 0 to 3
 5     boxcar record write-back   write      own     record pieces
+6     tree row write             write      own     8 beats (one row slot)
 8     window fetch               read       own     8 beats, or up to 16 of
                                                     consecutive row tiles when
                                                     C is 16 or 32
 9     boxcar record prefetch     read       own     record pieces
 10    dump reader                read       ring    segment pieces
+11    tree read                  read       own     plan entries, up to 8
+                                                    beats, and state row
+                                                    sources of 8 or 9 beats,
+                                                    in one or two pieces
 ====  =========================  =========  ======  =============================
+
+The tree clients' owner is the instance whose tree job issues the burst.
 
 These rules hold at the port.
 
 * At most 16 reads and 8 writes are outstanding, and each client stays within
-  its own cap below. While the window fetch holds its 14 reads, the record
-  prefetch and the dump reader share the other 2, taking turns as reads
+  its own cap below. While the window fetch or the tree read client holds 14
+  reads, the other read clients share the other 2, taking turns as reads
   complete.
 * No burst crosses a 4 KB boundary, and a request whose address is not
   beat-aligned is refused like a window violation.
@@ -1723,8 +1800,11 @@ These rules hold at the port.
   ``[WIN_BASE, WIN_BASE + WIN_SIZE)`` or the ring window. A burst that would not
   is never issued, and its owner faults.
 * Ring writes have priority over the other writes, which share the rest in
-  round-robin order. At 100 clocks of memory latency the ring writes keep
-  pace with 16 bytes per clock.
+  round-robin order. The other writers are granted only while fewer than 16
+  beats of granted writes wait for the write data channel, so their bursts
+  wait for the data channel before their grant and hold no outstanding write
+  meanwhile. At 100 clocks of memory latency the ring writes keep pace with
+  16 bytes per clock.
 * Write data follows the order of the write addresses, and a write address is
   issued only when the client holds the whole burst.
 * Responses may return in any order across IDs, and read data of different IDs
@@ -1733,17 +1813,34 @@ These rules hold at the port.
 * A record prefetch waits for the write response of the previous write-back of
   the same record.
 
-=============================================  ===============
-Client                                         Outstanding cap
-=============================================  ===============
-ring writer                                    8 writes
-filterbank writer, each instance               4 writes
-boxcar record write-back                       2 writes
-all writers other than the ring writer         6 writes
-window fetch                                   14 reads
-boxcar record prefetch                         2 reads
-dump reader                                    2 reads
-=============================================  ===============
+The caps are set for 100 clocks of memory latency. A burst holds its place
+from its grant until its write response or its last read beat, about 110
+clocks for a short burst.
+
+======================================  ===============  =====================================================
+Client                                  Outstanding cap  Reason
+======================================  ===============  =====================================================
+ring writer                             8 writes         2 of them reserved, so a 1 KB burst every 64 clocks
+                                                         always finds a place
+filterbank writer, each instance        4 writes         tile pieces of up to 64 beats at up to 0.0625 beats
+                                                         per clock, with room to catch up after a stall
+boxcar record write-back                3 writes         a 5-beat record, sometimes in two pieces, every 56
+                                                         clocks of tree roots holds about 2.2 writes
+tree row write                          6 writes         an 8-beat row every 24 clocks holds about 5 writes,
+                                                         more while its data waits behind longer bursts
+all writers other than the ring writer  6 writes         leaves the ring writer its 2 reserved writes
+window fetch                            14 reads         8-beat reads at 0.96 beats per clock
+boxcar record prefetch                  3 reads          a 5-beat record, sometimes in two pieces, every 56
+                                                         clocks of tree roots holds about 2.2 reads
+dump reader                             2 reads          two reads of up to 64 beats fill its 128-beat buffer
+tree read                               14 reads         17 beats in 2 or 3 bursts every 24 clocks of tree
+                                                         rows hold 10 to 14 reads, and 2 reads stay for the
+                                                         record prefetch and the dump reader
+======================================  ===============  =====================================================
+
+A tree job and a direct job never compute at once, but the window fetch
+loads the tree executor's leaves while its tree reads run, and the two then
+share the 16 reads in turn.
 
 Control port
 ------------

@@ -184,14 +184,16 @@ package cor_pkg;
   } cor_chan_active_t;
 
   // Memory client counts
-  localparam int NUM_WR_CLIENTS = 6;
-  localparam int NUM_RD_CLIENTS = 3;
+  localparam int NUM_WR_CLIENTS = 7;
+  localparam int NUM_RD_CLIENTS = 4;
   localparam int NUM_OWNERS = NUM_INST + 1;
   localparam int WR_RING = 0;
   localparam int WR_HIST = 5;
+  localparam int WR_TREE = 6;
   localparam int RD_FETCH = 0;
   localparam int RD_HIST = 1;
   localparam int RD_DUMP = 2;
+  localparam int RD_TREE = 3;
   localparam int OWNER_RING_IDX = NUM_INST;
   localparam int SAT_EVENT_W = 4;
   localparam int NUM_SAT_STAGES = NUM_R2_STAGES + 1;
@@ -268,9 +270,11 @@ package cor_pkg;
     CLIENT_FB2 = 4'd3,
     CLIENT_FB3 = 4'd4,
     CLIENT_HIST_WR = 4'd5,
+    CLIENT_TREE_WR = 4'd6,
     CLIENT_FETCH = 4'd8,
     CLIENT_HIST_RD = 4'd9,
-    CLIENT_DUMP = 4'd10
+    CLIENT_DUMP = 4'd10,
+    CLIENT_TREE_RD = 4'd11
   } cor_client_e;
 
   // Window owners
@@ -410,6 +414,8 @@ package cor_pkg;
   localparam int NORM_SCALE = 16;
   localparam int QUEUE_LEVEL_W = $clog2(QUEUE_DEPTH + 1);
   localparam int DRAIN_LANES = 16;
+  // Sweep of a tree trial from the top to the bottom of the band, in samples
+  localparam int SWEEP_W = 13;
 
   // Detector to normalizer, 4 adjacent instance channels
   typedef struct packed {
@@ -432,6 +438,7 @@ package cor_pkg;
     logic last_of_job;
     logic last_of_block;
     logic stale;
+    logic [SWEEP_W-1:0] sweep;
     logic signed [DRAIN_LANES-1:0][ACC_W-1:0] sum;
   } cor_drain_beat_t;
 
@@ -451,12 +458,14 @@ package cor_pkg;
     logic [CAND_TIME_W-1:0] sample;
     logic [2:0] width_log2;
     logic [SNR_W-1:0] snr;
+    logic [SWEEP_W-1:0] sweep;
   } cor_peak_t;
 
   // Sifter to ring, trigger request
   typedef struct packed {
     logic [INST_W-1:0] inst;
     cor_cand_t cand;
+    logic [SWEEP_W-1:0] sweep;
   } cor_trig_t;
 
   // Trigger request outcome, in the order the checks are made
