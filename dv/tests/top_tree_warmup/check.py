@@ -121,8 +121,9 @@ def main():
         verdict.check(False, "the mode commit was never made")
         verdict.finish()
     landing = channelizer.change_beat(stim.beats, mark, gen.M)
-    verdict.check(landing == stim.splits[1], f"mode commit at beat {mark} lands at beat {landing}, the end "
-                  f"of the second part {stim.splits[1]}")
+    verdict.check(landing == stim.splits[1] + gen.HALF_ROW,
+                  f"mode commit at beat {mark} lands at beat {landing}, the end of the hop row in progress "
+                  f"when the second part ends at beat {stim.splits[1]}")
     received, _ = io.received_frames(outdir)
     changes = [channelizer.ModeChange(0, stim.config, ss.FIRST_HOP), channelizer.ModeChange(landing, stim.config)]
     hops, result, report = checker.check_mode_changes(received, stim.beats, stim.config, changes,

@@ -44,6 +44,10 @@ PULSE_STREAM = {1: 0, 2: 1, 3: 2}
 
 NEW_EPOCH = 2
 
+# The second part ends half a hop row into a row, so that the mode commit made in the pause
+# lands at the end of that row once the input resumes
+HALF_ROW = channelizer.hop_beats(M) // 2
+
 
 @dataclass
 class Stimulus:
@@ -104,21 +108,22 @@ def layout(total_beats=None):
 
     The first stream starts at frame 0. The commit restart lands at the first stream's next
     block boundary after its pause, and the second stream starts a few frames later. The mode
-    commit lands at the second part's end, a hop row boundary, and the third stream starts at
-    the first frame of the new mode.
+    commit lands at the end of the hop row in progress at the second part's end, and the third
+    stream starts at the first frame of the new mode.
     """
     config = ss.channel_config(M)
     first = hop_round(mode_beats(stream_frames() - 1, 0))
     boundary = search.BLOCK * (BLOCKS + 1) * NT
     second_start = boundary + RESTART_FRAMES
-    second = hop_round(mode_beats(second_start + stream_frames() - 1, 0))
-    count = second + hop_round(mode_beats(stream_frames() + 64, 0)) if total_beats is None else total_beats
-    changes = [channelizer.ModeChange(second, config)]
+    second = hop_round(mode_beats(second_start + stream_frames() - 1, 0)) + HALF_ROW
+    landing = second + HALF_ROW
+    count = landing + hop_round(mode_beats(stream_frames() + 64, 0)) if total_beats is None else total_beats
+    changes = [channelizer.ModeChange(landing, config)]
     quiet = channelizer.make_beats(np.zeros(3 * count, dtype=complex), np.zeros(3 * count, dtype=complex))
     result = channelizer.run_stream(quiet, io.reset_config(), io.startup_changes(config, changes),
                                     compute=False)
     third_start = next(frame.number for frame in result.frames if frame.epoch == NEW_EPOCH)
-    third = second + hop_round(mode_beats(third_start + stream_frames() - 1, third_start))
+    third = landing + hop_round(mode_beats(third_start + stream_frames() - 1, third_start))
     return [first, second, third], [0, second_start, third_start]
 
 
@@ -139,7 +144,7 @@ def add_pulse(value, rng, config, table, stream, start, second_beat, third_start
         first_sample = 0
     else:
         mode_frame = frame_end - third_start - channelizer.INVALID_FRAMES
-        first_sample = channelizer.BEAT_SAMPLES * second_beat
+        first_sample = channelizer.BEAT_SAMPLES * (second_beat + HALF_ROW)
     pulse = ss.Pulse(frame=mode_frame - WIDTH + 1, delay=trial * SWEEP_STEP * NT, width=WIDTH, snr=SNR)
     iso.add_pulse(value, rng, config, table, pulse, first_sample)
     return pulse, end
