@@ -43,6 +43,11 @@ SETUPS = {
 }
 
 NORM_LOG2 = 6
+
+# Size code field of CHAN_ACTIVE, and the frame at which the stream is expected to start, after
+# the first frame of the mode
+ACTIVE_CODE = 0x7
+START_FRAME = 2
 WARMUP = 2
 
 # Samples after the last searched block, so that the block count does not depend on whether
@@ -130,7 +135,7 @@ def place_pulses(seed, setup, inst):
         else:
             raise ValueError(f"seed {seed}: no clear place for pulse {number}")
         phase = (seed * 13 + number * 5) % setup.nt
-        frame_end = end * setup.nt + phase
+        frame_end = START_FRAME + end * setup.nt + phase
         delay = trial * step * setup.nt
         pulses.append(ss.Pulse(frame=frame_end - setup.width + 1, delay=delay, width=setup.width, snr=SNR))
         ends.append(end)
@@ -146,7 +151,7 @@ def stimulus(seed):
     config = ss.channel_config(setup.M)
     table = search.unit_table(setup.M)
     pulses, trials, blocks = place_pulses(seed, setup, inst)
-    frames = (search.BLOCK * blocks + TAIL) * setup.nt
+    frames = START_FRAME + (search.BLOCK * blocks + TAIL) * setup.nt
 
     # The model's stream runs on past the design's, so that the direct search can reach the
     # pulses' delays at the bottom of the band
@@ -184,12 +189,15 @@ def main():
                              [(inst.plan_address(), inst.plan.image())])
     print(f"gen: {len(beats)} beats, {count} plan beats", flush=True)
 
+    # Commit once CHAN_ACTIVE shows M, because until then the commit checks the plan's channel
+    # count against M = 256 as well and refuses it with COMMIT_PLAN
     script = ss.channel_setup(stim.config, stim.table)
     script.add("mem_latency", 100, 100, 8)
     script.add("mem_load", "preload.txt")
     ts.write_instance(script, INDEX, inst)
-    ts.commit(script, INDEX, inst, setup.M)
     script.add("adc", "beats.txt")
+    script.poll(io.CHAN_ACTIVE, ss.channelizer.size_code(setup.M), ACTIVE_CODE, 64 * setup.M)
+    ts.commit(script, INDEX, inst, setup.M)
     script.add("wait_adc")
     script.log(f"waiting for {stim.blocks} blocks")
     script.poll(ss.inst_reg(INDEX, ss.BLOCK_COUNT), stim.blocks, 0xFFFFFFFF, 400000)
