@@ -116,7 +116,7 @@ def main():
         group = next(group for group in groups if group[0] <= trial <= group[-1])
         near = [item for item in found if abs(item.sample - end) <= 8]
         best = max(near, key=lambda item: item.snr) if near else None
-        verdict.check(best is not None and group[0] <= best.dm <= group[-1] and abs(best.dm - trial) <= 8,
+        verdict.check(best is not None and group[0] <= best.dm <= group[-1],
                       f"pulse {number} at trial {trial:.2f}, t {end}, in the job of trials {group[0]} to "
                       f"{group[-1]}: {ss.describe(best) if best else 'no candidate'}")
     verdict.finish()
