@@ -102,8 +102,15 @@ def main():
                      f"w {1 << best_float[3]} S/N {best_float[0]:.2f}, integer tree S/N {best_int[0]:.2f} DM "
                      f"{best_int[1]}, direct integer S/N {best_direct[0]:.2f} DM {best_direct[1]} t "
                      f"{best_direct[2]}")
+        if not inside and not model_inside:
+            misses += 1
+            verdict.info(f"pulse {number}: TARGET MISS, no candidate within {span} samples of t {end} in the "
+                         f"design or in the integer model on the same ring, whose best S/N there is "
+                         f"{best_int[0]:.2f} at DM {best_int[1]}")
+            continue
         if not inside:
-            verdict.check(False, f"pulse {number}: no design candidate within {span} samples of t {end}")
+            verdict.check(False, f"pulse {number}: no design candidate within {span} samples of t {end}, the "
+                          f"model has {[ss.describe(item) for item in model_inside]}")
             continue
         best = max(inside, key=lambda item: item.snr)
         ratio = best.snr / best_direct[0]
@@ -142,7 +149,7 @@ def main():
             verdict.check(False, f"pulse {number}: S/N loss {100 * loss:.2f}% against the float tree "
                           f"(limit {100 * MAX_LOSS:.0f}%)")
     mean_ratio = sum(ratios) / len(ratios) if ratios else 0.0
-    verdict.info(f"width {setup.width}: {recovered} of {len(stim.pulses)} pulses within one trial, worst "
+    verdict.info(f"width {setup.width}: {recovered} of {len(stim.pulses)} pulses found within one trial, worst "
                  f"{worst_trials:.2f} trials, worst S/N loss {100 * worst_loss:.2f}% against the float tree, "
                  f"tree over direct S/N {', '.join(f'{r:.3f}' for r in ratios)} (mean {mean_ratio:.3f}), "
                  f"{misses} target misses")
