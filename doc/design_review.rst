@@ -221,8 +221,12 @@ the test that it still needs.
        whichever comes first.
      - Built in the scheduler. ``dedisp_tree`` seed 1 splits blocks of 150
        trials at C = 32 into jobs of 256 entries, of 24 roots and of 64 roots,
-       and drains every trial's row once against the model. Still needs a
-       top-level tree run at C = 1,024 and N_DM = 2,048.
+       and drains every trial's row once against the model.
+       ``top_tree_roots`` passes at the top level with C = 64 and N_DM = 256
+       in four root jobs and C = 32 and N_DM = 320 in six: every trial's
+       record is written once per block and equals the model's record of
+       that trial. The reference size, C = 1,024 and N_DM = 2,048, is not
+       run, because its blocks take far too many clocks.
    * - T2
      - After a start, rows of the largest trials reach back before the stream
        and hold partial sums for several blocks. Statistics seeded from them
@@ -231,10 +235,11 @@ the test that it still needs.
      - high
      - Trial d stays in warm-up for the warm-up count plus ceil(sweep_d /
        256) blocks, makes no peak and seeds its statistics in each of them.
-     - Specified. Needs noise-only runs of a tree instance after a start, a
-       restart and a mode change, with no candidate in the first blocks, and a
-       pulse in the first searched block of the largest trial found with a
-       time that is not negative.
+     - Built. ``top_tree_warmup`` searches noise after a start, a commit
+       restart and a mode commit with a threshold at which noise makes
+       candidates, finds none in any trial's warm-up and every candidate
+       equal to the model, and finds a pulse in the largest trial's first
+       searched block at the model's time, which is not negative.
    * - T3
      - At M = 256 a legal plan that chains every entry on the row the
        previous entry wrote takes about 220 clocks per entry against the 24

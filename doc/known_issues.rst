@@ -267,6 +267,16 @@ Search targets
   pulse width, as the interface prescribes, a pulse at S/N 10 is found within
   one trial in most cases but not in every one. The integer pipeline's S/N
   stays within 0.59% of the floating-point model on all 26 pulses.
+* In tree mode, ``top_tree_pulse`` seed 1 (1-frame pulses, C = 128 and
+  N_DM = 192 at M = 1,024) finds 2 of its 4 pulses within one trial. One is
+  found at 1.31 trials, and one is not found at all, because the tree's best
+  S/N there is 5.70 against the threshold of 6 (the model's direct search
+  reads 7.36 on the same samples). The integer model on the design's own
+  ring makes the same misses, and the design's S/N stays within 0.34% of the
+  floating-point tree, so these are target misses of the tree mode, whose
+  per-channel timing error is larger than direct mode's. The test prints
+  them as target misses and does not fail on them. Seeds 2, 3 and 5 to 8
+  were not run yet.
 * The boxcar S/N assumes white noise, while the 4/3-oversampled frames are
   correlated, so noise reaches the threshold more often than Gaussian
   statistics predict.
