@@ -665,7 +665,11 @@ instance ID and full byte enables.
        tree. A miss that the integer model on the same ring makes too is
        printed as a target miss. The check prints the count within one
        trial, the worst trial distance, the loss against the float tree and
-       the S/N against the model's direct search on the same samples.
+       the S/N against the model's direct search on the same samples. Seed 1
+       finds 2 of its 4 pulses within one trial (one at 1.31 trials, one
+       below the threshold, both in the model too) and seed 4 all 4 (worst
+       0.58 trials), with the S/N within 0.34% of the float tree and 0.93 to
+       1.06 times the direct search's. The other seeds have not run yet.
      - search target in tree mode
      - 1 to 8
    * - ``top_tree_roots``
