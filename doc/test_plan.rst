@@ -667,9 +667,10 @@ instance ID and full byte enables.
        trial, the worst trial distance, the loss against the float tree and
        the S/N against the model's direct search on the same samples. Seed 1
        finds 2 of its 4 pulses within one trial (one at 1.31 trials, one
-       below the threshold, both in the model too) and seed 4 all 4 (worst
-       0.58 trials), with the S/N within 0.34% of the float tree and 0.93 to
-       1.06 times the direct search's. The other seeds have not run yet.
+       below the threshold, both in the model too), seed 4 all 4 (worst
+       0.58 trials) and seed 7 both (worst 0.47 trials), with the S/N within
+       0.34% of the float tree and 0.93 to 1.08 times the direct search's.
+       The other seeds have not run yet.
      - search target in tree mode
      - 1 to 8
    * - ``top_tree_roots``

@@ -416,9 +416,17 @@ def match_exact(verdict, label, found, expected, cfg, events):
         else:
             verdict.check(False, f"{label}: {ss.describe(got)} peaks {got.peaks} extent {got.dm_extent}, "
                           f"model {text}")
+    # A peak at the threshold that only one side has can split a cluster, so an extra candidate
+    # is allowed in such a block when its best peak is one of the model's peaks
+    peaks = {(event.sample, event.dm, event.width_log2): event for event in events if event.kind == search.PEAK}
     for got in left:
+        event = peaks.get((got.sample, got.dm, got.width_log2))
         if got.snr < margin:
             verdict.info(f"{label}: extra {ss.describe(got)} within the S/N tolerance of the threshold")
+        elif event is not None and event.block in loose and \
+                snr_close(got.snr, event.snr / (1 << search.SNR_FRAC_BITS)):
+            verdict.info(f"{label}: extra {ss.describe(got)}, a model peak split from its cluster in a block "
+                         f"with a peak at the threshold")
         else:
             verdict.check(False, f"{label}: extra candidate {ss.describe(got)} peaks {got.peaks} "
                           f"extent {got.dm_extent}")
