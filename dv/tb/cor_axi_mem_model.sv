@@ -145,6 +145,11 @@ module cor_axi_mem_model
   int unsigned writes_peak_of_id[2**ID_W];
   int unsigned writes_peak_except_id0;
 
+  // Log of stored write beats in one address range, 0 while closed
+  int write_log_fd = 0;
+  logic [ADDR_W-1:0] write_log_low;
+  logic [ADDR_W-1:0] write_log_high;
+
   // Transaction queues
   request_t read_queue[$];
   request_t write_queue[$];
@@ -317,6 +322,50 @@ module cor_axi_mem_model
     if (memory.exists(index)) return memory[index];
     return '0;
   endfunction
+
+  // Store the "address data" hex lines of a file, one beat a line
+  task automatic load_file(input string path);
+    int fd;
+    int fields;
+    int unsigned lines;
+    logic [ADDR_W-1:0] addr;
+    logic [DATA_W-1:0] data;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      error_count++;
+      $error("mem: cannot open %s", path);
+      return;
+    end
+    lines = 0;
+    while (!$feof(
+        fd
+    )) begin
+      fields = $fscanf(fd, "%h %h\n", addr, data);
+      if (fields != 2) break;
+      poke(addr, data);
+      lines++;
+    end
+    $fclose(fd);
+    $display("mem: loaded %0d beats from %s", lines, path);
+  endtask
+
+  // Log every write beat stored in [low, high] from now on as "clock address data" lines
+  task automatic open_write_log(input logic [ADDR_W-1:0] low, input logic [ADDR_W-1:0] high,
+                                input string path);
+    if (write_log_fd != 0) $fclose(write_log_fd);
+    write_log_fd = $fopen(path, "w");
+    if (write_log_fd == 0) begin
+      error_count++;
+      $error("mem: cannot open %s", path);
+    end
+    write_log_low  = low;
+    write_log_high = high;
+  endtask
+
+  task automatic close_write_log();
+    if (write_log_fd != 0) $fclose(write_log_fd);
+    write_log_fd = 0;
+  endtask
 
   // Write every stored beat in [base, base + bytes) as "address data" hex lines
   task automatic dump_range(input logic [ADDR_W-1:0] base, input longint unsigned bytes,
@@ -556,6 +605,10 @@ module cor_axi_mem_model
         if (write_resp == RESP_OKAY) begin
           memory[index] = merged;
           bytes_written += longint'($countones(beat.strb));
+          if (write_log_fd != 0 && {index, BEAT_LOG2'(0)} >= write_log_low &&
+              {index, BEAT_LOG2'(0)} <= write_log_high) begin
+            $fwrite(write_log_fd, "%0d %h %h\n", now, {index, BEAT_LOG2'(0)}, merged);
+          end
         end
         if (beat.last != (write_beat == int'(request.len))) begin
           error_count++;

@@ -473,6 +473,9 @@ module tb_top
   // clocks, and log the bursts into read_groups.txt), wait_groups COUNT CLOCKS, wait_phase PERIOD PHASE (wait for an ADC beat count equal to PHASE modulo PERIOD),
   // cand_watch MASK CLOCKS (log every candidate of the instances in MASK with the clock
   // of its interrupt rise into cand_log.txt, and keep doing so in wait_adc and wait_addr).
+  // Tree tests add: mem_load FILE (store its "address data" beats before the design reads
+  // them), mem_write_log LOW HIGH FILE (log every stored write beat in the range with its
+  // clock until the end of the run).
   task automatic run_line(input string line);
     string command;
     string name;
@@ -698,6 +701,12 @@ module tb_top
       start = clock_count;
       while (clock_count - start < target) service_watch();
       $display("tb: candidate watch of %0d clocks ended", target);
+    end else if (command == "mem_load") begin
+      void'($sscanf(line, "%s %s", command, name));
+      u_mem.load_file({outdir, "/", name});
+    end else if (command == "mem_write_log") begin
+      void'($sscanf(line, "%s %h %h %s", command, arg0, arg1, name));
+      u_mem.open_write_log(AXI_ADDR_W'(arg0), AXI_ADDR_W'(arg1), {outdir, "/", name});
     end else if (command == "stats") begin
       for (int r = 0; r < int'(u_mem.error_rules); r++) begin
         $fwrite(regs_fd, "mem_rule%0d_hits %0d\n", r, u_mem.rule_hits(r));
@@ -772,6 +781,7 @@ module tb_top
     $fclose(regs_fd);
     if (cand_fd != 0) $fclose(cand_fd);
     if (group_fd != 0) $fclose(group_fd);
+    u_mem.close_write_log();
 
     // Verdict from every checker
     if (script_errors == 0 && u_mem.error_count == 0 && u_axil.error_count == 0 &&
