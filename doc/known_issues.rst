@@ -15,6 +15,8 @@ Features not yet built
   it yet, so the register block of ``cor_top`` is built with ``TREE_ENABLE``
   at 0 and refuses every commit with ``TREE_MODE[0]`` set with
   ``COMMIT_RANGE``, and every instance searches in direct mode.
+  The top-level tree tests ``top_tree_iso``, ``top_tree_refused`` and
+  ``top_tree_leaf_shift`` therefore fail at their first tree commit.
 
 Layout
 ------

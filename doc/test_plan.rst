@@ -533,6 +533,41 @@ instance ID and full byte enables.
        both simulators.
      - flood target
      - 1, 2
+   * - ``top_tree_iso``
+     - A tree instance beside three direct instances at M = 256. Seed 1
+       floods the tree instance (C = 16, N_DM = 64, N_t = 2) at 100 times its
+       block quota or more, run once with and once without the flood, and the
+       others' candidates must be equal in both runs, match the model and
+       arrive at most one block period later. Seed 2 breaks an entry of the
+       tree plan (C = 32, N_DM = 32) in memory after the first block, so that
+       the second block faults with ``FAULT_PLAN``, rule 3 and that entry in
+       ``TREE_FAULT``, and counts the bursts in its window once its issued
+       bursts have completed, which must be none. Seed 3 commits a moved
+       state area (C = 16, N_DM = 16), then a mode change to the same mode,
+       against a pass with a commit of the active values. The restart lands
+       at the tree instance's block boundary, the others lose nothing and
+       arrive at most one block later, and the tree instance's candidates
+       after the mode change match the model on the leaves read back from its
+       ring.
+     - flood target, fault isolation and restarts with a tree instance
+     - 1 to 3
+   * - ``top_tree_refused``
+     - A tree plan (C = 32, N_DM = 32) whose last rows lie past the window
+       faults its instance with ``FAULT_WINDOW`` and ``TREE_FAULT`` 0, and its
+       window then sees no burst. After a clear and a commit with the whole
+       window, every row beat that the restarted stream writes matches the
+       model, slot by slot, and so do its candidates and saturation count.
+       The three direct instances beside it match the model and drop nothing.
+     - a refused row burst and a restart
+     - 1
+   * - ``top_tree_leaf_shift``
+     - A plan (C = 16, 17 trials) with a leaf source B shifted by 769 faults
+       with rule 2 at that entry. The same plan at 768 then runs over the
+       rows that the faulted stream left, and every row beat it writes from
+       its first block on, where leaf reads reach before the stream's start,
+       matches the model, as do its candidates.
+     - leaf shift limit
+     - 1
 
 
 The isolation tests use these harness commands of ``dv/tb/tb_top.sv``. An
@@ -544,6 +579,11 @@ window fetches. A candidate watch pops the candidates of chosen instances and
 logs each with the clock at which the instance interrupt rose and the ADC
 beat count of that clock, from which the check takes the latency from the end
 of the candidate's block.
+
+The tree tests also preload memory from a file of beats (``mem_load``), which
+holds the plan and a state area of random bytes, and log every write beat
+stored in an address range with its clock (``mem_write_log``), from which
+they compare the state rows with the model.
 
 ``top_search_rate_4096`` is the longest test. It runs 2.0 million clocks,
 which took 309 seconds in Verilator and 189 seconds in the other simulator on
