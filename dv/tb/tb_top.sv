@@ -321,6 +321,74 @@ module tb_top
     end
   end
 
+  // Bursts of up to four address ranges, logged into traffic.txt with the clocks of their
+  // address, last read beat and write response, so that a script can time an instance's jobs
+  // from the memory port. Responses of one ID return in order, so each is matched to the
+  // oldest outstanding burst of its ID.
+  localparam int TRAFFIC_RANGES = 4;
+  localparam int TRAFFIC_IDS = 2 ** AXI_ID_W;
+
+  typedef struct {
+    int area;
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [AXI_LEN_W-1:0] len;
+  } traffic_burst_t;
+
+  int unsigned traffic_ranges;
+  logic [AXI_ADDR_W-1:0] traffic_low[TRAFFIC_RANGES];
+  logic [AXI_ADDR_W-1:0] traffic_high[TRAFFIC_RANGES];
+  int traffic_fd;
+  traffic_burst_t traffic_reads[TRAFFIC_IDS][$];
+  traffic_burst_t traffic_writes[TRAFFIC_IDS][$];
+  initial begin
+    traffic_ranges = 0;
+    traffic_fd = 0;
+  end
+
+  function automatic int traffic_range(input logic [AXI_ADDR_W-1:0] addr);
+    for (int r = 0; r < int'(traffic_ranges); r++) begin
+      if (addr >= traffic_low[r] && addr <= traffic_high[r]) return r;
+    end
+    return -1;
+  endfunction
+
+  task automatic traffic_line(input string kind, input traffic_burst_t burst,
+                              input logic [AXI_ID_W-1:0] id);
+    if (traffic_fd != 0 && burst.area >= 0) begin
+      $fwrite(traffic_fd, "%0d %s %0d %0d %h %0d\n", clock_count, kind, burst.area, id, burst.addr,
+              burst.len);
+    end
+  endtask
+
+  always @(posedge clk) begin
+    traffic_burst_t burst;
+    if (!rst_n) begin
+      for (int id = 0; id < TRAFFIC_IDS; id++) begin
+        traffic_reads[id].delete();
+        traffic_writes[id].delete();
+      end
+    end else begin
+      if (arvalid && arready) begin
+        burst = '{area: traffic_range(araddr), addr: araddr, len: arlen};
+        traffic_reads[arid].push_back(burst);
+        traffic_line("ar", burst, arid);
+      end
+      if (rvalid && rready && rlast && traffic_reads[rid].size() > 0) begin
+        burst = traffic_reads[rid].pop_front();
+        traffic_line("r", burst, rid);
+      end
+      if (awvalid && awready) begin
+        burst = '{area: traffic_range(awaddr), addr: awaddr, len: awlen};
+        traffic_writes[awid].push_back(burst);
+        traffic_line("aw", burst, awid);
+      end
+      if (bvalid && bready && traffic_writes[bid].size() > 0) begin
+        burst = traffic_writes[bid].pop_front();
+        traffic_line("b", burst, bid);
+      end
+    end
+  end
+
   // Rising edges of the instance interrupts, kept until the script takes them
   logic [NUM_INST-1:0] irq_inst_r;
   bit irq_rise_pending[NUM_INST];
@@ -383,6 +451,32 @@ module tb_top
   task automatic fail(input string message);
     script_errors++;
     $error("%s", message);
+  endtask
+
+  // Store every "address data" line of a file into the memory model
+  task automatic load_memory(input string path);
+    int fd;
+    int fields;
+    int unsigned beats;
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [AXI_DATA_W-1:0] data;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      fail($sformatf("mem_load: cannot open %s", path));
+      return;
+    end
+    beats = 0;
+    while (!$feof(
+        fd
+    )) begin
+      fields = $fscanf(fd, "%h %h\n", addr, data);
+      if (fields != 2) break;
+      u_mem.poke(addr, data);
+      beats++;
+    end
+    $fclose(fd);
+    if (beats == 0) fail($sformatf("mem_load: no beat in %s", path));
+    $display("tb: %0d beats loaded from %s", beats, path);
   endtask
 
   // Read a register and compare it under a mask
@@ -473,6 +567,9 @@ module tb_top
   // clocks, and log the bursts into read_groups.txt), wait_groups COUNT CLOCKS, wait_phase PERIOD PHASE (wait for an ADC beat count equal to PHASE modulo PERIOD),
   // cand_watch MASK CLOCKS (log every candidate of the instances in MASK with the clock
   // of its interrupt rise into cand_log.txt, and keep doing so in wait_adc and wait_addr).
+  // Tree tests add: mem_load FILE (store the beats of a file of "address data" hex lines
+  // into the memory model), traffic_watch LOW HIGH (log the bursts of one more address
+  // range into traffic.txt, up to four ranges).
   task automatic run_line(input string line);
     string command;
     string name;
@@ -698,6 +795,20 @@ module tb_top
       start = clock_count;
       while (clock_count - start < target) service_watch();
       $display("tb: candidate watch of %0d clocks ended", target);
+    end else if (command == "mem_load") begin
+      void'($sscanf(line, "%s %s", command, name));
+      load_memory({outdir, "/", name});
+    end else if (command == "traffic_watch") begin
+      void'($sscanf(line, "%s %h %h", command, arg0, arg1));
+      if (traffic_ranges >= TRAFFIC_RANGES) begin
+        fail("traffic_watch: every range is taken");
+      end else begin
+        if (traffic_fd == 0) traffic_fd = $fopen({outdir, "/traffic.txt"}, "w");
+        traffic_low[traffic_ranges]  = AXI_ADDR_W'(arg0);
+        traffic_high[traffic_ranges] = AXI_ADDR_W'(arg1);
+        $display("tb: traffic range %0d is %h to %h", traffic_ranges, arg0, arg1);
+        traffic_ranges++;
+      end
     end else if (command == "stats") begin
       for (int r = 0; r < int'(u_mem.error_rules); r++) begin
         $fwrite(regs_fd, "mem_rule%0d_hits %0d\n", r, u_mem.rule_hits(r));
@@ -772,6 +883,7 @@ module tb_top
     $fclose(regs_fd);
     if (cand_fd != 0) $fclose(cand_fd);
     if (group_fd != 0) $fclose(group_fd);
+    if (traffic_fd != 0) $fclose(traffic_fd);
 
     // Verdict from every checker
     if (script_errors == 0 && u_mem.error_count == 0 && u_axil.error_count == 0 &&
