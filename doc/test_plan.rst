@@ -523,6 +523,52 @@ instance ID and full byte enables.
      - flood target
      - 1, 2
 
+   * - ``top_tree_rate``
+     - Full input rate at the load limit with two tree instances on the
+       reference builder's plans beside two direct instances, the ring writer
+       running and the one-trial direct instance dumping. Seed 1 runs at
+       M = 256 (C = 16 with N_DM = 64 and C = 32 with N_DM = 128), seed 2 at
+       M = 4,096 (C = 256 with N_DM = 256 and 512). The loads come from the
+       test's own formulas, equal the model's and ``LOAD``, and their sum lies
+       within 1% below ``LOAD_LIMIT``. No dropped frame or ring frame, no fault,
+       ``TREE_FAULT`` 0, ``BLOCK_COUNT`` at every checkpoint within the blocks
+       ready less those within the scheduler model's longest wait with tree
+       jobs, one job of every other instance and 3,500 clocks. Every candidate
+       against the model (the tree executor and the boxcar stage with the
+       sweep and the per-trial warm-up), each injected pulse found, and each
+       dumped span against the span of a queued candidate and the channel
+       stream.
+     - throughput target in tree mode
+     - 1, 2
+   * - ``top_tree_charge``
+     - Tree job charges seen at the memory port. A job starts at the first
+       read of its plan entries and ends at its last row write, or, where its
+       last entries are roots, 10 clocks after the last read data of its
+       state rows. Per block, the sum of its jobs' clocks must stay within the
+       sum of their nominal charges, and the clocks per entry of every job,
+       of row jobs and of root jobs are printed. Seeds 1 and 2 run reference
+       plans at C = 32 with N_DM = 128, C = 64 with N_DM = 256, C = 16 with
+       N_DM = 256 and C = 128 with N_DM = 256, beside two direct instances,
+       one of them dumping, with all four filterbank writers running at 100
+       clocks of memory latency. Seed 3 runs the review's case, C = 64 and
+       N_DM = 1,024 at N_t = 11, at 100.0% of the load limit beside three
+       small direct instances. No drop, no fault, every block searched at the
+       block rate.
+     - review finding T4
+     - 1, 2, 3
+   * - ``top_tree_slow``
+     - At M = 256 a tree instance T with a legal slow plan beside a direct
+       instance V (C = 16, N_DM = 1). In seed 1 every entry of T reads the
+       row that the entry before it wrote (6,000 rows and 1,024 roots at
+       N_t = 15, 84% of the engine), and in seed 2 every eighth entry does
+       (2,000 rows and 64 roots at N_t = 16, 21%). V must lose nothing: no
+       fault, ``BLOCK_COUNT`` at every checkpoint within the scheduler model's
+       wait with T's jobs at their four-times limit, and its candidates equal
+       to the model's. T must either keep up, with every block searched, or
+       fault alone with ``FAULT_PLAN`` and rule 6 at the first entry of a job
+       in ``TREE_FAULT``. The jobs that the memory port shows are printed.
+     - review finding T3
+     - 1, 2
 
 The isolation tests use these harness commands of ``dv/tb/tb_top.sv``. An
 error rule gives an error response to the bursts of one direction, one ID and
@@ -533,6 +579,17 @@ window fetches. A candidate watch pops the candidates of chosen instances and
 logs each with the clock at which the instance interrupt rose and the ADC
 beat count of that clock, from which the check takes the latency from the end
 of the candidate's block.
+
+The tree tests add two commands. ``mem_load`` stores the beats of a file of
+address and data lines in the memory model, which places a plan in an
+instance's window before the commit. ``traffic_watch`` logs every burst of up
+to four address ranges with the clocks of its address, its last read beat or
+its write response, from which a check times an instance's tree jobs.
+
+``top_tree_rate`` seed 2 runs at M = 4,096, where a tree trial is searched only
+from its fourth block of 262,144 clocks, so it runs about 1.4 million clocks.
+``top_tree_charge`` seed 3 runs about 720,000 clocks for three blocks of the
+review's tree instance.
 
 ``top_search_rate_4096`` is the longest test. It runs 2.0 million clocks,
 which took 309 seconds in Verilator and 189 seconds in the other simulator on
