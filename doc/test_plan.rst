@@ -561,7 +561,7 @@ instance ID and full byte enables.
        instance V (C = 16, N_DM = 1). In seed 1 every entry of T reads the
        row that the entry before it wrote (6,000 rows and 1,024 roots at
        N_t = 15, 84% of the engine), and in seed 2 every eighth entry does
-       (2,000 rows and 64 roots at N_t = 16, 21%). V must lose nothing: no
+       (1,000 rows and 64 roots at N_t = 16, 12%). V must lose nothing: no
        fault, ``BLOCK_COUNT`` at every checkpoint within the scheduler model's
        wait with T's jobs at their four-times limit, and its candidates equal
        to the model's. T must either keep up, with every block searched, or

@@ -47,7 +47,7 @@ def instances(seed):
     insts.append(ts.make_instance(DUMP_INDEX, dumping, m))
     others = sum(ts.load_of(inst, m) for inst in insts)
     fill = ts.fill_direct(others, dict(COMMON), nfs=plan_of["fill_nfs"], nts=range(1, 9),
-                          ndms=(1, 2, 4, 8, 14, 16, 24, 32))
+                          ndms=range(1, 65))
     insts.append(ts.make_instance(3, fill, m))
     return insts, table, plan_of
 

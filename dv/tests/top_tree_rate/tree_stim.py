@@ -515,25 +515,31 @@ def tree_job_timing(bursts, inst, area):
 def fill_direct(others, settings, nfs=(1,), nts=range(1, 65), ndms=(1,), step=256):
     """A direct configuration whose load brings the sum within 1% below LOAD_LIMIT.
 
-    The delay DM0 grows the window fetch, and so the load, in steps of one row tile.
-    Returns the first fit in the order N_f, N_t, N_DM, delay.
+    The delay DM0 grows the window fetch, and so the load, in steps of one row tile. Of the
+    configurations that fit, the one with the smallest N_t and then the smallest D_max is
+    taken, so that its blocks are many and ready early in the run, and the first in the order
+    N_f, N_t, N_DM on a tie.
     """
     low = 0.99 * search.LOAD_LIMIT - others
     high = search.LOAD_LIMIT - others
+    best = None
     for nf in nfs:
         for nt in nts:
             for ndm in ndms:
-                for d_max in range(0, 4096 - ndm, 16):
-                    cfg = search.SearchConfig(ndm=ndm, dm0=d_max << 8, dm_step=step if ndm > 1 else 0,
+                for dm0 in range(0, 4096, 16):
+                    cfg = search.SearchConfig(ndm=ndm, dm0=dm0 << 8, dm_step=step if ndm > 1 else 0,
                                               nt=nt, nf=nf, **settings)
                     if search.delay_max(cfg) > 4095:
                         break
                     load = direct_load(cfg)
                     if load > high:
                         break
-                    if load >= low:
-                        return cfg
-    raise SystemExit(f"gen: no direct configuration fills {low:.0f} to {high:.0f}")
+                    if load >= low and (best is None or (nt, search.delay_max(cfg))
+                                         < (best.nt, search.delay_max(best))):
+                        best = cfg
+    if best is None:
+        raise SystemExit(f"gen: no direct configuration fills {low:.0f} to {high:.0f}")
+    return best
 
 
 # Run script
@@ -567,10 +573,12 @@ def checkpoint_beats(run, total):
 
 
 def run_script(run, loads, total_beat_count, block_poll_clocks, dump_poll_clocks=0, candidates=None,
-               stop_reads=()):
+               stop_reads=(), settle_clocks=0):
     """The harness script of a run up to the end of the input and the final reads.
 
-    candidates gives the number of candidates to read of each instance.
+    candidates gives the number of candidates to read of each instance. The block counts of
+    the instances in stop_reads are not polled, and settle_clocks more clocks pass before the
+    final reads instead.
     """
     script = ss.channel_setup(run.config, run.table)
     script.add("mem_latency", MEMORY_LATENCY, MEMORY_LATENCY, 0)
@@ -608,7 +616,7 @@ def run_script(run, loads, total_beat_count, block_poll_clocks, dump_poll_clocks
             continue
         blocks = expected_blocks(run.frames, inst.cfg, 0)
         script.poll(ss.inst_reg(index, ss.BLOCK_COUNT), blocks, 0xFFFFFFFF, block_poll_clocks)
-    script.add("wait_clocks", 3000)
+    script.add("wait_clocks", 3000 + settle_clocks)
     if run.dump_index is not None and dump_poll_clocks:
         script.poll(ss.inst_reg(run.dump_index, TRIG_STATUS), 0, TRIG_HELD, dump_poll_clocks)
     script.add("mark", "done")

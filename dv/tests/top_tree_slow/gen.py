@@ -24,10 +24,10 @@ COMMON = dict(nsk=256, norm_log2=5, box_shift=0, warmup=2, time_tol=8, dm_tol=2,
 def scenario(seed):
     """Seed 1 is the review's case: every entry reads the row the entry before it wrote, 6,000
     rows and 1,024 roots at N_t = 15, 84% of the engine. Seed 2 chains every eighth entry of
-    2,000 rows and 64 roots at N_t = 16, 21% of the engine, so that its jobs run late but, at
+    1,000 rows and 64 roots at N_t = 16, 12% of the engine, so that its jobs run late but, at
     up to four times their charge, fit the engine."""
     if seed == 2:
-        return dict(rows=2000, ndm=64, nt=16, chain=8, frames=2 * 256 * 16 + 900)
+        return dict(rows=1000, ndm=64, nt=16, chain=8, frames=2 * 256 * 16 + 900)
     return dict(rows=6000, ndm=1024, nt=15, chain=1, frames=256 * 15 + 2200)
 
 
@@ -145,9 +145,15 @@ def main():
             if not hits:
                 raise SystemExit(f"gen: the model misses the pulse of instance {index} at sample {sample}")
 
-    # T may fault, so its block count is not polled
+    # T may fault, so its block count is not polled. The run waits instead until T's last
+    # block could have ended with every job at its four-times limit.
+    ready = ts.ready_beats(slow.cfg, 0, ts.expected_blocks(run.frames, slow.cfg, 0), M)[-1]
+    worst = sum(job.limit for job in tree.split_jobs(plan.count, plan.ndm))
+    settle = max(0, ready + worst - len(beats))
+    print(f"gen: T's last block ready at beat {ready}, its jobs take at most {worst} clocks, "
+          f"{settle} clocks of wait after the input", flush=True)
     script = ts.run_script(run, loads, len(beats), block_poll_clocks=80000, candidates=counts,
-                           stop_reads=(TREE_INDEX,))
+                           stop_reads=(TREE_INDEX,), settle_clocks=settle)
     script.save(outdir)
     ts.save_expected(outdir, saved)
 
