@@ -67,13 +67,23 @@ the restarted instance until its stream end has gone out. The prefetch
 issues no read for an instance that is idle or faulted, except the record
 that a row already in the drain asks for.
 
+Every drained row carries its trial's sweep, which a direct job sets to 0.
+The drain sequencer counts each instance's blocks since its restart or DM-grid
+change in a 6-bit counter that saturates, and keeps a trial in warm-up for
+W + ceil(sweep / 256) blocks, at most 47. A trial in warm-up makes no peak and
+seeds its statistics again in every block. The sweep travels in the row's
+tag, and the stage before the peak event subtracts it from the peak's time at
+the bottom of the band, so the event's sample refers to the top of the band.
+The event carries the sweep on to the sifter.
+
 The sifter takes a peak in three clocks. The first applies the block's
 tolerances to the peak's DM and sample range. The second compares the peak
 with all 16 clusters of its instance at once and finds the weakest cluster
 by comparing every pair of best S/N values. The third picks the first
 matching slot, else the first free slot, else the weakest, and writes only
 that slot. Each cluster is a register of its own with its own load enable, so
-no memory is inferred.
+no memory is inferred. A cluster keeps the sweep of its best peak, and a
+trigger request carries it to the ring. The candidate queue does not hold it.
 
 Each instance has its own normalizer, which takes up to 4 channels per clock
 and runs three pipelines side by side on the same beats. The statistics
@@ -138,7 +148,7 @@ Normalizer                 ``cor_normalize``    running statistics, reciprocal s
                                                 root table, spectral kurtosis, zero-DM,
                                                 corner turn, filterbank writes
 Dedispersion engine        ``cor_dedisp``       scheduler, delay table, window fetch,
-                                                64-lane accumulators
+                                                64-lane accumulators, tree executor
 Boxcar and threshold       ``cor_boxcar``       record prefetch, history loader and
                                                 write-back, boxcar sums, S/N, peaks
 Sifter                     ``cor_sifter``       clusters, block quota, candidate queues
@@ -210,14 +220,24 @@ Module                      Contents
 ``cor_normalize_zero_dm``   zero-DM mean of each instance sample
 ``cor_dedisp``              dedispersion engine
 ``cor_dedisp_pkg``          engine types
-``cor_dedisp_sched``        job scheduler, credits and block descriptors
+``cor_tree_pkg``            tree plan entry and executor types
+``cor_dedisp_sched``        job scheduler, credits, late payments and grants
+``cor_dedisp_sched_desc``   block descriptor of one instance
+``cor_dedisp_sched_tree``   tree job split and nominal charge of one instance
 ``cor_dedisp_fetch``        window fetch reads
 ``cor_dedisp_delay``        delay table and channel delays of a job
 ``cor_dedisp_beat``         placement of fetched beats in the window buffer
 ``cor_dedisp_sk``           window buffer writes with SK zeroing
 ``cor_dedisp_window``       window buffer of two halves
-``cor_dedisp_accum``        64-lane accumulators
-``cor_dedisp_drain``        drain of finished rows to the boxcar stage
+``cor_dedisp_accum``        64-lane accumulators and the bank of tree root rows
+``cor_dedisp_drain``        drain of finished rows and root rows to the boxcar stage
+``cor_dedisp_tree``         tree dedispersion executor
+``cor_dedisp_tree_plan``    tree job control, entry reads and plan checks
+``cor_dedisp_tree_issue``   tree entry issue, write table and leaf halves
+``cor_dedisp_tree_read``    tree entry and state row reads
+``cor_dedisp_tree_leaf``    leaf copies from the window buffer
+``cor_dedisp_tree_add``     tree source buffers, sums, halving and saturation
+``cor_dedisp_tree_write``   tree row writes and their answers
 ``cor_boxcar``              boxcar and threshold stage
 ``cor_boxcar_pkg``          boxcar stage types and constants
 ``cor_boxcar_fetch``        record prefetch
@@ -307,14 +327,39 @@ configuration, from the active configuration before it grants the block's
 first job. It hands that copy to the boxcar stage and the sifter with the
 block start, so the engine, the boxcar stage and the sifter search each block
 with one DM grid and one set of thresholds. A commit that becomes active after
-the load and before the first grant loads the descriptor again.
+the load and before the first grant loads the descriptor again. The engine
+registers the instance configurations and loads at its inputs for timing, and
+it grants no job in the clock in which a changed configuration reaches its
+scheduler, so a commit that becomes active in the clock before a first grant
+still loads the descriptor again.
 
 The fetcher loads one channel block of 32 channels into one half of the window
 buffer while the accumulator works from the other half, and the accumulator
 moves to the other half in the clock after a channel block's last row. The
 fetcher keeps up to 14 reads of 8 beats in flight, which covers the 100 clocks
 of memory latency with the 8 beats of each read and the request pipeline, so a
-fetch-bound job is limited by the data bus.
+fetch-bound job is limited by the data bus. With two halves the fetcher runs
+one channel block ahead, so a job's first window loads while the job before it
+computes only its last channel block. Admission and the scheduler charge each
+job for the part of that load that a short job before it may not cover.
+
+Tree jobs share the scheduler, the credits, the window buffer, the
+accumulator banks and the drain with direct jobs, but never overlap with
+them. The scheduler decides the next job of either mode once the fetcher has
+issued the reads of the last direct job and the executor has ended its tree
+job. The executor takes a granted tree job at once and reads its entries and
+state rows, but its leaf loads wait until the accumulator has released every
+half that holds a direct job's window. A granted direct job waits until the
+executor has released its halves and sent its last root row. A half
+therefore never holds a direct job's window and a tree job's leaves at once,
+and the buffer's one read port is never asked for twice in a clock. Note that
+a tree job's time from its grant includes any wait of its leaves for the last
+channel block of the direct job before it. A tree job pays its nominal charge
+at the grant and, at its end, every clock it took beyond it, in a clock in
+which its instance is not granted. The scheduler splits each tree block into
+jobs of at most 256 entries and 64 root entries in
+``cor_dedisp_sched_tree``, a few clocks ahead of each grant, and keeps the
+direct block descriptor in ``cor_dedisp_sched_desc``.
 
 Each half of the window buffer (``cor_dedisp_window``) holds 32 channels of
 one channel block and 1,024 samples of each. It is built of 8 banks of 4
@@ -327,6 +372,117 @@ of the word, bits 8 (u mod 16) to 8 (u mod 16) + 7. A fetched beat of 4
 adjacent channels is written into its 4 lanes at once. A read gives one word
 from each bank for one lane, in the clock after the read, so 64 consecutive
 samples of one channel come from 5 consecutive units in one read.
+
+Tree executor
+-------------
+
+The tree executor (``cor_dedisp_tree``) runs one tree job at a time. It is a
+unit of its own with ports in the memory manager's client style, placed in
+``cor_dedisp`` beside the fetcher and the accumulators. Its read and write
+clients are ports of the engine.
+
+The executor reads the job's entries ahead in bursts of up to 8 beats into a
+FIFO of 16 beats (64 entries) and checks each entry against the plan fault
+rules in plan order, before it is issued. The issue stage takes one entry every
+four clocks or so. It forms the slot of each source row and of the destination
+row, compares the source slots with its table of unanswered row writes, which
+holds 16 entries and is compared in parallel, and waits while one matches. It
+then enters the destination in the table, takes one of 8 source slots, and
+issues the source bursts. A state row source takes one burst of 8 beats, or 9
+beats when its shift is not a multiple of 256, read as one burst where its two
+block slots are adjacent in one 4 KB page and as two bursts otherwise. Read
+data is written into the source slot as it arrives, so the read data path never
+waits. The adder takes the oldest entry once all of its sources are in and its
+output has room. It reads source A one beat and source B one beat ahead, moves
+B by its shift within the beat, zeroes samples before the stream's start, adds,
+halves and saturates one beat of 32 samples per clock, which is 10 clocks per
+entry, and writes the row as one 8-beat burst or sends it as four root rows of
+64 samples. A table entry leaves at the write's response, at its refusal, or
+with a row that a kill dropped. A kill clears the instance's entries from the
+table at once, and a response that arrives later frees the entry's place.
+
+Leaves come through the window fetch and the window buffer. The executor asks
+the fetch to load a channel block into a free half, reads the half through the
+buffer's read port, and releases the half when no queued copy needs it and at
+the end of the job. A half holds 1,024 samples of 32 channels, which is exactly
+the leaf reach of 768 samples behind a block of 256, so one load of 512 beats
+serves every entry on those channels, and the SK zeroing of direct mode applies
+unchanged. The buffer is free while a tree job runs, so this takes no new
+storage. The other choice, reading leaf tiles through the executor's own
+client, needs 16 or 17 beats per leaf, each from a different tile row 16 C
+bytes apart, so a leaf would take 16 or 17 single-beat bursts and a two-leaf
+entry more than its 24 clocks under the read cap. It would also need a flag
+lookup port and a per-beat zeroing step of its own.
+
+At one row entry per K_row = 24 clocks the executor reads 17 beats and writes 8
+per entry, 0.71 and 0.33 beats per clock. With 100 clocks of memory latency an
+entry holds its source slot about 150 clocks from the issue to the sums, so 8
+slots keep about 6 entries in flight, and it holds its table entry about 300
+clocks, so the table of 16 covers about 12. The reads in flight are then about
+80 beats in 9 to 14 bursts. The executor keeps up to 16 reads in flight, and
+the memory manager's cap for its read client must allow about 14 for the pace.
+
+========================  ======================================================
+Port group                Meaning
+========================  ======================================================
+``i_job``                 one granted job (``cor_tree_job_t``), taken only when
+                          the previous job has ended
+``o_job_end``             the job's end, clocks from its grant (the job carries
+                          the clocks it waited before its take) and whether the
+                          four-times limit stopped it, once per taken job
+``i_kill``                per instance, drops its entries and table entries, and
+                          its issued reads and writes complete unused
+``o_write_busy``          per instance, a row write is still unanswered
+``o_idle``                no job, no half, no source slot and no root row held
+``o_busy_*``              instance and block of the job in progress
+``o_plan_fault``          instance, rule and entry of a plan fault, rule 6 with
+                          the job's first entry
+``o_fault``               per instance, a refused burst or an error response
+``o_sat_*``               clamped samples of one beat, for ``TREE_SAT_COUNT``
+``o_rd_*``, ``i_rd_*``    read client, entries and state rows
+``o_wr_*``, ``i_wr_*``    write client, 8-beat row writes with the window
+                          decision of each request
+``o_leaf_*``              channel block loads into a half and half releases
+``o_win_rd_*``            window buffer reads, data in the next clock
+``o_root``                root rows in trial order, with backpressure
+========================  ======================================================
+
+A channel block load (``cor_tree_leaf_load_t``) asks for stream samples
+256 b - 768 to 256 b + 255 of the block's channels, placed in the half as in
+direct mode (sample u in unit floor(u / 16) mod 64), with flagged SK windows
+zeroed. ``i_leaf_loaded`` of the half rises when the load is complete, also
+after a kill, and falls after ``o_leaf_release``. The executor names only an
+empty half in a load, and releases only a loaded half. The fetcher takes a
+load as a job of one channel block anchored three blocks before the tree
+block, with every channel's tile range the whole 64 tiles, so its beats are
+placed and their SK windows looked up exactly as a direct job's. The half is
+marked as leaves, so the accumulator never takes it, and the fetcher goes
+back to the half that its direct jobs use next once the load is issued.
+
+A kill of an instance drops its entries at once. The executor passes over
+the source bursts of the instance's slots, withdraws a waiting entry, source
+or leaf request, and the fetcher withdraws a waiting leaf read, so no burst
+of the instance is handed to the memory manager after the clock of the kill.
+An entry whose sums have begun finishes them. Its row write is dropped with
+its beats, unless the memory client has already taken its request, in which
+case the data still goes out as AXI requires. The table entry of a dropped
+row leaves at once, that of a row on its way at its response, and the
+scheduler grants the restarted instance no job until ``o_write_busy`` has
+fallen, so no write of the old stream lands after one of the new stream.
+Root rows of a killed job, and every root row in the clock of a kill, leave
+with the stale mark.
+
+Root rows go into an accumulator bank of their own, taken at a job's first
+root row and handed to the drain at its last, so they reach the boxcar stage
+in trial order as a direct job's rows do, with the trial's sweep in the drain
+beat from a small memory beside the banks (0 for direct jobs). The
+accumulator takes a root row into a register and writes it only while no
+direct row is in its pipeline. A kill of the bank's instance hands the bank
+to the drain at once as stale, which frees it, and the job's later root rows,
+which the executor marks stale from a register, are dropped. For a tree
+instance the scheduler reports 256 b - 768, or 0 in the first three blocks,
+as the oldest sample it still needs, with b the block of the job in the
+executor, of the job waiting to be taken, or the next block.
 
 Voltage ring and dumps
 ----------------------
@@ -358,7 +514,9 @@ The trigger unit (``cor_ring_trig``) computes a request's span and segment
 count in a ten-stage pipeline that takes one request per clock, then makes
 the checks in one stage and charges the token bucket. Each bucket keeps 28
 fraction bits, and the carry into the whole tokens is registered to keep the
-28-bit add in one clock. The walk (``cor_ring_walk``) reads one slot per clock
+28-bit add in one clock. For an instance whose tree bit is set when the
+request enters the pipeline, where its other settings are taken, the span's
+end counts the request's sweep in place of ceil(B(d) / 2^8). The walk (``cor_ring_walk``) reads one slot per clock
 from a slot table written at every close, holding each slot's segment and its
 first and last frames. Slots of the span go through a four-entry queue to the
 sequencer, and the walks of different instances take turns. The dump
@@ -380,6 +538,31 @@ beat marks both reads that way. Because each read holds its slot until its last
 beat, two reads of 64 beats give at most 128 beats per memory latency plus 64
 clocks. The ``ring_dump`` test measures 0.75 beats per clock at 100 clocks of
 memory latency with ``tready`` held high.
+
+Memory manager
+--------------
+
+The memory manager (``cor_mem``) serves seven write clients and four read
+clients, each with an AXI ID of its own (see the memory port table in the
+interface specification). The tree row write and the tree read client belong
+to the engine and carry the owner of the tree job that issues the burst.
+Each direction has one arbiter and window check (``cor_mem_port``) in three
+stages. The grant reserves a place under the client's cap and the port's
+limit, the next stage forms the burst's end and its owner's window limits, and
+the third compares them and either loads the address register or refuses the
+burst.
+
+Every taken request is answered to its client exactly once, in the clock after
+its decision: as passed (``o_wr_req_pass``, ``o_rd_req_pass``) when its
+address is issued, or as refused (``o_wr_req_fault``, ``o_rd_req_fault``).
+A client's answers come in the order its requests were taken. A refused burst
+frees its place at once, faults its owner and never reaches the port. The
+beats of a refused write are still taken from the client and dropped, so the
+client's data queue stays in step. The tree executor frees an entry of its
+table of unanswered row writes at the refusal, or at the write response of a
+passed write, so a refused row never holds a later read. Write responses and
+read data go to the client named by the ID, and responses of one ID come back
+in order.
 
 Modes and restarts
 ------------------

@@ -9,12 +9,14 @@ Features not yet built
 ----------------------
 
 * The tree dedispersion mode is specified in the interface (Tree
-  dedispersion), with its plan entry types in
-  ``rtl/cor_tree_pkg.sv``, the fault cause ``FAULT_PLAN`` and the commit
-  result ``COMMIT_PLAN``. The engine and the units after it do not implement
-  it yet, so the register block of ``cor_top`` is built with ``TREE_ENABLE``
-  at 0 and refuses every commit with ``TREE_MODE[0]`` set with
-  ``COMMIT_RANGE``, and every instance searches in direct mode.
+  dedispersion) and built in the engine, the memory manager, the register
+  block, the boxcar stage, the sifter and the trigger unit.
+* A tree job's time runs from its grant, and its leaf loads wait until the
+  direct job before it has computed its last channel block, up to 8,192
+  clocks for 64 trials. That wait counts towards the job's late payment and
+  its four-times limit, whose floor of 16,384 clocks covers it.
+* The late payment of a tree job that a restart ends is charged at the job's
+  end, two clocks after the restart, so the new stream's credit pays it.
 
 Layout
 ------
@@ -82,12 +84,23 @@ violation and proved equal to its RTL. ``cor_dedisp`` misses on hold.
 Design shortfalls
 -----------------
 
-* The window fetcher runs only one job ahead with its two window halves. A
-  fetch-heavy job that follows a one-trial job loads its window during that
-  job's 64 clocks of compute, so a run of such jobs can take longer than its
-  charges (1.114 in ``dedisp_charge`` seed 14, a listed known failure). Every
-  other seed stays within its charges, and the fetch-bound block of
-  ``dedisp`` seed 19 takes 8,605 engine clocks against the 9,828 charged.
+* The window fetcher runs only one job ahead with its two window halves, so
+  the first window of a job loads while the job before it computes its last
+  channel block, which can take as little as 64 clocks. Admission charges each
+  job for that (E in the interface's Admission section) as at M = 256, so that
+  the load does not depend on M. At a larger M the charge is conservative, by
+  up to 16% for a grid of 1,024 trials with D_max = 1,000 at N_f = 16 and
+  M = 4,096, and by more for small grids whose compute and fetch clocks are
+  close. ``dedisp_charge`` stays within 0.97 of the charges on every seed.
+* Runs of one-trial jobs with short windows are held back by the memory
+  latency, because the two window halves hide at most one block's load. At
+  100 clocks of latency a block of 32 channels takes 211 clocks and one of 16
+  channels 138 (``dedisp_charge`` seeds 27 and 28), within the 217 and 140.5
+  charged only because those include E. A memory latency much above 100
+  clocks would exceed them.
+* The credits are held between plus and minus 2^20 engine clocks, the compute
+  of the largest job. A job of 64 trials at C = 4,096 with a large D_max is
+  charged up to 38,288 clocks more, and a debt beyond the bound is dropped.
 * A delay data write after a mode change that swaps the delay table waits
   without a response until every instance that was running has restarted in
   the engine, because until then those streams still read the old table. The
@@ -98,10 +111,11 @@ Design shortfalls
 * F0 after a mode change can be a later frame than the first new-mode frame,
   when the old stream's last sample is still being passed on as that frame
   arrives (possible from 4,096 to 768 channels at N_f = 1).
-* While the fetcher holds 14 reads, the record prefetch and the dump reader
-  share the other 2. The prefetch keeps 8 records in flight but only 2 reads
-  outstanding, so at 100 clocks of latency one that has fallen behind catches
-  up at about one record per 52 clocks. No read has priority, so a dump
+* While the fetcher or the tree read client holds 14 reads, the record
+  prefetch and the dump reader share the other 2. The prefetch keeps 8
+  records in flight and 3 reads outstanding, and ``ring_mem_pace`` measures
+  one record per 39.9 clocks read and one per 50.7 clocks written back at
+  100 clocks of latency beside flooding tree reads. No read has priority, so a dump
   takes read bandwidth that the search needs. In ``top_search_mix`` seed 2
   (a fetch-heavy mix at 99.68% of the load limit, a pinned span of 39
   segments of 64 KB, ``tready`` high) the dump streams 40.8 to 42.2 bytes a
@@ -112,6 +126,13 @@ Design shortfalls
   clocks (2.8 block periods) and catch up after the dump, with no sample
   dropped. This is a listed known failure. With a light fetch (seed 1) the
   dump streams 46.0 to 46.7 bytes a clock.
+* At 100 clocks of memory latency, with the ring at 16 B per clock and the
+  filterbank writers at their full 0.25 beats per clock, a tree row's 8-beat
+  write takes 30.2 clocks (``ring_mem_pace``), because the port's 8 writes, 2
+  of them kept for the ring, turn over slowly at that latency. K_row is 32
+  clocks for that reason. With the filterbank writers idle a row write takes
+  21.3 clocks, and rows whose 9-beat source is read as two bursts take 24.2
+  clocks of reads with the dump reader flooding its 2 reads.
 * The boxcar stage takes a trial in 16 clocks while its record prefetch keeps
   up. At a job switch that the prefetch did not predict (a block of more than
   64 trials split by another instance's job, or a restart) the drain waits
@@ -205,6 +226,16 @@ Design shortfalls
   the FFT's and detector's stated tolerance, can move a sample by up to 127
   codes, and in the model about 5% of channels saturate at t = 16.
 
+* The tree executor (``cor_dedisp_tree``) fails its unit test
+  ``tree_exec``, a listed known failure. Reads and row writes of a killed
+  instance are still taken 1 to 4 clocks after the kill (seed 3), where the
+  interface allows none after that clock. A job
+  whose nominal charge is 40 clocks is stopped with rule 6 after 160 clocks
+  instead of 4 K_block = 16,384 (seed 4). Its own assertion ``a_job_roots``
+  fails at the grant of some jobs with root entries (seeds 1 and 8) and
+  ``a_entry_stable`` a few clocks after a kill (seeds 4 and 5), although the
+  rows and roots of those runs match the model in the product simulator.
+
 Timing
 ------
 
@@ -288,13 +319,20 @@ boxcar stage. One row is waived as equivalent.
 Verification
 ------------
 
-* ``.ci/run`` took 2,904 s on 8 cores in its last run, on a clean clone with
-  an empty ``HOME``, against the 30 minutes it should take. The machine also
-  ran synthesis, three layouts and the netlist runs at the same time, at a
-  load of 12 to 20. No run on 2 cores was made. The builds and runs of that
-  run's ``make test`` add up to 19,320 s, about 161 minutes at 2 jobs under
-  that load, so a 2-core machine is not shown to finish within the 120
-  minutes at which CI stops (``doc/test_plan.rst``, Run time).
+* ``.ci/run`` took 3,221 s on an otherwise idle 8-core machine in its last
+  whole run, on a clean clone with an empty ``HOME``, against the 30 minutes
+  it should take. Since then the other simulator's runs of the nineteen
+  longest top-level tests moved to ``make release-test``, and the generators
+  of the top-level search tests take about a quarter of their former
+  processor time. From summed times, ``.ci/run`` is estimated at 35 to 37
+  minutes on an idle 8-core machine and at 124 to 131 minutes on 2 cores,
+  both over their limits before the tests of the tree dedispersion mode add
+  about 15% to the top-level simulation. Neither was measured after the
+  changes. About a third of the top-level work that stays in CI would have
+  to go as well (a quarter without the room for the tree mode), and the
+  Verilator runs of the later seeds of the tests with three or more seeds
+  are the next candidates, once ``make coverage`` is shown to reach its
+  targets without them (``doc/test_plan.rst``, Run time).
 * ``make coverage`` reaches every cover point of the test plan except
   ``cover_credit_top`` and ``cover_credit_bottom``, which are listed with their
   reasons in ``dv/coverage_unreached.txt``. Whether an admitted mix can bring a
@@ -349,6 +387,16 @@ Verification
 * The splits of the register block, the boxcar stage, the engine's fetcher,
   the ring writer and the dump reader were checked by their unit and
   top-level tests, not by an equivalence proof.
+* ``tree_exec`` lets leaf loads of a killed instance be taken up to 8 clocks
+  after the kill, because the interface limits only its read and write
+  bursts.
+* ``tree_exec`` models the window fetch as a separate unit that loads a
+  channel block 612 clocks after its request in the charge seeds, and does
+  not share the read data bus with the executor's reads. It drives the
+  window fetch's loaded flag high from the end of a load until the half's
+  release, because the executor waits on a level. The interface gives
+  neither the loaded and release protocol nor an ID or outstanding cap for
+  the executor's memory clients.
 * No test exercises the port checks for write data ahead of its address,
   because the memory manager sends write data only after its address.
 * The unit testbenches of the requantizer, ring and dump reader check that

@@ -91,7 +91,7 @@ OBS_POPS, OBS_EPOCH_RESTARTS = 28, 29
 OBS_TREE, OBS_TREE_CHANS, OBS_TREE_ENTRIES, OBS_TREE_PLAN, OBS_TREE_STATE, OBS_NARROW_TREE_FULL = 30, 31, 32, 33, 34, 35
 
 # Nominal tree charges of the specification, in engine clocks
-K_ROW, K_ROOT, K_BLOCK = 24, 56, 4096
+K_ROW, K_ROOT, K_BLOCK = 32, 56, 4096
 TREE_KEYS = ("tree", "chans", "entries", "plan", "state")
 
 
@@ -140,7 +140,9 @@ def admitted_load(ndm, dm0, step, nt, nf):
     d_max = ceil_div(dm0 + (ndm - 1) * step, 256)
     tiles = ceil_div(d_max + 256, 16) + 1
     work = sum(max(128 * g, 9 * tiles) for g in sizes)
-    return ceil_div(2**13 * work, nf * nt)
+    # Each job also pays for its first window's load behind a short job before it
+    overlap = sum(max(0, min(128 * g, 9 * tiles) - 64) for g in sizes)
+    return ceil_div(2**10 * (8 * work + nf * overlap), nf * nt)
 
 
 def tree_load(entries, ndm, nt, channels):
@@ -686,9 +688,9 @@ def build(rng):
     s.ring_config(0xF0_0000_0000, 16, 64)
     big = 1 << 30
     cases = [
-        dict(ndm=65, dm0=0, step=256, nf=1, nt=16, load=4259840),
-        dict(ndm=14, dm0=0, step=2048, nf=1, nt=1, load=14680064),
-        dict(ndm=1, dm0=1048320, step=0, nf=1, nt=2, load=10063872),
+        dict(ndm=65, dm0=0, step=256, nf=1, nt=16, load=4275840),
+        dict(ndm=14, dm0=0, step=2048, nf=1, nt=1, load=14835712),
+        dict(ndm=1, dm0=1048320, step=0, nf=1, nt=2, load=10096640),
     ]
     for case in cases:
         s.program(0, ndm=case["ndm"], dm0=case["dm0"], step=case["step"], nt=case["nt"], nf=case["nf"],
@@ -1173,11 +1175,11 @@ def tree_rules(s, rng):
     s.marker("tree load of the specification's example")
     s.chan_commit(7, OK)
     example = dict(ndm=2048, nt=4, nf=4, tree=1, chans=1024, entries=21493, base=0, size=big)
-    assert tree_load(21493, 2048, 4, 4096) == 9367424
+    assert tree_load(21493, 2048, 4, 4096) == 11856384
     s.program(0, **example)
     s.commit(0, OK)
-    s.read(s.inst(0, LOAD), 9367424)
-    s.observe(OBS_LOAD, 0, 9367424)
+    s.read(s.inst(0, LOAD), 11856384)
+    s.observe(OBS_LOAD, 0, 11856384)
     s.stop(0)
 
     s.marker("tree loads at every channel count")
@@ -1287,7 +1289,7 @@ def tree_rules(s, rng):
         s.program(0, **base_tree)
         s.commit(0, OK)
     s.emit("S", 11, 0 | (300 << 32))
-    base_tree.update(plan=0xFFFFFFC0, state=0xFFFFF000, entries=0x1FFFF)
+    base_tree.update(plan=0xFFFFFFC0, state=0xFFFFF000, entries=0x1FFFF, nt=32)
     s.program(0, **base_tree)
     deferred_commit(s, 0)
     s.emit("S", 11, 0 | (511 << 32))
