@@ -684,9 +684,9 @@ instance ID and full byte enables.
    * - ``top_tree_slow``
      - At M = 256 a tree instance T with a legal slow plan beside a direct
        instance V (C = 16, N_DM = 1). In seed 1 every entry of T reads the
-       row that the entry before it wrote (6,000 rows and 1,024 roots at
+       row that the entry before it wrote (4,500 rows and 1,024 roots at
        N_t = 15, 84% of the engine), and in seed 2 every eighth entry does
-       (1,000 rows and 64 roots at N_t = 16, 12%). V must lose nothing: no
+       (1,000 rows and 64 roots at N_t = 16, 15%). V must lose nothing: no
        fault, ``BLOCK_COUNT`` at every checkpoint within the scheduler model's
        wait with T's jobs at their four-times limit, and its candidates equal
        to the model's. T must either keep up, with every block searched, or
@@ -713,7 +713,7 @@ its write response, from which a check times an instance's tree jobs.
 
 ``top_tree_rate`` seed 2 runs at M = 4,096, where a tree trial is searched only
 from its fourth block of 262,144 clocks, so it runs about 1.4 million clocks.
-``top_tree_charge`` seed 3 runs about 720,000 clocks for three blocks of the
+``top_tree_charge`` seed 3 runs about 700,000 clocks for two blocks of the
 review's tree instance.
 
 ``top_search_rate_4096`` is the longest test. It runs 2.0 million clocks,

@@ -24,13 +24,13 @@ def scenario(seed):
 
     Seeds 1 and 2 run two reference plans each beside a one-trial instance that dumps and a
     direct instance that fills the load, all four writing their filterbank rings. Seed 3 is
-    the review's case at the admission limit: C = 64 and N_DM = 1,024 at N_t = 11, which
+    the review's case at the admission limit: C = 64 and N_DM = 1,024 at N_t = 14, which
     leaves room only for three small direct instances.
     """
     if seed == 3:
-        return dict(trees=((4, 1024, 11),), blocks=2, dump=False, directs=2)
+        return dict(trees=((4, 1024, 14),), blocks=1, dump=False, directs=2)
     if seed == 2:
-        return dict(trees=((16, 256, 4), (2, 256, 12)), blocks=2, dump=True, directs=0)
+        return dict(trees=((16, 256, 6), (2, 256, 12)), blocks=2, dump=True, directs=0)
     return dict(trees=((8, 128, 4), (4, 256, 8)), blocks=3, dump=True, directs=0)
 
 
@@ -51,8 +51,8 @@ def instances(seed):
         small = search.SearchConfig(ndm=1, dm0=0, dm_step=0, nt=20, nf=16, **COMMON)
         insts.append(ts.make_instance(len(insts), small, M))
     others = sum(ts.load_of(inst, M) for inst in insts)
-    nfs = (16,) if seed == 3 else (1, 2)
-    nts = range(8, 65) if seed == 3 else range(1, 9)
+    nfs = (16, 8, 4, 2) if seed == 3 else (1, 2, 4, 8)
+    nts = range(1, 65) if seed == 3 else range(1, 9)
     fill = ts.fill_direct(others, dict(COMMON), nfs=nfs, nts=nts)
     insts.append(ts.make_instance(len(insts), fill, M))
     return insts, table, plan_of, dump_index

@@ -28,7 +28,7 @@ def scenario(seed):
         return dict(m=4096, blocks=4, trees=((16, 256, 1), (16, 512, 1)), dump_nf=16, dump_delay=24,
                     nseg=32, seg_log2=20, points=(0.62, 0.75, 0.87), fill_nfs=(4, 2, 8))
     return dict(m=256, blocks=8, trees=((16, 64, 2), (8, 128, 4)), dump_nf=1, dump_delay=32,
-                nseg=64, seg_log2=16, points=(0.45, 0.52, 0.59, 0.66, 0.73, 0.80, 0.87, 0.94), fill_nfs=(1,))
+                nseg=64, seg_log2=16, points=(0.45, 0.52, 0.59, 0.66, 0.73, 0.80, 0.87, 0.94), fill_nfs=(1, 2, 4))
 
 
 def instances(seed):

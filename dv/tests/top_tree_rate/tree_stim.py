@@ -54,18 +54,19 @@ def ceil_div(numerator, denominator):
 
 
 def direct_load(cfg):
-    """Admission load of a direct instance (Admission)."""
+    """Admission load of a direct instance (Admission), with each job's first-window term E."""
     d_max = ceil_div(cfg.dm0 + (cfg.ndm - 1) * cfg.dm_step, 256)
     tiles = ceil_div(d_max + 256, 16) + 1
     jobs = ceil_div(cfg.ndm, 64)
     sizes = [cfg.ndm // jobs + (1 if j < cfg.ndm % jobs else 0) for j in range(jobs)]
     work = sum(max(128 * size, 9 * tiles) for size in sizes)
-    return ceil_div(work << 13, cfg.nf * cfg.nt)
+    first = sum(max(0, min(128 * size, 9 * tiles) - 64) for size in sizes)
+    return ceil_div((8 * work + cfg.nf * first) << 10, cfg.nf * cfg.nt)
 
 
 def tree_block_clocks(entries, ndm):
     """Nominal engine clocks of a tree block (Sharing the engine)."""
-    return (entries - ndm) * 24 + ndm * 56 + 4096
+    return (entries - ndm) * 32 + ndm * 56 + 4096
 
 
 def tree_load(entries, ndm, nt, m):

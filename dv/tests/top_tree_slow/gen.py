@@ -22,13 +22,13 @@ COMMON = dict(nsk=256, norm_log2=5, box_shift=0, warmup=2, time_tol=8, dm_tol=2,
 
 
 def scenario(seed):
-    """Seed 1 is the review's case: every entry reads the row the entry before it wrote, 6,000
+    """Seed 1 is the review's case: every entry reads the row the entry before it wrote, 4,500
     rows and 1,024 roots at N_t = 15, 84% of the engine. Seed 2 chains every eighth entry of
-    1,000 rows and 64 roots at N_t = 16, 12% of the engine, so that its jobs run late but, at
+    1,000 rows and 64 roots at N_t = 16, 15% of the engine, so that its jobs run late but, at
     up to four times their charge, fit the engine."""
     if seed == 2:
         return dict(rows=1000, ndm=64, nt=16, chain=8, frames=2 * 256 * 16 + 900)
-    return dict(rows=6000, ndm=1024, nt=15, chain=1, frames=256 * 15 + 2200)
+    return dict(rows=4500, ndm=1024, nt=15, chain=1, frames=256 * 15 + 2200)
 
 
 def slow_plan(channels, rows, ndm, chain):
