@@ -676,7 +676,7 @@ instance ID and full byte enables.
        N_DM = 256 and C = 128 with N_DM = 256, beside two direct instances,
        one of them dumping, with all four filterbank writers running at 100
        clocks of memory latency. Seed 3 runs the review's case, C = 64 and
-       N_DM = 1,024 at N_t = 11, at 100.0% of the load limit beside three
+       N_DM = 1,024, at N_t = 14 and 99.4% of the load limit beside three
        small direct instances. No drop, no fault, every block searched at the
        block rate.
      - review finding T4
