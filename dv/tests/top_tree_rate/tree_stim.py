@@ -447,7 +447,8 @@ def tree_job_timing(bursts, inst, area):
     A job starts at the first plan read of its first entry once the job before it has read
     all of its entries, because the engine reads no entry of a job before its start. It ends
     at its last row write, or, where its last entries are roots, at the last read data of
-    its sources plus the adder's clocks, whichever is later.
+    its sources plus the adder's clocks, whichever is later, but no later than the next job
+    of the instance starts, because a job starts only once the one before it has ended.
     """
     plan, place = inst.tree.plan, inst.tree.place
     base = inst.window_base
@@ -493,14 +494,19 @@ def tree_job_timing(bursts, inst, area):
                 if entry is None:
                     problems.append(f"row write at {burst.addr:#x} to no row's slot")
                     continue
-                if entry_job[entry] != jobs.index(current.job):
-                    problems.append(f"row write of entry {entry} at clock {burst.issued} outside its job "
-                                    f"(job at entry {current.job.first})")
-                current.row_writes.append(burst)
+
+                # A row write may leave after the next job has started, so it goes to the
+                # latest job that holds its entry
+                mine = [timing for timing in timings if entry_job[entry] == jobs.index(timing.job)]
+                if not mine:
+                    problems.append(f"row write of entry {entry} at clock {burst.issued} before its job")
+                    continue
+                mine[-1].row_writes.append(burst)
             else:
                 current.source_reads.append(burst)
 
-    for timing in timings:
+    # A job ends no later than the next job of the instance starts
+    for number, timing in enumerate(timings):
         ends = [burst.issued for burst in timing.row_writes]
         last_entry = plan.entries[timing.job.first + timing.job.count - 1]
         if last_entry.root:
@@ -508,6 +514,8 @@ def tree_job_timing(bursts, inst, area):
             if answered:
                 ends.append(max(answered) + ADDER_CLOCKS)
         timing.end = max(ends) if ends else None
+        if timing.end is not None and number + 1 < len(timings):
+            timing.end = min(timing.end, timings[number + 1].start)
     return timings, problems
 
 
