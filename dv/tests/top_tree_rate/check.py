@@ -29,8 +29,9 @@ def main():
     for index in range(len(run.insts)):
         verdict.check(regs.get(f"inst{index}_LOAD") == loads[index],
                       f"instance {index}: LOAD {regs.get(f'inst{index}_LOAD')}, expected {loads[index]}")
-        verdict.check(regs.get(f"inst{index}_START_FRAME") == 0,
-                      f"instance {index}: START_FRAME {regs.get(f'inst{index}_START_FRAME')}, expected 0")
+        if index not in saved["late"]:
+            verdict.check(regs.get(f"inst{index}_START_FRAME") == 0,
+                          f"instance {index}: START_FRAME {regs.get(f'inst{index}_START_FRAME')}, expected 0")
     verdict.info(f"load sum {total}, {100.0 * total / ts.search.LOAD_LIMIT:.2f}% of LOAD_LIMIT")
 
     ts.check_globals(verdict, regs, run)
@@ -39,8 +40,17 @@ def main():
     found = {}
     for index, inst in enumerate(run.insts):
         ts.check_running(verdict, regs, index, inst)
-        found[index] = ts.check_expected_candidates(verdict, regs, index, inst, saved["candidates"][index],
-                                                    saved["pulses"][index])
+        records, samples = saved["candidates"][index], saved["pulses"][index]
+        if index in saved["late"]:
+            start = regs.get(f"inst{index}_START_FRAME", 0)
+            verdict.info(f"instance {index}: started at frame {start} once the mode was in force")
+            blocks = ts.expected_blocks(run.frames, inst.cfg, start)
+            records = [ts.candidate_record(item)
+                       for item in ts.model_search_saved(outdir, start, inst.cfg, inst.tree.plan, blocks)]
+            samples = [(frame + width - 1 - start) // inst.cfg.nt
+                       for owner, (frame, width) in zip(saved["pulse_owners"], saved["pulse_frames"])
+                       if owner == index]
+        found[index] = ts.check_expected_candidates(verdict, regs, index, inst, records, samples)
         if inst.tree is not None:
             verdict.info(f"instance {index}: TREE_SAT_COUNT {regs.get(f'inst{index}_TREE_SAT_COUNT')}")
     ts.check_dump_counts(verdict, regs, outdir, run, found[run.dump_index])

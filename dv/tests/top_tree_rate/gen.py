@@ -52,6 +52,12 @@ def instances(seed):
     return insts, table, plan_of
 
 
+def late_instances(run):
+    """Tree instances whose plan's channel count does not suit M = 256, the M after reset."""
+    return tuple(index for index, inst in enumerate(run.insts)
+                 if inst.tree is not None and inst.tree.plan.channels != 256 // inst.cfg.nf)
+
+
 def trial_frames(inst, position):
     """Pulse delay in frames at u = 1 for a fractional trial position of an instance."""
     cfg = inst.cfg
@@ -157,9 +163,18 @@ def main():
             print(f"gen: instance {index} pulse {number} at sample {sample}: model "
                   f"{ss.describe(hits[0])}", flush=True)
 
+    # At M = 4,096 the tree instances start once CHAN_ACTIVE shows the mode, so the check
+    # takes their model from their START_FRAME, and their block counts are not polled
+    late = late_instances(run)
+    saved["late"] = list(late)
+    saved["pulse_frames"] = [[pulse.frame, pulse.width] for owner, pulse in chosen]
+    saved["pulse_owners"] = [owner for owner, pulse in chosen]
+    settle = max([allowed[index] for index in late], default=0)
+    if late:
+        ts.save_power(outdir, model)
     beat_count = len(beats)
     script = ts.run_script(run, loads, beat_count, block_poll_clocks=60000, dump_poll_clocks=200000,
-                           candidates=counts)
+                           candidates=counts, stop_reads=late, settle_clocks=settle, late=late)
     script.save(outdir)
     ts.save_expected(outdir, saved)
 

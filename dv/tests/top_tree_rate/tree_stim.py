@@ -310,6 +310,30 @@ def normalized(frames, start_frame, cfg):
     return out
 
 
+def save_power(outdir, frames):
+    """Stokes I and the excision flags of every frame, for a check that needs the model from a
+    start frame known only after the run."""
+    chan, invalid = ss.channel_values(frames, 0)
+    np.savez_compressed(os.path.join(outdir, "power.npz"), power=search.stokes_i_int(chan), invalid=invalid)
+
+
+def model_search_saved(outdir, start_frame, cfg, plan, blocks):
+    """Queued model candidates of a tree instance from the saved Stokes I, from start_frame on."""
+    saved = np.load(os.path.join(outdir, "power.npz"))
+    power, invalid = saved["power"][start_frame:], saved["invalid"][start_frame:]
+    samples, excise = search.integrate(power, invalid, cfg.nf, cfg.nt)
+    out, _ = search.normalize(samples, excise, cfg.norm_log2, integer=True, zero_dm=cfg.zero_dm)
+    count = min(out.shape[0] // search.BLOCK, blocks)
+    run = tree_exec.execute(plan.entries, plan.channels, plan.ndm, out, count)
+    sweeps = plan.root_sweeps()
+    state = search.boxcar_state(plan.ndm, integer=True)
+    events = []
+    for block in range(count):
+        block_events, _, _, _ = tree_exec.boxcar_block(run.roots[block], block, cfg, sweeps, state)
+        events.extend(block_events)
+    return search.Sifter(cfg, integer=True).run(events).queued
+
+
 def model_search_tree(frames, start_frame, cfg, plan, blocks=None):
     """Tree search of one instance stream in the integer model.
 
@@ -582,7 +606,7 @@ def checkpoint_beats(run, total):
 
 
 def run_script(run, loads, total_beat_count, block_poll_clocks, dump_poll_clocks=0, candidates=None,
-               stop_reads=(), settle_clocks=0):
+               stop_reads=(), settle_clocks=0, late=()):
     """The harness script of a run up to the end of the input and the final reads.
 
     candidates gives the number of candidates to read of each instance. The block counts of
@@ -599,13 +623,21 @@ def run_script(run, loads, total_beat_count, block_poll_clocks, dump_poll_clocks
         script.add("traffic_watch", f"{inst.window_base:x}", f"{inst.window_base + inst.window_size - 1:x}")
     ss.ring_setup(script, run.nseg, run.seg_log2)
     script.add("wait_clocks", RING_CLEAR_CLOCKS)
-    for index, inst in enumerate(run.insts):
+    def start(index, inst):
         ss.write_instance(script, index, inst)
         write_tree(script, index, inst)
         ss.commit(script, index, ss.COMMIT_OK, ss.STATE_RUNNING)
         script.expect(ss.inst_reg(index, ss.LOAD), loads[index])
+
+    for index, inst in enumerate(run.insts):
+        if index not in late:
+            start(index, inst)
     script.add("adc", "beats.txt")
     script.add("mark", "adc")
+    if late:
+        script.poll(io.CHAN_ACTIVE, channelizer.size_code(run.m), 0x7, 40000)
+        for index in late:
+            start(index, run.insts[index])
 
     # Block counts while the input runs
     for point, beat in enumerate(checkpoint_beats(run, total_beat_count)):
