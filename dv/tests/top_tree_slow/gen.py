@@ -146,10 +146,11 @@ def main():
                 raise SystemExit(f"gen: the model misses the pulse of instance {index} at sample {sample}")
 
     # T may fault, so its block count is not polled. The run waits instead until T's last
-    # block could have ended with every job at its four-times limit.
+    # block could have ended with every job at its four-times limit, but at most 150,000 clocks,
+    # which a block that keeps its charge needs in neither seed.
     ready = ts.ready_beats(slow.cfg, 0, ts.expected_blocks(run.frames, slow.cfg, 0), M)[-1]
     worst = sum(job.limit for job in tree.split_jobs(plan.count, plan.ndm))
-    settle = max(0, ready + worst - len(beats))
+    settle = min(max(0, ready + worst - len(beats)), 150000)
     print(f"gen: T's last block ready at beat {ready}, its jobs take at most {worst} clocks, "
           f"{settle} clocks of wait after the input", flush=True)
     script = ts.run_script(run, loads, len(beats), block_poll_clocks=80000, candidates=counts,
