@@ -235,6 +235,11 @@ Design shortfalls
   fails at the grant of some jobs with root entries (seeds 1 and 8) and
   ``a_entry_stable`` a few clocks after a kill (seeds 4 and 5), although the
   rows and roots of those runs match the model in the product simulator.
+* ``a_entry_stable`` also fails at the top level in ``top_tree_slow`` seed 1,
+  a listed known failure, in the clock in which the four-times limit stops
+  the slow plan's first job (49,152 clocks after its first entry read at
+  100 clocks of memory latency). The direct instance beside it loses
+  nothing in that run.
 
 Timing
 ------
