@@ -712,7 +712,10 @@ to four address ranges with the clocks of its address, its last read beat or
 its write response, from which a check times an instance's tree jobs.
 
 ``top_tree_rate`` seed 2 runs at M = 4,096, where a tree trial is searched only
-from its fourth block of 262,144 clocks, so it runs about 1.4 million clocks.
+from its fourth block of 262,144 clocks, so it runs 1.73 million clocks, which
+took 506 seconds with its generator in the product simulator. Its tree
+instances are committed once ``CHAN_ACTIVE`` shows M = 4,096, because their
+plans' channel count does not suit the M = 256 in force after reset.
 ``top_tree_charge`` seed 3 runs about 700,000 clocks for two blocks of the
 review's tree instance.
 
