@@ -678,7 +678,9 @@ instance ID and full byte enables.
        clocks of memory latency. Seed 3 runs the review's case, C = 64 and
        N_DM = 1,024, at N_t = 14 and 99.4% of the load limit beside three
        small direct instances. No drop, no fault, every block searched at the
-       block rate.
+       block rate. In the product simulator every block took 0.50 to 0.79 of
+       its charge, jobs of rows only 10.0 to 26.3 clocks per entry and jobs of
+       roots only 24.6 to 35.1.
      - review finding T4
      - 1, 2, 3
    * - ``top_tree_slow``
