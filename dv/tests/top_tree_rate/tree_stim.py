@@ -366,24 +366,6 @@ def model_candidates(frames, inst, start_frame, blocks, table):
     return result.queued
 
 
-def check_candidates(verdict, regs, index, inst, frames, total_frames, table, pulses=()):
-    """Every queued candidate of an instance against the model, and each pulse found."""
-    cfg = inst.cfg
-    start = regs.get(f"inst{index}_START_FRAME", 0)
-    blocks = expected_blocks(total_frames, cfg, start)
-    expected = model_candidates(frames, inst, start, blocks, table)
-    found, _ = ss.parse_candidates(regs, index, min(len(expected) + 8, search.QUEUE_DEPTH))
-    found = [item for item in found if any(item.words)]
-    threshold = cfg.snr_thresh / (1 << search.SNR_FRAC_BITS)
-    ss.match_sets(verdict, f"instance {index}", found, expected, threshold)
-    for pulse in pulses:
-        sample = ss.pulse_sample(pulse, cfg, start)
-        hits = [item for item in found if abs(item.sample - sample) <= max(1 << item.width_log2, 2)]
-        verdict.check(bool(hits), f"instance {index}: pulse ending at sample {sample} found "
-                      f"({[ss.describe(item) for item in hits]})")
-    return found, expected
-
-
 # Memory port traffic of tree instances
 
 @dataclass
