@@ -238,7 +238,8 @@ Design shortfalls
 * ``a_entry_stable`` also fails at the top level in ``top_tree_slow`` seed 1,
   a listed known failure, in the clock in which the four-times limit stops
   the slow plan's first job (49,152 clocks after its first entry read at
-  100 clocks of memory latency). The test's own checks pass in that run:
+  100 clocks of memory latency), in both simulators. Verilator stops the run
+  there. The test's own checks pass in the product simulator's run:
   the tree instance faults alone with ``FAULT_PLAN`` and rule 6 at entry 0,
   and the direct instance beside it loses nothing.
 
