@@ -736,6 +736,54 @@ instance ID and full byte enables.
      - leaf shift limit
      - 1
 
+   * - ``top_tree_rate``
+     - Full input rate at the load limit with two tree instances on the
+       reference builder's plans beside two direct instances, the ring writer
+       running and the one-trial direct instance dumping. Seed 1 runs at
+       M = 256 (C = 16 with N_DM = 64 and C = 32 with N_DM = 128), seed 2 at
+       M = 4,096 (C = 256 with N_DM = 256 and 512). The loads come from the
+       test's own formulas, equal the model's and ``LOAD``, and their sum lies
+       within 1% below ``LOAD_LIMIT``. No dropped frame or ring frame, no fault,
+       ``TREE_FAULT`` 0, ``BLOCK_COUNT`` at every checkpoint within the blocks
+       ready less those within the scheduler model's longest wait with tree
+       jobs, one job of every other instance and 3,500 clocks. Every candidate
+       against the model (the tree executor and the boxcar stage with the
+       sweep and the per-trial warm-up), each injected pulse found, and each
+       dumped span against the span of a queued candidate and the channel
+       stream.
+     - throughput target in tree mode
+     - 1, 2
+   * - ``top_tree_charge``
+     - Tree job charges seen at the memory port. A job starts at the first
+       read of its plan entries and ends at its last row write, or, where its
+       last entries are roots, 10 clocks after the last read data of its
+       state rows. Per block, the sum of its jobs' clocks must stay within the
+       sum of their nominal charges, and the clocks per entry of every job,
+       of row jobs and of root jobs are printed. Seeds 1 and 2 run reference
+       plans at C = 32 with N_DM = 128, C = 64 with N_DM = 256, C = 16 with
+       N_DM = 256 and C = 128 with N_DM = 256, beside two direct instances,
+       one of them dumping, with all four filterbank writers running at 100
+       clocks of memory latency. Seed 3 runs the review's case, C = 64 and
+       N_DM = 1,024, at N_t = 14 and 99.4% of the load limit beside three
+       small direct instances. No drop, no fault, every block searched at the
+       block rate. In the product simulator every block took 0.50 to 0.79 of
+       its charge, jobs of rows only 10.0 to 26.3 clocks per entry and jobs of
+       roots only 24.6 to 35.1.
+     - review finding T4
+     - 1, 2, 3
+   * - ``top_tree_slow``
+     - At M = 256 a tree instance T with a legal slow plan beside a direct
+       instance V (C = 16, N_DM = 1). In seed 1 every entry of T reads the
+       row that the entry before it wrote (4,500 rows and 1,024 roots at
+       N_t = 15, 84% of the engine), and in seed 2 every eighth entry does
+       (1,000 rows and 64 roots at N_t = 16, 15%). V must lose nothing: no
+       fault, ``BLOCK_COUNT`` at every checkpoint within the scheduler model's
+       wait with T's jobs at their four-times limit, and its candidates equal
+       to the model's. T must either keep up, with every block searched, or
+       fault alone with ``FAULT_PLAN`` and rule 6 at the first entry of a job
+       in ``TREE_FAULT``. The jobs that the memory port shows are printed.
+     - review finding T3
+     - 1, 2
 
 The tree tests preload the plan and the state area with the harness command
 ``mem_load FILE``, and ``top_tree_roots`` logs the record write-backs with
@@ -755,7 +803,18 @@ of the candidate's block.
 The tree tests also preload memory from a file of beats (``mem_load``), which
 holds the plan and a state area of random bytes, and log every write beat
 stored in an address range with its clock (``mem_write_log``), from which
-they compare the state rows with the model.
+they compare the state rows with the model. ``traffic_watch`` logs every
+burst of up to four address ranges with the clocks of its address, its last
+read beat or its write response, from which a check times an instance's tree
+jobs.
+
+``top_tree_rate`` seed 2 runs at M = 4,096, where a tree trial is searched only
+from its fourth block of 262,144 clocks, so it runs 1.73 million clocks, which
+took 506 seconds with its generator in the product simulator. Its tree
+instances are committed once ``CHAN_ACTIVE`` shows M = 4,096, because their
+plans' channel count does not suit the M = 256 in force after reset.
+``top_tree_charge`` seed 3 runs about 700,000 clocks for two blocks of the
+review's tree instance.
 
 ``top_search_rate_4096`` is the longest test. It runs 2.0 million clocks,
 which took 309 seconds in Verilator and 189 seconds in the other simulator on
