@@ -153,6 +153,8 @@ def main():
                  f"{worst_trials:.2f} trials, worst S/N loss {100 * worst_loss:.2f}% against the float tree, "
                  f"tree over direct S/N {', '.join(f'{r:.3f}' for r in ratios)} (mean {mean_ratio:.3f}), "
                  f"{misses} target misses")
+    verdict.check(misses == 0, f"width {setup.width}: every pulse within one trial and 5% of the float tree, "
+                  f"{misses} target misses that the integer model on the same ring makes too")
     verdict.finish()
 
 
