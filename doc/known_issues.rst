@@ -5,12 +5,36 @@ Each entry gives an issue and its reason. The tests that fail in the current
 tree are listed, with their reasons, in ``dv/known_failures.txt``, which the
 test run reads.
 
-Features not yet built
+Tree dedispersion mode
 ----------------------
 
-* The tree dedispersion mode is specified in the interface (Tree
-  dedispersion) and built in the engine, the memory manager, the register
-  block, the boxcar stage, the sifter and the trigger unit.
+The tree dedispersion mode is built in the engine, the memory manager, the
+register block, the boxcar stage, the sifter and the trigger unit, and
+``cor_top`` enables it. Its closure to the sign-off of release 1.0 is not done
+yet, and ``VERSION`` still reads 1.0.
+
+* No formal proof covers the tree executor's table of unanswered writes, the
+  drop of an instance's entries at a fault, stop or restart, or a refused
+  burst. These are checked by concurrent assertions in simulation only.
+  ``formal_wait`` leaves the tree inputs of the scheduler free, so tree jobs
+  and their late payments are inside its proof (see ``doc/formal.rst``), but
+  no proof states the longest wait with the time limit as a number.
+* ``make coverage`` counts the tree RTL in its line and branch figures, but
+  no cover point of the tree mode is defined yet (plan-fault rules, a read
+  held by the table, a job ended at its 64th root, a late payment, the time
+  limit, a saturated sum, a leaf read before the stream's start).
+* The mutation table holds six rows over the tree executor and none over the
+  changed scheduler, memory manager, register block, boxcar stage, sifter and
+  trigger unit.
+* ``make synth`` and ``make pnr`` have not been run with the tree mode. The
+  README's layout of ``cor_dedisp`` is of the engine before its tree executor
+  (fe0559a), and the engine's unit synthesis grew from about 94,000 to
+  191,000 cells with it. The other changed units (``cor_mem``, ``cor_regs``,
+  ``cor_boxcar``, ``cor_ring``, ``cor_sifter``) were not laid out again.
+* The top-level tree tests run at reduced sizes (C up to 256, N_DM up to 320
+  at the top level, see the test plan), because a block at the reference size
+  (C = 1,024, N_DM = 2,048, about 19,500 entries) takes about 600,000 engine
+  clocks and a test would need several million clocks of simulation.
 * The late payment of a tree job that a restart ends is charged at the job's
   end, two clocks after the restart, so the new stream's credit pays it.
 
