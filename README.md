@@ -44,15 +44,28 @@ AXI4-Lite <-> regs      engine <- rings <----- memory manager (AXI4 512b) <--+
   window reads in flight. Each stream keeps the delay table bank it started
   with, so a mode change that swaps the table never mixes two tables in one
   block.
+- Tree (FDMT) dedispersion, chosen per instance: a plan built by the model's
+  reference builder and placed in the instance's window, executed for every
+  block by a tree executor with entry read-ahead, a table of unanswered row
+  writes compared in parallel, 64-lane sums with halving and saturation, and
+  leaves read through the window buffer. Tree jobs of at most 256 entries or
+  64 roots share the scheduler, the accumulator banks and the drain with
+  direct jobs, pay their nominal charge at the grant and any overrun at their
+  end, and stop at four times their charge with a plan fault. Candidate times
+  and trigger spans take each trial's sweep, and each trial has its own
+  warm-up.
 - Boxcar detection of widths 1 to 128 at 16 clocks per DM trial, with history
   records prefetched from memory, a candidate sifter and a 256-entry queue per
   instance.
 - AXI4 memory manager with window checks, AXI4-Lite registers with registered
   ready outputs, admission control and per-instance interrupts.
 
-This is release 1.0. It holds every feature of the requirements, and
-`doc/known_issues.rst` lists each target that it misses with its best figure
-and reason, and each check that is skipped or waived.
+This is release 1.0 with the tree dedispersion mode added. Release 1.0 holds
+every feature of the first release. The tree mode runs and is tested at the
+top level, and its closure (proofs, cover points, layout) is still open.
+`doc/known_issues.rst` lists each target that the block misses with its best
+figure and reason, each check that is skipped or waived, and what the tree
+mode still needs.
 
 ## Documents
 
@@ -108,6 +121,12 @@ there.
 | Full input rate at admitted load with ring writes | zero dropped samples | no frame, ring or sample drop, 1,808 of 1,808 frames | `top_search_rate` |
 | Full input rate at M = 4,096, four instances at 99.9% of the load limit, ring writes and dumps on | zero dropped samples | no frame or ring drop, 1,808 of 1,808 frames, every block searched | `top_search_rate_4096` |
 | One instance flooded at 100 times its candidate quota | others' candidate latency grows by at most one block, nothing lost | latency of the other three grows by at most 10 clocks against a block period of 16,384 clocks or more, nothing lost | `top_iso_flood` |
+| Tree mode: dispersed pulses at S/N 10, widths 1 to 128 frames on the grid rule, reference plans of C = 64 to 256 and N_DM = 32 to 192 | within one DM trial, integer S/N loss at most 5% against the floating-point tree | 26 of 28 pulses within one trial (worst of those 0.88 trials); two 1-frame pulses miss (one at 1.31 trials, one below the threshold), the same in the integer model; integer S/N within 0.3% of the floating-point tree; tree over direct S/N 0.88 to 1.12 | `top_tree_pulse` (seeds 2, 3, 5, 6 and 8 in `make release-test`) |
+| Tree and direct instances at full input rate, ring writes and dumps on | zero dropped samples | no frame or ring drop, no fault, every block searched, at 99.73% of the load limit at M = 256 and 99.82% at M = 4,096 | `top_tree_rate` (seed 2 in `make release-test`) |
+| Tree jobs against their nominal charge at 100 clocks of memory latency, four filterbank writers and dumps running | each block within the sum of its jobs' charges | 0.50 to 0.79 of the charge per block | `top_tree_charge` |
+| Tree executor alone, reference plans of C = 64 and 256 | within the nominal charge | 21.5 to 23.8 clocks per entry, within every block's charge | `tree_exec` seeds 7 and 8 |
+| Dump bandwidth beside a fetch-heavy search at the load limit | none stated | 0.447 beats a clock inside packets beside a window fetch of 0.379, 0.736 with no fetch beside them | `top_search_mix` |
+| Sifter event buffer | no overflow | worst level 1 of 32 entries | `top_iso_flood`, `top_search_mix` |
 | Boxcar drain rate | 16 clocks per DM trial | 16.00 clocks per trial at 100 clocks of memory latency | `boxcar` seed 9 |
 | Fetch-bound block (N_DM = 1, C = 128) | within its admission charge | 8,604.5 engine clocks against 10,340 charged | `dedisp` seed 19 |
 | Engine time per job run against admission charge | within charge | within charge on all 25 seeds, worst 0.968 (seed 28) | `dedisp_charge` |
