@@ -1002,7 +1002,8 @@ delay table across the bank swap by ``dedisp`` seeds 22 and 23. Seed 2 of
 run in the release target: ``mem_fault`` reaches the record read error, and
 seed 5 and ``top_dump_faults`` the window fetch error.
 
-The times in the table are processor seconds of the CI run described below
+The tree tests were added after that run, so the table gives no time for
+them. The times in the table are processor seconds of the CI run described below
 (``make test JOBS=4``), each covering the generator, the simulation and the
 check. A generator runs once for a seed and is counted in the run that ran
 it. Times of runs that are now in the release target were measured only
@@ -1053,8 +1054,25 @@ where they are given (the Verilator seeds of ``top_iso_fault`` and
      - none
    * - ``top_search_mix``
      - 1, 2
-     - both simulators (the generator stops, see ``doc/known_issues.rst``)
+     - both simulators
      - none
+   * - ``top_tree_pulse``
+     - 1 to 8
+     - Verilator seeds 1, 4 and 7 (widths 1, 8 and 64 frames)
+     - Verilator seeds 2, 3, 5, 6 and 8, other simulator
+   * - ``top_tree_roots``, ``top_tree_rate``, ``top_tree_charge``
+     - 1, 2 (1 to 3 for ``top_tree_charge``)
+     - Verilator, every seed but seed 2
+     - Verilator seed 2, other simulator
+   * - ``top_tree_warmup``
+     - 1 to 3
+     - Verilator seed 1
+     - Verilator seeds 2 and 3, other simulator
+   * - ``top_tree_iso``, ``top_tree_slow``, ``top_tree_refused``,
+       ``top_tree_leaf_shift``
+     - 1 to 3, 1 and 2, 1, 1
+     - Verilator
+     - other simulator
    * - ``top_search_warmup``
      - 1 to 3
      - both simulators, seed 1 (35 and 49 s)
