@@ -198,9 +198,8 @@ Tree dedispersion mode
 
 The tree dedispersion mode was reviewed in the same way before any of its RTL
 was written. The fixes below are in the specification (Tree dedispersion in
-the interface). The engine runs tree jobs, but the mode is not yet connected
-at the top level, so each row names the engine-level test that covers it and
-the test that it still needs.
+the interface). Each row names the tests that cover it at the engine and at
+the top level.
 
 .. list-table::
    :header-rows: 1
@@ -279,8 +278,13 @@ the test that it still needs.
      - The memory manager answers a refused burst to its client as refused,
        and the executor drops an instance's table entries at its fault, stop
        or restart.
-     - Specified. Needs a plan with a row outside the window, then a restart
-       with a corrected window while the other instances run.
+     - Fixed. ``tree_exec`` seed 4 refuses a row write outside the window and
+       then runs a restarted job that reads that row. ``top_tree_refused``
+       faults a tree instance with ``FAULT_WINDOW`` on a plan whose last rows
+       lie past its window, sees no burst in that window after the fault,
+       restarts it with the whole window, and checks every row beat and
+       candidate of the restarted stream against the model while the other
+       instances lose nothing.
    * - T6
      - Leaf reads reach back before the block by the largest leaf shift, which
        the oldest-sample report did not include.
@@ -288,6 +292,8 @@ the test that it still needs.
      - The engine reports 256 b - 768 as the oldest sample of a tree block,
        leaf samples before the stream's start read as 0, and a leaf shift
        above 768 is a plan fault.
-     - Built in the scheduler. ``dedisp_tree`` checks that the oldest sample
-       of a tree instance never passes 256 b - 768 of the job it runs. Still
-       needs a plan at the leaf-shift limit and one beyond it.
+     - Fixed. ``dedisp_tree`` checks that the oldest sample of a tree
+       instance never passes 256 b - 768 of the job it runs.
+       ``top_tree_leaf_shift`` runs a plan with a leaf shift of 768 against
+       the model from block 0, where leaf samples before the start read as 0,
+       and faults a plan with a shift of 769 with rule 2 at its entry.
