@@ -252,7 +252,10 @@ the top level.
        the larger of N and K_block. ``dedisp_tree`` seed 1 checks every
        nominal charge and late payment against the credit, and seed 4 the
        stop at exactly 4 max(N, K_block) clocks from its start beside a direct
-       instance that loses nothing. Still needs that pair at the top level.
+       instance that loses nothing. ``top_tree_slow`` runs that pair at the
+       top level: in seed 1 the tree instance faults alone with rule 6 at its
+       first job, in seed 2 it keeps up while paying late, and the direct
+       instance loses nothing in both.
    * - T4
      - Each root reads and writes a 5-beat record, and two outstanding record
        reads give about one record per 52 clocks at 100 clocks of latency.
