@@ -843,8 +843,10 @@ Target              Check                                                       
 ``make synth``      the whole design synthesized at full size and timed at the     built
                     slow corner, outside CI
 ``make formal``     the SymbiYosys proofs of ``doc/formal.rst``                    built
-``make pnr``        routed netlists with no DRC violation or negative slack at     built, 5 of 12
+``make pnr``        routed netlists with no DRC violation or negative slack at     built, 12 of 12
                     both corners, equivalence to the RTL, gate-level smoke test    units pass
+                                                                                   before the tree
+                                                                                   mode
 ==================  =============================================================  ==============
 
 Coverage
