@@ -349,13 +349,20 @@ Formal proofs
 Mutants
 -------
 
-The mutation table ``dv/mutants/mutants.tsv`` holds 36 rows, 18 in control
-logic. Rows 8, 11, 24 and 25 left the table because their lines are gone, and
-rows 42, 43 and 44 were drawn to make up the shares of the normalizer and the
-boxcar stage. One row is waived as equivalent.
+The mutation table ``dv/mutants/mutants.tsv`` holds 42 rows. Rows 8, 11,
+21, 22, 24 and 25 left the table because their lines are gone, and rows 42
+to 44, 51 and 52 were drawn to make up the shares of the normalizer, the
+boxcar stage and the engine's scheduler. Rows 45 to 50 were drawn over the
+tree executor, 3 of them in control logic. Two rows are waived as
+equivalent, each by an argument and not a proof.
 
 * Mutant 13, because the requantizer's frame flag reset value is overwritten by
   the first beat after reset, which always starts a frame.
+* Mutant 51, because a stopped or restarted instance's credit that starts at
+  -1 half clock instead of 0 is held at 0 before the instance's first block is
+  ready, except after a late payment of a tree job that the restart ended,
+  when the difference of one half clock matters only if the credit is exactly
+  0 at the first grant decision.
 * Mutant 15 was waived as equivalent until a ring stop was found that is taken
   one clock before the next slot's reservation, which happens when the ring is
   disabled a few clocks after a frame that crossed a segment end. With the
@@ -368,16 +375,16 @@ boxcar stage. One row is waived as equivalent.
 Verification
 ------------
 
-* ``.ci/run`` has not been run as a whole with the runs of CI as they are
-  now. Its last whole run took 3,221 s on an otherwise idle 8-core machine,
-  against the 30 minutes it should take. Since then the other simulator's
-  runs of the nineteen longest top-level tests and the later seeds of the
-  top-level tests whose seeds repeat a case that CI already runs moved to
-  ``make release-test``, and the generators got faster. From the processor
-  times of a ``make test`` on a loaded machine, ``.ci/run`` is estimated at
-  about 24 minutes on an idle 8-core machine (26 with the tree mode's tests)
-  and at about 75 minutes on 2 cores (81 with them). These are
-  estimates, not measured runs (``doc/test_plan.rst``, Run time).
+* ``.ci/run`` on a clean clone with an empty ``HOME`` passed in 1,694 s
+  (28.2 minutes) on the 8-core machine, with the tree mode's tests, of which
+  ``make test`` took 1,409 s. The machine was not idle: other work ran at its
+  start, and its load average stayed near 10 during the run. The run's
+  processes took 11,330 s of processor time. No run on 2 cores was made, so
+  the 120 minutes at which CI stops are not shown to hold there. From that
+  processor time, 2 jobs would take about 95 minutes, an estimate and not a
+  measurement (``doc/test_plan.rst``, Run time). The two mutation rows drawn
+  after that run and the known-failure list were checked with ``make
+  mutants`` and the tests they name, not with a second whole run.
 * CI checks the search target of ``top_search_pulse`` on seeds 1 to 5 and 11
   only, the mode change while the engine computes or drains
   (``top_mode_inflight`` seeds 2 and 3) and the record read and window fetch
@@ -385,13 +392,6 @@ Verification
   release-test``, as well as the other moved seeds listed in
   ``doc/test_plan.rst``. A fault that only those runs would catch is found
   at a release, not in CI.
-* The generator of ``top_search_mix`` stops on both seeds: its own load
-  formula gives 3,244,032 for instance 0 against the model's 3,309,568
-  (``search.load``), so the test simulates nothing.
-  It is listed in ``dv/known_failures.txt`` for another reason (the block
-  rate of seed 2), so the runner reports it as a known failure and CI does
-  not fail. Its dump bandwidth and block rate checks run nowhere until the
-  generator follows the model.
 * ``make coverage`` reaches every cover point of the test plan except
   ``cover_credit_top`` and ``cover_credit_bottom``, which are listed with their
   reasons in ``dv/coverage_unreached.txt``. Whether an admitted mix can bring a

@@ -1279,22 +1279,23 @@ coverage`` on the same data gave the same totals, the same lines and
 branches not hit and every cover point, but CI would then check the search
 target for pulse widths 1 and 32 to 128 only.
 
-The whole runs with the runs of CI as they are now are still to be made, each on a clean
-clone with an empty ``HOME``. You measure 8 cores with ``bash .ci/run`` on an
-otherwise idle machine of 8 cores, and 2 cores with ``taskset -c 0,1 env
-JOBS=2 bash .ci/run``, which keeps every job on two cores. ``python3
-dv/run_times.py build/ci.log --jobs 8 --jobs 2`` sums the test runner's part
-of the log, per test and simulator.
+The whole runs are made on a clean clone with an empty ``HOME``. You measure
+8 cores with ``bash .ci/run`` on a machine of 8 cores, and 2 cores with
+``taskset -c 0,1 env JOBS=2 bash .ci/run``, which keeps every job on two
+cores. ``python3 dv/run_times.py build/ci.log --jobs 8 --jobs 2`` sums the
+test runner's part of the log, per test and simulator.
 
-========================================  ====================
+========================================  ==========================================
 Measurement                               Result
-========================================  ====================
-``.ci/run`` on 8 cores, idle machine      not yet measured
-``make test`` on 8 cores                  not yet measured
-``.ci/run`` on 2 cores (``JOBS=2``)       not yet measured
-``make test`` on 2 cores                  not yet measured
-``make release-test`` on 8 cores          not yet measured
-========================================  ====================
+========================================  ==========================================
+``.ci/run`` on 8 cores                    1,694 s, with the tree tests, at a load
+                                          average near 10 (not idle)
+``make test`` on 8 cores                  1,409 s in that run
+Processor time of that run                11,330 s
+``.ci/run`` on 2 cores (``JOBS=2``)       not measured, about 95 minutes estimated
+                                          from the processor time
+``make release-test`` on 8 cores          not measured
+========================================  ==========================================
 
 A test can run on some simulators only, through the key ``sims=`` of its
 ``test.cfg`` (for example ``sims=verilator``), which the runner announces at

@@ -124,7 +124,7 @@ there.
 | Tree mode: dispersed pulses at S/N 10, widths 1 to 128 frames on the grid rule, reference plans of C = 64 to 256 and N_DM = 32 to 192 | within one DM trial, integer S/N loss at most 5% against the floating-point tree | 26 of 28 pulses within one trial (worst of those 0.88 trials); two 1-frame pulses miss (one at 1.31 trials, one below the threshold), the same in the integer model; integer S/N within 0.3% of the floating-point tree; tree over direct S/N 0.88 to 1.12 | `top_tree_pulse` (seeds 2, 3, 5, 6 and 8 in `make release-test`) |
 | Tree and direct instances at full input rate, ring writes and dumps on | zero dropped samples | no frame or ring drop, no fault, every block searched, at 99.73% of the load limit at M = 256 and 99.82% at M = 4,096 | `top_tree_rate` (seed 2 in `make release-test`) |
 | Tree jobs against their nominal charge at 100 clocks of memory latency, four filterbank writers and dumps running | each block within the sum of its jobs' charges | 0.50 to 0.79 of the charge per block | `top_tree_charge` |
-| Tree executor alone, reference plans of C = 64 and 256 | within the nominal charge | 21.5 to 23.8 clocks per entry, within every block's charge | `tree_exec` seeds 7 and 8 |
+| Tree executor alone, reference plans of C = 64 and 256 | within the nominal charge | 20.7 to 23.8 clocks per entry, each block at 0.50 to 0.63 of its charge | `tree_exec` seeds 7 and 8 |
 | Dump bandwidth beside a fetch-heavy search at the load limit | none stated | 0.447 beats a clock inside packets beside a window fetch of 0.379, 0.736 with no fetch beside them | `top_search_mix` |
 | Sifter event buffer | no overflow | worst level 1 of 32 entries | `top_iso_flood`, `top_search_mix` |
 | Boxcar drain rate | 16 clocks per DM trial | 16.00 clocks per trial at 100 clocks of memory latency | `boxcar` seed 9 |
@@ -136,10 +136,10 @@ there.
 | Last old-mode sample at a mode change | written to the search ring | tiles 8 to 19 of the old stream and every new-stream tile match the model, the last one holding the last old-mode sample | `top_mode_search` |
 | Output FIFO at M = 4,096 with single-clock stalls | no drop | no drop | `top_output_drops` |
 | Formal proofs | the five acceptance properties | 8 proofs and 5 cover tasks pass, every proof unbounded | `make formal` |
-| Line and branch coverage | 90% each, every cover point | 98.5% of lines (3,424 of 3,477), 97.0% of branches (2,403 of 2,477) on the Verilator runs of CI; every cover point but two credit bounds, listed with reasons | `make coverage` |
-| Mutants | every one killed, at most two waived | 35 of 36 killed, 1 waived as equivalent (deliberate test bugs, applied to copies) | `make mutants` |
-| CI on 8 cores | 30 minutes | not yet measured with the runs of CI as they are now; estimated at about 24 minutes on an otherwise idle machine from the processor times of a `make test` on a loaded one, and about 26 minutes with the tree mode's tests (see `doc/test_plan.rst`, Run time). The last whole run, before the release target, took 3,221 s (54 minutes) | `.ci/run` |
-| CI on 2 cores | 120 minutes | not yet measured; estimated at about 75 minutes with 2 jobs, about 81 with the tree mode's tests | `.ci/run` |
+| Line and branch coverage | 90% each, every cover point | 98.8% of lines (3,935 of 3,984), 97.4% of branches (2,812 of 2,886) on the Verilator runs of CI; every cover point but two credit bounds, listed with reasons; no cover point of the tree mode is defined yet | `make coverage` |
+| Mutants | every one killed, at most two waived | 40 of 42 killed, 2 waived as equivalent by argument (deliberate test bugs, applied to copies) | `make mutants` |
+| CI on 8 cores | 30 minutes | 1,694 s (28.2 minutes) on a clean clone with an empty HOME, with the tree tests, on a machine at a load average near 10 | `.ci/run` |
+| CI on 2 cores | 120 minutes | not measured; about 95 minutes estimated from the 11,330 s of processor time of the 8-core run | `.ci/run` |
 | Full-design synthesis at the slow corner | one 450 MHz clock (2,222 ps) | 1,059,746 cells, 213,421 registers, 2,842 macros, 991,615 um2; worst slack +25 ps by the layout estimate, -1,032.9 ps before buffering (see `doc/known_issues.rst`) | `make synth` |
 | Layout of every unit at WC and BC, routed netlist equal to its RTL | no violation, no negative slack | 12 of 12 units pass, each on the commit that its row names, routed with no violation and proved equal to their RTL (see Layout) | `make pnr` |
 | Synthesized top in the simulator, started from random flop and macro contents | `top_smoke` passes | passes in 68 s (seed 1): 17 frames, the 5 valid ones against the model, and the counters | `make gate-smoke` |
