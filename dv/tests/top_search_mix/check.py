@@ -54,45 +54,10 @@ def check_globals(verdict, regs, outdir, model, frames):
 
 
 def check_block_rate(verdict, regs, insts, frames):
-    """BLOCK_COUNT at every checkpoint and at the end of the input against the blocks ready.
-
-    A block must be counted once its readiness lies the instance's allowed clocks in the
-    past, and no block may be counted before its last sample has entered.
-    """
+    """BLOCK_COUNT at every checkpoint and at the end of the input against the blocks ready."""
     allowed, waits, _ = gen.allowed_clocks(insts, frames)
     points = [f"point{point}" for point in range(len(gen.CHECKPOINTS))] + ["end"]
-    for index, inst in enumerate(insts):
-        cfg = inst.cfg
-        start = regs.get(f"inst{index}_START_FRAME", 0)
-        blocks = ss.expected_blocks(frames, cfg, start)
-        lower = gen.ready_beats(cfg, start, blocks + 4)
-        upper = gen.ready_beats(cfg, start, blocks + 4, tile=False)
-        worst = 0
-        for point in points:
-            clock = regs.get(f"{point}_clock")
-            beats = regs.get(f"{point}_beats")
-            count = regs.get(f"{point}_inst{index}")
-            if None in (clock, beats, count):
-                verdict.check(False, f"instance {index} {point}: block count read missing")
-                continue
-
-            # Clock at which a beat entered, from the beat count at the mark
-            def entered(beat):
-                return clock - (beats - beat)
-
-            least = sum(1 for beat in lower if entered(beat) + allowed[index] <= clock)
-            most = sum(1 for beat in upper if entered(beat) <= clock + gen.READ_CLOCKS)
-            verdict.check(least <= count <= most,
-                          f"instance {index} at {point} (clock {clock}): BLOCK_COUNT {count}, "
-                          f"expected {least} to {most}")
-            if count < len(lower) and entered(lower[count]) <= clock:
-                worst = max(worst, clock - entered(lower[count]))
-        verdict.info(f"instance {index}: oldest uncounted ready block waited {worst} clocks at "
-                     f"a checkpoint, {allowed[index]} allowed (scheduler model's longest wait "
-                     f"{waits[index]:.0f})")
-        count = regs.get(f"inst{index}_BLOCK_COUNT")
-        verdict.check(count == blocks, f"instance {index}: final BLOCK_COUNT {count}, "
-                      f"expected {blocks}")
+    ss.check_block_rate(verdict, regs, insts, frames, gen.M, points, allowed, waits, gen.READ_CLOCKS)
 
 
 def check_instances(verdict, regs, insts, table, model, chosen):

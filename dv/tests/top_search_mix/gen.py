@@ -155,20 +155,9 @@ def total_beats(frames):
     return -(-ss.samples_for_frames(frames) // channelizer.BEAT_SAMPLES)
 
 
-def frame_end_beat(frame):
-    """ADC beats accepted when frame ``frame`` has its last sample."""
-    return -(-ss.samples_for_frames(frame + 1) // channelizer.BEAT_SAMPLES)
-
-
 def ready_beats(cfg, start_frame, blocks, tile=True):
     """Beat at which each block's last needed sample has entered, at its row tile's end."""
-    result = []
-    for block in range(blocks):
-        last = search.BLOCK * block + search.BLOCK - 1 + search.delay_max(cfg)
-        if tile:
-            last = (last // search.TILE + 1) * search.TILE - 1
-        result.append(frame_end_beat(start_frame + last * cfg.nt + cfg.nt - 1))
-    return result
+    return ss.ready_beats(cfg, start_frame, blocks, M, tile)
 
 
 def schedule_waits(insts, frames):

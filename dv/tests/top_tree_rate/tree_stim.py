@@ -198,20 +198,9 @@ def total_beats(frames, m):
     return ceil_div(samples_for_frames(frames, m), channelizer.BEAT_SAMPLES)
 
 
-def frame_end_beat(frame, m):
-    """ADC beats accepted when frame ``frame`` has its last sample."""
-    return ceil_div(samples_for_frames(frame + 1, m), channelizer.BEAT_SAMPLES)
-
-
 def ready_beats(cfg, start_frame, blocks, m, tile=True):
     """Beat at which each block's last needed sample has entered, at its row tile's end."""
-    result = []
-    for block in range(blocks):
-        last = search.BLOCK * block + search.BLOCK - 1 + search.delay_max(cfg)
-        if tile:
-            last = (last // search.TILE + 1) * search.TILE - 1
-        result.append(frame_end_beat(start_frame + last * cfg.nt + cfg.nt - 1, m))
-    return result
+    return ss.ready_beats(cfg, start_frame, blocks, m, tile)
 
 
 def stream_of(inst, tree_clocks=None):
@@ -260,44 +249,8 @@ def expected_blocks(frames, cfg, start_frame):
 
 
 def check_block_rate(verdict, regs, insts, frames, m, points, allowed, waits, skip=()):
-    """BLOCK_COUNT at every checkpoint against the blocks ready, and the final count.
-
-    A block must be counted once its readiness lies the instance's allowed clocks in the
-    past, and no block may be counted before its last sample has entered.
-    """
-    for index, inst in enumerate(insts):
-        if index in skip:
-            continue
-        cfg = inst.cfg
-        start = regs.get(f"inst{index}_START_FRAME", 0)
-        blocks = expected_blocks(frames, cfg, start)
-        lower = ready_beats(cfg, start, blocks + 4, m)
-        upper = ready_beats(cfg, start, blocks + 4, m, tile=False)
-        worst = 0
-        for point in points:
-            clock = regs.get(f"{point}_clock")
-            beats = regs.get(f"{point}_beats")
-            count = regs.get(f"{point}_inst{index}")
-            if None in (clock, beats, count):
-                verdict.check(False, f"instance {index} {point}: block count read missing")
-                continue
-
-            # Clock at which a beat entered, from the beat count at the mark
-            def entered(beat):
-                return clock - (beats - beat)
-
-            least = sum(1 for beat in lower if entered(beat) + allowed[index] <= clock)
-            most = sum(1 for beat in upper if entered(beat) <= clock + READ_CLOCKS)
-            verdict.check(least <= count <= most,
-                          f"instance {index} at {point} (clock {clock}): BLOCK_COUNT {count}, "
-                          f"expected {least} to {most}")
-            if count < len(lower) and entered(lower[count]) <= clock:
-                worst = max(worst, clock - entered(lower[count]))
-        verdict.info(f"instance {index}: oldest uncounted ready block waited {worst} clocks at a "
-                     f"checkpoint, {allowed[index]} allowed (scheduler model's longest wait "
-                     f"{waits[index]:.0f})")
-        count = regs.get(f"inst{index}_BLOCK_COUNT")
-        verdict.check(count == blocks, f"instance {index}: final BLOCK_COUNT {count}, expected {blocks}")
+    """BLOCK_COUNT at every checkpoint against the blocks ready, and the final count."""
+    ss.check_block_rate(verdict, regs, insts, frames, m, points, allowed, waits, READ_CLOCKS, skip)
 
 
 # Model runs
