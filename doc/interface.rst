@@ -1933,7 +1933,7 @@ Global registers:
 Offset  Name                 Type  Fields
 ======  ===================  ====  ============================================
 0x000   ID                   RO    0x43465242
-0x004   VERSION              RO    0x00010000, version 1.0: [31:16] major,
+0x004   VERSION              RO    0x00010001, version 1.1: [31:16] major,
                                    [15:0] minor
 0x008   CAPS                 RO    [3:0] log2 max channels, [7:4] instances,
                                    [15:8] lanes, [26:16] max segments,

@@ -103,7 +103,7 @@ package cor_regs_pkg;
 
   // Register values
   localparam logic [31:0] ID_VALUE = 32'h4346_5242;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0001;
 
   // Channelizer commit status bits
   localparam int CHAN_STATUS_PENDING = 0;

@@ -96,7 +96,7 @@
 
 /* Fixed values */
 #define COR_ID_VALUE 0x43465242u
-#define COR_VERSION_VALUE 0x00010000u
+#define COR_VERSION_VALUE 0x00010001u
 
 /* Bit numbers */
 #define COR_CHAN_STATUS_PENDING 0u

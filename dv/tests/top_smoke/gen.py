@@ -39,7 +39,7 @@ def main():
     script = io.Script()
     script.log("identification")
     script.expect(io.ID, io.ID_VALUE)
-    script.expect(io.VERSION, 0x00010000)
+    script.expect(io.VERSION, 0x00010001)
     script.expect(io.CAPS, CAPS_VALUE)
     script.write(io.SCRATCH, 0xA5C3_0F96)
     script.expect(io.SCRATCH, 0xA5C3_0F96)
