@@ -5,7 +5,7 @@ import os
 import sys
 
 HERE = os.path.dirname(os.path.abspath(__file__))
-sys.path.insert(0, os.path.join(HERE, "..", "top_tree_rate"))
+sys.path.insert(0, os.path.join(HERE, "..", "top_search_pulse"))
 sys.path.insert(0, HERE)
 
 import gen  # noqa: E402
@@ -29,7 +29,7 @@ def per_entry(timings, rows_only):
 def check_charges(verdict, index, inst, timings, problems, blocks):
     """Every whole block of the instance within the sum of its jobs' nominal charges."""
     verdict.extend([f"instance {index}: {text}" for text in problems])
-    plan = inst.tree.plan
+    plan = inst.plan
     jobs = tree.split_jobs(plan.count, inst.cfg.ndm)
     for timing in timings:
         job = timing.job

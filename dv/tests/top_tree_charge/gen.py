@@ -5,7 +5,7 @@ import os
 import sys
 
 HERE = os.path.dirname(os.path.abspath(__file__))
-sys.path.insert(0, os.path.join(HERE, "..", "top_tree_rate"))
+sys.path.insert(0, os.path.join(HERE, "..", "top_search_pulse"))
 
 import tree_stim as ts  # noqa: E402
 from tree_stim import channelizer, io, search, ss, tree  # noqa: E402
@@ -40,21 +40,22 @@ def instances(seed):
     insts = []
     for nf, ndm, nt in plan_of["trees"]:
         cfg = ts.tree_config(ndm, nt, nf, **COMMON)
-        insts.append(ts.make_instance(len(insts), cfg, M, ts.reference_plan(table, nf, ndm)))
+        insts.append(ts.make_instance(len(insts), cfg, M, ts.reference_plan(table, nf, ts.grid_sweeps(ndm, 1)),
+                                      base=ts.wide_window(len(insts))))
     dump_index = None
     if plan_of["dump"]:
         dump_index = len(insts)
         dumping = search.SearchConfig(ndm=1, dm0=32 << 8, dm_step=0, nt=1, nf=1,
                                       **dict(COMMON, dump_thresh=DUMP_THRESH, block_quota=8))
-        insts.append(ts.make_instance(dump_index, dumping, M))
+        insts.append(ts.make_instance(dump_index, dumping, M, base=ts.wide_window(dump_index)))
     for _ in range(plan_of["directs"]):
         small = search.SearchConfig(ndm=1, dm0=0, dm_step=0, nt=20, nf=16, **COMMON)
-        insts.append(ts.make_instance(len(insts), small, M))
+        insts.append(ts.make_instance(len(insts), small, M, base=ts.wide_window(len(insts))))
     others = sum(ts.load_of(inst, M) for inst in insts)
     nfs = (16, 8, 4, 2) if seed == 3 else (1, 2, 4, 8)
     nts = range(1, 65) if seed == 3 else range(1, 9)
     fill = ts.fill_direct(others, dict(COMMON), nfs=nfs, nts=nts)
-    insts.append(ts.make_instance(len(insts), fill, M))
+    insts.append(ts.make_instance(len(insts), fill, M, base=ts.wide_window(len(insts))))
     return insts, table, plan_of, dump_index
 
 
@@ -77,7 +78,7 @@ def stimulus(seed):
         dumping.pin_quota = segments
         dumping.token_rate = TOKEN_RATE
         dumping.token_depth = 2 * segments
-    slowest = max(inst.cfg.nt for inst in insts if inst.tree is not None)
+    slowest = max(inst.cfg.nt for inst in insts if ts.is_tree(inst))
     frames = ss.stream_frames(plan_of["blocks"], slowest)
     run = ts.Run(insts, ss.channel_config(M), table, M, frames, 64, 16, (0.5, 0.75), dump_index)
     return run, pulses(seed, dump_index, frames)
@@ -101,8 +102,8 @@ def main():
         cfg = inst.cfg
         blocks = ts.expected_blocks(run.frames, cfg, 0)
         kind = "direct"
-        if inst.tree is not None:
-            plan = inst.tree.plan
+        if ts.is_tree(inst):
+            plan = inst.plan
             split = tree.split_jobs(plan.count, cfg.ndm)
             kind = (f"tree, R {plan.count}, {len(split)} jobs, {ts.tree_block_clocks(plan.count, cfg.ndm)} "
                     f"clocks a block, window {inst.window_size}")

@@ -108,7 +108,7 @@ def check_fault(verdict, outdir, seed, regs):
 
     # Tree instance
     value = regs.get("fault_TREE_FAULT")
-    want = entry | rule << ts.TREE_RULE_SHIFT
+    want = entry | rule << ts.TREE_FAULT_RULE_SHIFT
     verdict.check(value == want, f"TREE_FAULT {value if value is None else hex(value)}, expected "
                   f"entry {entry} and rule {rule} ({want:#x})")
     verdict.check(regs.get("end3_TREE_FAULT") == want, f"TREE_FAULT at the end "

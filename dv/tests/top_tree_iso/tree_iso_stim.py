@@ -1,4 +1,4 @@
-"""Tree instances beside direct ones: plans, preloads, scripts, ring leaves and model runs."""
+"""Tree instances beside direct ones: preloads, scripts, ring leaves and model runs."""
 
 import os
 import sys
@@ -11,22 +11,13 @@ sys.path.insert(0, os.path.join(HERE, "..", "top_search_pulse"))
 
 import iso_stim as iso  # noqa: E402
 import search_stim as ss  # noqa: E402
+import tree_stim as shared  # noqa: E402
 from search_stim import channelizer, io, search  # noqa: E402
-from cor_model import checker, tree, tree_exec, tree_plan  # noqa: E402
+from cor_model import checker, tree, tree_exec  # noqa: E402
+from tree_stim import FAULT_PLAN, FAULT_WINDOW, TREE_FAULT, TREE_FAULT_RULE_SHIFT, TREE_SAT_COUNT  # noqa: E402,F401
+from tree_stim import dump_ring  # noqa: E402,F401
 
-# Tree registers of an instance
-TREE_SAT_COUNT = 0xAC
-TREE_MODE = 0xB0
-TREE_ENTRIES = 0xB4
-TREE_PLAN = 0xB8
-TREE_STATE = 0xBC
-TREE_FAULT = 0xC0
-TREE_RULE_SHIFT = 24
-TREE_ENTRY_MASK = (1 << 17) - 1
-
-# Fault causes and the harness's rule fields for every burst of a window
-FAULT_WINDOW = 1
-FAULT_PLAN = 4
+# The harness's rule fields for every burst of a window
 RULE_BOTH = 2
 RULE_ANY_ID = 16
 
@@ -43,6 +34,9 @@ STOPPED_CLOCKS = 12000
 FINISH_CLOCKS = 30000
 
 READS = 24
+
+# Random stream of the bytes that a state area holds before the stream
+GARBAGE_STREAM = 7900
 
 
 def direct_configs():
@@ -71,52 +65,10 @@ def tree_config(ndm, nt, nf, snr_thresh=7 << 8, block_quota=16, dm_tol=3, time_t
                                block_quota=block_quota)
 
 
-@dataclass
-class TreeInstance:
-    """A tree instance: search settings, plan and its place in the window."""
-
-    cfg: search.SearchConfig
-    plan: tree.Plan
-    base: int
-    size: int
-    plan_offset: int
-    state_offset: int
-
-    @property
-    def channels(self):
-        return self.plan.channels
-
-    def load(self, m=M):
-        return self.plan.load(self.cfg.nt, m)
-
-    def plan_address(self):
-        return self.base + self.plan_offset
-
-    def state_address(self):
-        return self.base + self.state_offset
-
-    def state_last(self):
-        """Last byte of the state area."""
-        return self.state_address() + self.plan.state_bytes - 1
-
-    def ring_bytes(self, samples):
-        return 16 * self.channels * tree.ceil_div(samples, search.TILE)
-
-    def registers(self):
-        values = tree.TreeConfig(self.channels, self.plan.count, self.plan_offset,
-                                 self.state_offset).registers()
-        return [(TREE_MODE, values["TREE_MODE"]), (TREE_ENTRIES, values["TREE_ENTRIES"]),
-                (TREE_PLAN, values["TREE_PLAN"]), (TREE_STATE, values["TREE_STATE"])]
-
-
 def make_tree(index, cfg, table, sweeps, leaf_shift_max=tree.LEAF_SHIFT_MAX):
     """Tree instance with the reference plan, placed where the builder's layout puts it."""
-    plan = tree_plan.build_plan(search.table_entries(table, cfg.nf), list(sweeps),
-                                leaf_shift_max=leaf_shift_max)
-    cfg = replace(cfg, ndm=plan.ndm)
-    place = plan.layout()
-    return TreeInstance(cfg, plan, ss.window_of(index), place.window_bytes, place.plan_offset,
-                        place.state_offset)
+    plan = shared.reference_plan(table, cfg.nf, sweeps, leaf_shift_max=leaf_shift_max)
+    return shared.make_instance(index, replace(cfg, ndm=plan.ndm), M, plan)
 
 
 def describe(inst):
@@ -128,16 +80,12 @@ def describe(inst):
 
 
 def write_tree(script, index, inst, size=None):
-    """Shadow registers of a tree instance, the tree fields last."""
-    window = inst.size if size is None else size
-    ss.write_instance(script, index, ss.Instance(inst.cfg, inst.base, window))
-    for offset, value in inst.registers():
-        script.write(ss.inst_reg(index, offset), value)
+    """Shadow registers of a tree instance, the tree fields last, in a window of size if given."""
+    shared.write_instance(script, index, inst if size is None else replace(inst, window_size=size))
 
 
 def commit_tree(script, index, inst):
-    ss.commit(script, index, ss.COMMIT_OK, ss.STATE_RUNNING)
-    script.expect(ss.inst_reg(index, ss.LOAD), inst.load())
+    shared.commit(script, index, inst, M)
 
 
 def configure(script, directs, trees, config, table, irq_enable=0):
@@ -163,35 +111,14 @@ def configure(script, directs, trees, config, table, irq_enable=0):
 
 # Memory preload
 
-def beat_lines(address, data):
-    """'address data' lines of bytes at a beat-aligned address, the last beat zero-filled."""
-    if address % BEAT:
-        raise ValueError(f"preload at {address:#x} is not beat aligned")
-    data = bytes(data) + bytes(-len(data) % BEAT)
-    return [f"{address + offset:x} {int.from_bytes(data[offset:offset + BEAT], 'little'):0128x}"
-            for offset in range(0, len(data), BEAT)]
-
-
-def garbage(seed, size):
-    """Random bytes standing for what the state area held before the stream."""
-    rng = np.random.default_rng(7900 + seed)
-    return rng.integers(0, 256, size, dtype=np.uint8).tobytes()
-
-
 def write_preload(outdir, name, pieces):
     """Preload file of (address, bytes) pieces, returned as its beat count."""
-    lines = []
-    for address, data in pieces:
-        lines.extend(beat_lines(address, data))
-    with open(os.path.join(outdir, name), "w", encoding="ascii") as handle:
-        handle.write("\n".join(lines) + "\n")
-    return len(lines)
+    return shared.write_preload(os.path.join(outdir, name), pieces)
 
 
 def plan_pieces(inst, seed, entries=None):
-    """The plan image and a state area of random bytes."""
-    image = tree.encode_plan(inst.plan.entries if entries is None else entries)
-    return [(inst.plan_address(), image), (inst.state_address(), garbage(seed, inst.plan.state_bytes))]
+    """The plan image, of the plan's entries unless given, and a state area of random bytes."""
+    return shared.plan_pieces(inst, seed, entries, GARBAGE_STREAM)
 
 
 def entry_beat(inst, entries, index):
@@ -217,10 +144,6 @@ def read_counters(script, index, prefix):
     script.read(ss.inst_reg(index, ss.INST_IRQ_STATUS), f"{prefix}{index}_IRQ_STATUS")
 
 
-def dump_ring(script, inst, samples, name):
-    script.add("dump", f"{inst.base:x}", f"{inst.ring_bytes(samples):x}", name)
-
-
 # Ring leaves and state row writes
 
 def ring_leaves(outdir, name, inst, count):
@@ -228,40 +151,19 @@ def ring_leaves(outdir, name, inst, count):
     path = os.path.join(outdir, name)
     if not os.path.exists(path):
         return None, f"{name} missing"
-    memory = io.read_memory(path, BEAT)
-    channels = inst.channels
     tiles = tree.ceil_div(count, search.TILE)
     if tiles > search.RING_TILES:
         return None, f"{count} samples exceed the ring"
-    out = np.zeros((tiles * search.TILE, channels), dtype=np.int64)
-    tile_bytes = 16 * channels
-    for tile in range(tiles):
-        start = inst.base + tile_bytes * tile
-        chunk = [memory.get(start + offset) for offset in range(0, tile_bytes, BEAT)]
-        if any(beat is None for beat in chunk):
-            return None, f"ring tile {tile} never written"
-        raw = np.frombuffer(b"".join(chunk), dtype=np.int8).astype(np.int64)
-
-        # Beat q holds channels 4q to 4q + 3, 16 samples each
-        out[search.TILE * tile:search.TILE * (tile + 1)] = \
-            raw.reshape(channels, search.TILE).T
+    memory = io.read_memory(path, BEAT)
+    out, present = shared.ring_samples(memory, inst.base, inst.channels, search.TILE * tiles)
+    if not present.all():
+        return None, f"ring tile {int(np.flatnonzero(~present)[0])} never written"
     return out[:count], None
 
 
 def read_write_log(outdir, name):
     """Write beats of the harness log as (clock, address, bytes), in store order, or None."""
-    path = os.path.join(outdir, name)
-    if not os.path.exists(path):
-        return None
-    beats = []
-    with open(path, encoding="ascii") as handle:
-        for line in handle:
-            fields = line.split()
-            if len(fields) != 3:
-                continue
-            beats.append((int(fields[0]), int(fields[1], 16),
-                          int(fields[2], 16).to_bytes(BEAT, "little")))
-    return beats
+    return shared.read_write_log(os.path.join(outdir, name))
 
 
 @dataclass

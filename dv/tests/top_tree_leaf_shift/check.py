@@ -35,7 +35,7 @@ def main():
     verdict.check(state & (ss.STATE_MASK | ss.FAULT_MASK) ==
                   ss.STATE_FAULTED | ts.FAULT_PLAN << iso.FAULT_SHIFT,
                   f"plan at 769: faulted with FAULT_PLAN (STATE {state:#x})")
-    want = entry | rule << ts.TREE_RULE_SHIFT
+    want = entry | rule << ts.TREE_FAULT_RULE_SHIFT
     value = regs.get(f"pre{TREE}_TREE_FAULT")
     verdict.check(value == want, f"plan at 769: TREE_FAULT {value if value is None else hex(value)}, "
                   f"expected entry {entry} and rule {rule} ({want:#x})")

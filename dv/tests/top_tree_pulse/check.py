@@ -4,7 +4,9 @@
 import os
 import sys
 
-sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, os.path.join(HERE, "..", "top_search_pulse"))
+sys.path.insert(0, HERE)
 
 import gen  # noqa: E402
 import tree_stim as ts  # noqa: E402

@@ -5,7 +5,7 @@ import os
 import sys
 from dataclasses import dataclass
 
-sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "top_search_pulse"))
 
 import tree_stim as ts  # noqa: E402
 from tree_stim import io, search, ss  # noqa: E402
@@ -86,7 +86,8 @@ def instance(setup):
                               nf=setup.nf, nsk=256, norm_log2=NORM_LOG2, snr_thresh=6 << 8,
                               dump_thresh=0xFFFF, box_shift=0, warmup=WARMUP, dm_tol=3, time_tol=8,
                               width_tol=2, block_quota=16)
-    return ts.make_instance(INDEX, cfg, setup.M, search.unit_table(setup.M), ts.grid_sweeps(setup.ndm, step))
+    return ts.make_instance(INDEX, cfg, setup.M, ts.reference_plan(search.unit_table(setup.M), setup.nf,
+                                                          ts.grid_sweeps(setup.ndm, step)))
 
 
 def trial_positions(seed, setup):

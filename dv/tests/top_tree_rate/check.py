@@ -5,6 +5,7 @@ import os
 import sys
 
 HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, os.path.join(HERE, "..", "top_search_pulse"))
 sys.path.insert(0, HERE)
 
 import gen  # noqa: E402
@@ -46,12 +47,12 @@ def main():
             verdict.info(f"instance {index}: started at frame {start} once the mode was in force")
             blocks = ts.expected_blocks(run.frames, inst.cfg, start)
             records = [ts.candidate_record(item)
-                       for item in ts.model_search_saved(outdir, start, inst.cfg, inst.tree.plan, blocks)]
+                       for item in ts.model_search_saved(outdir, start, inst.cfg, inst.plan, blocks)]
             samples = [(frame + width - 1 - start) // inst.cfg.nt
                        for owner, (frame, width) in zip(saved["pulse_owners"], saved["pulse_frames"])
                        if owner == index]
         found[index] = ts.check_expected_candidates(verdict, regs, index, inst, records, samples)
-        if inst.tree is not None:
+        if ts.is_tree(inst):
             verdict.info(f"instance {index}: TREE_SAT_COUNT {regs.get(f'inst{index}_TREE_SAT_COUNT')}")
     ts.check_dump_counts(verdict, regs, outdir, run, found[run.dump_index])
     verdict.finish()

@@ -5,7 +5,7 @@ import os
 import sys
 
 HERE = os.path.dirname(os.path.abspath(__file__))
-sys.path.insert(0, HERE)
+sys.path.insert(0, os.path.join(HERE, "..", "top_search_pulse"))
 
 import tree_stim as ts  # noqa: E402
 from tree_stim import io, search, ss  # noqa: E402
@@ -40,28 +40,29 @@ def instances(seed):
     insts = []
     for index, (nf, ndm, nt) in enumerate(plan_of["trees"]):
         cfg = ts.tree_config(ndm, nt, nf, **COMMON)
-        insts.append(ts.make_instance(index, cfg, m, ts.reference_plan(table, nf, ndm)))
+        insts.append(ts.make_instance(index, cfg, m, ts.reference_plan(table, nf, ts.grid_sweeps(ndm, 1)),
+                                      base=ts.wide_window(index)))
     dump_thresh = (12 << 8)
     dumping = search.SearchConfig(ndm=1, dm0=plan_of["dump_delay"] << 8, dm_step=0, nt=1, nf=plan_of["dump_nf"],
                                   **dict(COMMON, dump_thresh=dump_thresh, block_quota=8))
-    insts.append(ts.make_instance(DUMP_INDEX, dumping, m))
+    insts.append(ts.make_instance(DUMP_INDEX, dumping, m, base=ts.wide_window(DUMP_INDEX)))
     others = sum(ts.load_of(inst, m) for inst in insts)
     fill = ts.fill_direct(others, dict(COMMON), nfs=plan_of["fill_nfs"], nts=range(1, 9),
                           ndms=range(1, 65))
-    insts.append(ts.make_instance(3, fill, m))
+    insts.append(ts.make_instance(3, fill, m, base=ts.wide_window(3)))
     return insts, table, plan_of
 
 
 def late_instances(run):
     """Tree instances whose plan's channel count does not suit M = 256, the M after reset."""
     return tuple(index for index, inst in enumerate(run.insts)
-                 if inst.tree is not None and inst.tree.plan.channels != 256 // inst.cfg.nf)
+                 if ts.is_tree(inst) and inst.plan.channels != 256 // inst.cfg.nf)
 
 
 def trial_frames(inst, position):
     """Pulse delay in frames at u = 1 for a fractional trial position of an instance."""
     cfg = inst.cfg
-    if inst.tree is not None:
+    if ts.is_tree(inst):
         return position * cfg.nt
     return (cfg.dm0 + position * cfg.dm_step) / (1 << search.DELAY_FRAC_BITS) * cfg.nt
 
@@ -108,7 +109,7 @@ def stimulus(seed):
     dumping.token_rate = TOKEN_RATE
     dumping.token_depth = depth
     config = ss.channel_config(plan_of["m"])
-    slowest = max(inst.cfg.nt for inst in insts if inst.tree is not None)
+    slowest = max(inst.cfg.nt for inst in insts if ts.is_tree(inst))
     frames = ss.stream_frames(plan_of["blocks"], slowest)
     run = ts.Run(insts, config, table, plan_of["m"], frames, plan_of["nseg"], plan_of["seg_log2"],
                  plan_of["points"], DUMP_INDEX)
@@ -146,8 +147,8 @@ def main():
         saved["candidates"].append([ts.candidate_record(item) for item in expected])
         saved["pulses"].append([ss.pulse_sample(pulse, cfg, 0) for owner, pulse in chosen if owner == index])
         kind = "direct"
-        if inst.tree is not None:
-            plan = inst.tree.plan
+        if ts.is_tree(inst):
+            plan = inst.plan
             kind = (f"tree, R {plan.count}, {len(ts.tree.split_jobs(plan.count, cfg.ndm))} jobs, "
                     f"{ts.tree_block_clocks(plan.count, cfg.ndm)} clocks a block, window {inst.window_size}")
         print(f"gen: instance {index}: {kind}, C {cfg.channels(run.m)}, N_DM {cfg.ndm}, N_t {cfg.nt}, "

@@ -5,7 +5,7 @@ import os
 import sys
 
 HERE = os.path.dirname(os.path.abspath(__file__))
-sys.path.insert(0, os.path.join(HERE, "..", "top_tree_pulse"))
+sys.path.insert(0, os.path.join(HERE, "..", "top_search_pulse"))
 sys.path.insert(0, HERE)
 
 import gen  # noqa: E402

@@ -6,7 +6,7 @@ import sys
 from dataclasses import dataclass
 
 HERE = os.path.dirname(os.path.abspath(__file__))
-sys.path.insert(0, os.path.join(HERE, "..", "top_tree_pulse"))
+sys.path.insert(0, os.path.join(HERE, "..", "top_search_pulse"))
 
 import tree_stim as ts  # noqa: E402
 from tree_stim import io, search, ss, tree  # noqa: E402
@@ -51,7 +51,8 @@ def instance(setup):
     cfg = search.SearchConfig(ndm=setup.ndm, dm0=0, dm_step=1 << search.DELAY_FRAC_BITS, nt=NT, nf=setup.nf,
                               nsk=256, norm_log2=6, snr_thresh=int(5.5 * 256), dump_thresh=0xFFFF,
                               box_shift=0, warmup=2, dm_tol=3, time_tol=8, width_tol=2, block_quota=32)
-    return ts.make_instance(INDEX, cfg, M, search.unit_table(M), ts.grid_sweeps(setup.ndm, 1))
+    return ts.make_instance(INDEX, cfg, M, ts.reference_plan(search.unit_table(M), setup.nf,
+                                                     ts.grid_sweeps(setup.ndm, 1)))
 
 
 def root_trials(inst):

@@ -5,7 +5,7 @@ import os
 import sys
 
 HERE = os.path.dirname(os.path.abspath(__file__))
-sys.path.insert(0, os.path.join(HERE, "..", "top_tree_rate"))
+sys.path.insert(0, os.path.join(HERE, "..", "top_search_pulse"))
 sys.path.insert(0, HERE)
 
 import gen  # noqa: E402
@@ -24,7 +24,7 @@ def check_slow(verdict, regs, run, saved, outdir):
     if state is None or fault is None:
         verdict.check(False, "T's STATE or TREE_FAULT was not read")
         return
-    jobs = tree.split_jobs(inst.tree.plan.count, inst.cfg.ndm)
+    jobs = tree.split_jobs(inst.plan.count, inst.cfg.ndm)
     firsts = {job.first: job for job in jobs}
     mode = state & ss.STATE_MASK
     cause = (state >> ts.FAULT_SHIFT) & 0x7

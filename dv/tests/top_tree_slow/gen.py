@@ -5,7 +5,7 @@ import os
 import sys
 
 HERE = os.path.dirname(os.path.abspath(__file__))
-sys.path.insert(0, os.path.join(HERE, "..", "top_tree_rate"))
+sys.path.insert(0, os.path.join(HERE, "..", "top_search_pulse"))
 
 import tree_stim as ts  # noqa: E402
 from tree_stim import io, search, ss, tree  # noqa: E402
@@ -57,9 +57,9 @@ def instances(seed):
     cfg = ts.tree_config(plan_of["ndm"], plan_of["nt"], 1, **COMMON)
     plan = slow_plan(M, plan_of["rows"], plan_of["ndm"], plan_of["chain"])
     name = "every entry chained" if plan_of["chain"] == 1 else f"every {plan_of['chain']}th entry chained"
-    slow = ts.make_instance(TREE_INDEX, cfg, M, plan, name)
+    slow = ts.make_instance(TREE_INDEX, cfg, M, plan, name, base=ts.wide_window(TREE_INDEX))
     small = search.SearchConfig(ndm=1, dm0=8 << 8, dm_step=0, nt=1, nf=16, **COMMON)
-    return [slow, ts.make_instance(DIRECT_INDEX, small, M)], plan_of
+    return [slow, ts.make_instance(DIRECT_INDEX, small, M, base=ts.wide_window(DIRECT_INDEX))], plan_of
 
 
 def pulses(seed):
@@ -107,7 +107,7 @@ def allowed(run, seed):
     allowed_list, waits, jobs, result = ts.allowed_clocks(run.insts, run.frames, M, {TREE_INDEX: clocks(slow)})
 
     # One job of T at its limit in place of its charge
-    longest = max(job.limit for job in tree.split_jobs(slow.tree.plan.count, slow.cfg.ndm))
+    longest = max(job.limit for job in tree.split_jobs(slow.plan.count, slow.cfg.ndm))
     allowed_list[DIRECT_INDEX] += int(longest - jobs[TREE_INDEX])
     return allowed_list, waits, result
 
@@ -118,13 +118,13 @@ def main():
     io.write_beats(os.path.join(outdir, "beats.txt"), beats)
     loads, total = ts.checked_loads(run.insts, M, fill=False)
     slow = run.insts[TREE_INDEX]
-    plan = slow.tree.plan
+    plan = slow.plan
     fault = tree.check_plan(plan.entries, plan.ndm, plan.channels)
     if fault:
         raise SystemExit(f"gen: the slow plan breaks rule {fault[1]} at entry {fault[0]}")
     print(f"gen: {len(beats)} beats, {run.frames} frames, load {total} ({100.0 * total / search.ENGINE_LOAD:.1f}% "
           f"of the engine), T load {loads[TREE_INDEX]}, V load {loads[DIRECT_INDEX]}", flush=True)
-    print(f"gen: T plan {slow.tree.name}: {plan.count} entries, "
+    print(f"gen: T plan {slow.name}: {plan.count} entries, "
           f"{len(tree.split_jobs(plan.count, plan.ndm))} jobs a block, window {slow.window_size}", flush=True)
     ts.write_plans(outdir, run.insts)
     allowed_list, waits, result = allowed(run, seed)

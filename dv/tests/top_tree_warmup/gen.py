@@ -3,12 +3,12 @@
 
 import os
 import sys
-from dataclasses import dataclass
+from dataclasses import dataclass, replace
 
 import numpy as np
 
 HERE = os.path.dirname(os.path.abspath(__file__))
-sys.path.insert(0, os.path.join(HERE, "..", "top_tree_pulse"))
+sys.path.insert(0, os.path.join(HERE, "..", "top_search_pulse"))
 
 import tree_stim as ts  # noqa: E402
 from tree_stim import channelizer, io, search, ss, tree  # noqa: E402
@@ -66,7 +66,7 @@ def instance():
     cfg = search.SearchConfig(ndm=NDM, dm0=0, dm_step=SWEEP_STEP << search.DELAY_FRAC_BITS, nt=NT, nf=NF,
                               nsk=256, norm_log2=NORM_LOG2, snr_thresh=THRESHOLD, dump_thresh=0xFFFF,
                               box_shift=0, warmup=WARMUP, dm_tol=3, time_tol=8, width_tol=2, block_quota=64)
-    inst = ts.make_instance(INDEX, cfg, M, search.unit_table(M), ts.grid_sweeps(NDM, SWEEP_STEP))
+    inst = ts.make_instance(INDEX, cfg, M, ts.reference_plan(search.unit_table(M), NF, ts.grid_sweeps(NDM, SWEEP_STEP)))
 
     # Room after the state area for a second state area or a copy of the plan
     plan = inst.plan
@@ -78,7 +78,7 @@ def instance():
 
 def restarted(inst, alternate, seed):
     """The instance as the commit restart leaves it."""
-    moved = ts.TreeInstance(inst.cfg, inst.plan, inst.base, inst.size, inst.plan_offset, inst.state_offset)
+    moved = replace(inst)
     if RESTARTS[seed] == "state":
         moved.state_offset = alternate
     else:
@@ -226,7 +226,7 @@ def main():
 
     # Stream after a commit that moves the state area or the plan
     script.log(f"commit restart with the {RESTARTS[seed]} moved")
-    for offset, value in ts.tree_registers(moved):
+    for offset, value in moved.registers():
         script.write(ss.inst_reg(INDEX, offset), value)
     ts.commit(script, INDEX, moved, M)
     script.add("mark", "restart")

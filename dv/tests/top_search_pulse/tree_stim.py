@@ -1,5 +1,6 @@
-"""Tree test stimulus, plan images, loads, block rate, traffic and model runs."""
+"""Tree test stimulus, plans, their loading, block rate, traffic and model runs."""
 
+import json
 import os
 import sys
 from dataclasses import dataclass, field
@@ -7,13 +8,13 @@ from dataclasses import dataclass, field
 import numpy as np
 
 HERE = os.path.dirname(os.path.abspath(__file__))
-sys.path.insert(0, os.path.join(HERE, "..", "top_search_pulse"))
 
 import search_stim as ss  # noqa: E402
 from search_stim import channelizer, io, search  # noqa: E402
 from cor_model import search_sched, tree, tree_exec, tree_plan  # noqa: E402
+from cor_model.fixed import saturate  # noqa: E402
 
-# Tree registers of an instance
+# Tree registers of an instance and their fields
 TREE_SAT_COUNT = 0xAC
 TREE_MODE = 0xB0
 TREE_ENTRIES = 0xB4
@@ -27,15 +28,20 @@ TRIG_STATUS = 0x98
 TOKEN_LEVEL = 0x9C
 TRIG_HELD = 1 << 4
 
+# Fault causes of STATE
 FAULT_SHIFT = 4
+FAULT_WINDOW = 1
 FAULT_OVERRUN = 3
 FAULT_PLAN = 4
 
-# Windows far apart, each large enough for a ring of 4,096 channels
-WINDOW_BASE = 0x10_0000_0000
-WINDOW_STRIDE = 0x1000_0000
+BEAT = search.BEAT_BYTES
+RECORD_BEATS = search.RECORD_BYTES // BEAT
+HISTORY_VALUES = 128
 
-BEAT_BYTES = 64
+# Windows far apart, each large enough for a ring of 4,096 channels, for runs at any M
+WIDE_BASE = 0x10_0000_0000
+WIDE_STRIDE = 0x1000_0000
+
 MEMORY_LATENCY = 100
 RING_CLEAR_CLOCKS = 1200
 
@@ -45,6 +51,19 @@ RING_CLEAR_CLOCKS = 1200
 # (an entry read and a source read) that start every tree job
 MARGIN_CLOCKS = 3500
 READ_CLOCKS = 400
+
+# The detector's squarers lie within one LSB of the nominal power, which moves a normalized
+# sample by one code and, through the running statistics, rarely by two. The searches below
+# read the ring itself, so these differences never reach their expected values.
+SAMPLE_TOLERANCE = 2
+RARE_FRACTION = 1e-3
+
+# With the root rows taken exactly from the ring, only the reciprocal square root table and the
+# width constant of the S/N scaling differ from the model's exact arithmetic
+SNR_TOLERANCE = 0.02
+
+# Clocks allowed for the last block's rows and records to settle after BLOCK_COUNT
+SETTLE_CLOCKS = 4000
 
 
 # Loads from the interface's formulas, written apart from the model's
@@ -74,58 +93,137 @@ def tree_load(entries, ndm, nt, m):
     return ceil_div((1 << 20) * tree_block_clocks(entries, ndm), 4 * nt * m)
 
 
-# Instances
-
-@dataclass
-class TreeSetup:
-    """A tree instance's plan, its placement and the reason it was built."""
-
-    plan: tree.Plan
-    place: tree.Layout
-    name: str = "reference"
-
+# Plans
 
 def tree_config(ndm, nt, nf, **settings):
     """SearchConfig of a tree instance: DM0 and DMSTEP are unused, so no delay wait is modelled."""
     return search.SearchConfig(ndm=ndm, dm0=0, dm_step=0, nt=nt, nf=nf, **settings)
 
 
-def reference_plan(table, nf, ndm):
-    """The reference builder's plan for sweeps 0 to N_DM - 1 samples."""
-    return tree_plan.build_plan(search.table_entries(table, nf), list(range(ndm)))
+def grid_sweeps(ndm, step):
+    """Sweeps of trials d = 0 to N_DM - 1, one step of the grid apart."""
+    return [step * d for d in range(ndm)]
 
 
-def window_size(cfg, m, setup=None):
-    """Window for the ring and the records, and for a tree instance its plan and state area."""
-    size = search.window_bytes(cfg.channels(m), cfg.ndm)
-    if setup is not None:
-        size = max(size, setup.place.window_bytes)
-    return ceil_div(size, search.PAGE_BYTES) * search.PAGE_BYTES
+def reference_plan(table, nf, sweeps, leaf_shift_max=tree.LEAF_SHIFT_MAX):
+    """The reference builder's plan for the channels of the delay table at N_f and the trial sweeps."""
+    return tree_plan.build_plan(search.table_entries(table, nf), list(sweeps), leaf_shift_max=leaf_shift_max)
 
 
-def make_instance(index, cfg, m, plan=None, name="reference"):
-    """ss.Instance with a tree attribute, None for direct mode."""
-    setup = None
-    if plan is not None:
-        if plan.ndm != cfg.ndm or plan.channels != cfg.channels(m):
-            raise ValueError(f"instance {index}: plan of {plan.channels} channels and {plan.ndm} roots "
-                             f"does not suit C {cfg.channels(m)}, N_DM {cfg.ndm}")
-        setup = TreeSetup(plan, plan.layout(), name)
-    inst = ss.Instance(cfg, WINDOW_BASE + WINDOW_STRIDE * index, window_size(cfg, m, setup))
-    inst.tree = setup
-    return inst
+# Instances
+
+@dataclass
+class TreeInstance(ss.Instance):
+    """A tree instance: its search settings, plan and their place in its window.
+
+    Attributes:
+        plan: tree.Plan, from the reference builder or written by a test.
+        plan_offset: plan offset in the window.
+        state_offset: state area offset in the window.
+        name: how the plan was built.
+
+    cfg holds the boxcar and sifter settings with N_DM = plan.ndm. A plan that follows a grid
+    may leave that grid in DM0 and DMSTEP, which tree mode does not use.
+    """
+
+    plan: tree.Plan = None
+    plan_offset: int = 0
+    state_offset: int = 0
+    name: str = "reference"
+
+    @property
+    def base(self):
+        return self.window_base
+
+    @property
+    def size(self):
+        return self.window_size
+
+    @size.setter
+    def size(self, value):
+        self.window_size = value
+
+    @property
+    def channels(self):
+        return self.plan.channels
+
+    def load(self, m=ss.M):
+        return self.plan.load(self.cfg.nt, m)
+
+    def plan_address(self):
+        return self.window_base + self.plan_offset
+
+    def state_address(self):
+        return self.window_base + self.state_offset
+
+    def state_last(self):
+        """Last byte of the state area."""
+        return self.state_address() + self.plan.state_bytes - 1
+
+    def ring_bytes(self, samples):
+        """Bytes of the filterbank ring that hold samples 0 to samples - 1."""
+        return 16 * self.channels * tree.ceil_div(samples, search.TILE)
+
+    def record_address(self, d):
+        return search.record_address(d, self.channels, self.window_base)
+
+    def registers(self):
+        """(offset, value) of the four tree shadow registers."""
+        values = tree.TreeConfig(self.channels, self.plan.count, self.plan_offset,
+                                 self.state_offset).registers()
+        return [(TREE_MODE, values["TREE_MODE"]), (TREE_ENTRIES, values["TREE_ENTRIES"]),
+                (TREE_PLAN, values["TREE_PLAN"]), (TREE_STATE, values["TREE_STATE"])]
+
+
+def is_tree(inst):
+    return isinstance(inst, TreeInstance)
+
+
+def wide_window(index):
+    return WIDE_BASE + WIDE_STRIDE * index
+
+
+def window_size(cfg, m):
+    """Whole pages for the ring and the records of a direct instance."""
+    return ceil_div(search.window_bytes(cfg.channels(m), cfg.ndm), search.PAGE_BYTES) * search.PAGE_BYTES
+
+
+def make_instance(index, cfg, m, plan=None, name="reference", base=None):
+    """Instance with the plan and state area where the builder's layout puts them.
+
+    Without a plan the instance is a direct one. The window starts at base, ss.window_of(index)
+    unless given, and ends at the layout's end, which lies past the ring and the records.
+    """
+    base = ss.window_of(index) if base is None else base
+    if plan is None:
+        return ss.Instance(cfg, base, window_size(cfg, m))
+    if plan.ndm != cfg.ndm or plan.channels != cfg.channels(m):
+        raise ValueError(f"instance {index}: plan of {plan.channels} channels and {plan.ndm} roots "
+                         f"does not suit C {cfg.channels(m)}, N_DM {cfg.ndm}")
+    place = plan.layout()
+    return TreeInstance(cfg, base, place.window_bytes, plan=plan, plan_offset=place.plan_offset,
+                        state_offset=place.state_offset, name=name)
+
+
+def describe(inst, m=ss.M):
+    plan = inst.plan
+    sweeps = plan.root_sweeps()
+    return (f"C {inst.channels}, N_DM {plan.ndm}, R {plan.count}, N_t {inst.cfg.nt}, N_f {inst.cfg.nf}, "
+            f"bottom sweeps 0 to {max(sweeps)}, {len(tree.split_jobs(plan.count, plan.ndm))} jobs a block, "
+            f"state area {plan.state_bytes} bytes, window {inst.size} bytes, load {inst.load(m)} "
+            f"({100.0 * inst.load(m) / search.LOAD_LIMIT:.1f}% of the limit)")
 
 
 def load_of(inst, m):
-    if inst.tree is None:
+    if not is_tree(inst):
         return direct_load(inst.cfg)
-    return tree_load(inst.tree.plan.count, inst.cfg.ndm, inst.cfg.nt, m)
+    return tree_load(inst.plan.count, inst.cfg.ndm, inst.cfg.nt, m)
 
 
 def model_load(inst, m):
-    if inst.tree is None:
+    if not is_tree(inst):
         return search.load(inst.cfg)
-    return inst.tree.plan.load(inst.cfg.nt, m)
+    return inst.load(m)
 
 
 def checked_loads(insts, m, fill=True):
@@ -144,48 +242,182 @@ def checked_loads(insts, m, fill=True):
     return loads, total
 
 
-# Registers and memory
+# Registers
+
+def write_instance(script, index, inst):
+    """Shadow registers of a tree instance, the tree fields last."""
+    ss.write_instance(script, index, inst)
+    for offset, value in inst.registers():
+        script.write(ss.inst_reg(index, offset), value)
+
 
 def write_tree(script, index, inst):
     """Tree registers after the other shadow registers; a direct instance writes TREE_MODE 0."""
-    if inst.tree is None:
+    if not is_tree(inst):
         script.write(ss.inst_reg(index, TREE_MODE), 0)
         return
-    plan, place = inst.tree.plan, inst.tree.place
-    regs = tree.TreeConfig(plan.channels, plan.count, place.plan_offset, place.state_offset).registers()
-    script.log(f"instance {index} tree plan of {plan.count} entries ({inst.tree.name})")
-    for name, offset in (("TREE_MODE", TREE_MODE), ("TREE_ENTRIES", TREE_ENTRIES), ("TREE_PLAN", TREE_PLAN),
-                         ("TREE_STATE", TREE_STATE)):
-        script.write(ss.inst_reg(index, offset), regs[name])
+    script.log(f"instance {index} tree plan of {inst.plan.count} entries ({inst.name})")
+    for offset, value in inst.registers():
+        script.write(ss.inst_reg(index, offset), value)
 
 
-def image_lines(address, image):
-    """'address data' lines of a byte image at a beat-aligned address, little-endian beats."""
-    if address % BEAT_BYTES:
-        raise ValueError(f"image address {address:#x} is not beat aligned")
-    image = bytes(image) + bytes(-len(image) % BEAT_BYTES)
+def commit(script, index, inst, m):
+    ss.commit(script, index, ss.COMMIT_OK, ss.STATE_RUNNING)
+    script.expect(ss.inst_reg(index, ss.LOAD), inst.load(m))
+
+
+# Memory preload
+
+def beat_lines(address, data, digits=0):
+    """'address data' lines of bytes placed at a beat-aligned address, the last beat zero-filled.
+
+    The address has at least digits hexadecimal digits.
+    """
+    if address % BEAT:
+        raise ValueError(f"preload at {address:#x} is not beat aligned")
+    data = bytes(data) + bytes(-len(data) % BEAT)
+    return [f"{address + offset:0{digits}x} {int.from_bytes(data[offset:offset + BEAT], 'little'):0128x}"
+            for offset in range(0, len(data), BEAT)]
+
+
+def garbage(seed, size, stream=7700):
+    """Random bytes, to stand for whatever the memory held before the stream."""
+    rng = np.random.default_rng(stream + seed)
+    return rng.integers(0, 256, size, dtype=np.uint8).tobytes()
+
+
+def write_preload(path, pieces, digits=0):
+    """Preload file of (address, bytes) pieces, returned as its beat count."""
     lines = []
-    for offset in range(0, len(image), BEAT_BYTES):
-        value = int.from_bytes(image[offset:offset + BEAT_BYTES], "little")
-        lines.append(f"{address + offset:010x} {value:0128x}")
-    return lines
-
-
-def write_plans(outdir, insts, name="plans.txt"):
-    """The memory file of every tree instance's plan image, at its window base plus the plan offset."""
-    lines = []
-    for inst in insts:
-        if inst.tree is not None:
-            lines += image_lines(inst.window_base + inst.tree.place.plan_offset, inst.tree.plan.image())
-    with open(os.path.join(outdir, name), "w", encoding="ascii") as handle:
+    for address, data in pieces:
+        lines.extend(beat_lines(address, data, digits))
+    with open(path, "w", encoding="ascii") as handle:
         handle.write("\n".join(lines) + "\n")
     return len(lines)
 
 
+def plan_pieces(inst, seed, entries=None, stream=7700):
+    """The plan image, of the plan's entries unless given, and a state area of random bytes."""
+    image = tree.encode_plan(inst.plan.entries if entries is None else entries)
+    return [(inst.plan_address(), image),
+            (inst.state_address(), garbage(seed, inst.plan.state_bytes, stream))]
+
+
+def write_plans(outdir, insts, name="plans.txt"):
+    """The memory file of every tree instance's plan image, at its window base plus the plan offset."""
+    pieces = [(inst.plan_address(), inst.plan.image()) for inst in insts if is_tree(inst)]
+    return write_preload(os.path.join(outdir, name), pieces, digits=10)
+
+
+# Script steps
+
+def read_counters(script, index, prefix):
+    """Instance counters and the tree registers under tags PREFIX<name>."""
+    for name, offset in (("STATE", ss.STATE), ("LOAD", ss.LOAD), ("START_FRAME", ss.START_FRAME),
+                         ("CAND_LEVEL", ss.CAND_LEVEL), ("EXCISED_COUNT", ss.EXCISED_COUNT),
+                         ("QUOTA_DROP_COUNT", ss.QUOTA_DROP_COUNT),
+                         ("QUEUE_DROP_COUNT", ss.QUEUE_DROP_COUNT), ("BLOCK_COUNT", ss.BLOCK_COUNT),
+                         ("TREE_SAT_COUNT", TREE_SAT_COUNT), ("TREE_FAULT", TREE_FAULT)):
+        script.read(ss.inst_reg(index, offset), f"{prefix}{name}")
+
+
 def read_tree_state(script, index, tag=None):
+    """TREE_FAULT and TREE_SAT_COUNT under tags TAG_<name>, inst<index> unless given."""
     tag = tag or f"inst{index}"
     script.read(ss.inst_reg(index, TREE_FAULT), f"{tag}_TREE_FAULT")
     script.read(ss.inst_reg(index, TREE_SAT_COUNT), f"{tag}_TREE_SAT_COUNT")
+
+
+def read_candidates(script, index, prefix, count):
+    """Read and pop count candidates under tags PREFIX_<k>_<word>."""
+    script.log(f"reading {count} candidates of instance {index} as {prefix}")
+    for k in range(count):
+        for word in range(4):
+            script.read(ss.inst_reg(index, ss.CAND_HEAD0 + 4 * word), f"{prefix}_{k}_{word}")
+        script.write(ss.inst_reg(index, ss.CAND_POP), 1)
+
+
+def parse_candidates(regs, prefix, count):
+    """Candidates read by read_candidates, empty heads left out, or None when a tag is missing."""
+    found = []
+    for k in range(count):
+        words = [regs.get(f"{prefix}_{k}_{word}") for word in range(4)]
+        if None in words:
+            return None
+        if not any(words):
+            continue
+        found.append(ss.DesignCandidate(
+            words[0] | ((words[1] & 0xFFFF) << 32), words[2] & 0x7FF, (words[2] >> 11) & 0x7,
+            ((words[2] >> 16) & 0xFFFF) / (1 << search.SNR_FRAC_BITS), words[3] & 0xFFFF,
+            (words[3] >> 16) & 0xFFFF, tuple(words)))
+    return found
+
+
+def dump_ring(script, inst, samples, name):
+    script.add("dump", f"{inst.base:x}", f"{inst.ring_bytes(samples):x}", name)
+
+
+# Ring and records
+
+def ring_samples(memory, base, channels, count, first_tile=0):
+    """Samples s_c(t) for t below count from a ring dump, and which tiles were present."""
+    tiles = count // search.TILE
+    out = np.zeros((tiles * search.TILE, channels), dtype=np.int64)
+    present = np.zeros(tiles, dtype=bool)
+    tile_bytes = 16 * channels
+    for tile in range(first_tile, tiles):
+        start = base + tile_bytes * (tile % search.RING_TILES)
+        chunk = [memory.get(start + offset) for offset in range(0, tile_bytes, BEAT)]
+        if any(beat is None for beat in chunk):
+            continue
+        present[tile] = True
+        raw = np.frombuffer(b"".join(chunk), dtype=np.int8).astype(np.int64)
+
+        # Beat q holds channels 4q to 4q + 3, 16 samples each
+        values = raw.reshape(channels // 4, 4, search.TILE)
+        out[search.TILE * tile:search.TILE * (tile + 1)] = values.reshape(channels, search.TILE).T
+    return out, present
+
+
+def compare_ring(verdict, label, ring, present, model, first_tile=0):
+    """Ring samples against the model's normalized samples over the present tiles."""
+    tiles = np.flatnonzero(present)
+    tiles = tiles[tiles >= first_tile]
+    if not tiles.size:
+        verdict.check(False, f"{label}: no whole ring tile in the dump")
+        return
+    rows = np.concatenate([np.arange(search.TILE * tile, search.TILE * (tile + 1)) for tile in tiles])
+    rows = rows[rows < model.shape[0]]
+    step = np.abs(ring[rows] - model[rows])
+    far = int((step > SAMPLE_TOLERANCE).sum())
+    off = int((step > 0).sum())
+    verdict.check(far <= RARE_FRACTION * step.size,
+                  f"{label}: {tiles.size} ring tiles, {off} of {step.size} samples differ from the model, "
+                  f"{far} by more than {SAMPLE_TOLERANCE} (largest {int(step.max())})")
+
+
+def read_write_log(path):
+    """Write beats of the harness log as (clock, address, bytes), in store order, or None."""
+    if not os.path.exists(path):
+        return None
+    beats = []
+    with open(path, encoding="ascii") as handle:
+        for line in handle:
+            fields = line.split()
+            if len(fields) != 3:
+                continue
+            beats.append((int(fields[0]), int(fields[1], 16), int(fields[2], 16).to_bytes(BEAT, "little")))
+    return beats
+
+
+def record_fields(beats):
+    """(y values, mean, variance) of the five beats of one record."""
+    values = np.frombuffer(b"".join(beats[:4]), dtype="<i2")
+    stats = int.from_bytes(beats[4], "little")
+    mean = stats & 0xFFFFFFFF
+    mean -= (mean >> 31) << 32
+    variance = (stats >> 32) & ((1 << 56) - 1)
+    return tuple(int(v) for v in values), mean, variance
 
 
 # Stream timing at any M
@@ -206,15 +438,15 @@ def ready_beats(cfg, start_frame, blocks, m, tile=True):
 def stream_of(inst, tree_clocks=None):
     """search_sched.Stream of an instance, tree jobs at their nominal charge unless given."""
     jobs = None
-    if inst.tree is not None:
-        jobs = search_sched.TreeJobs(inst.tree.plan.count, clocks=tree_clocks)
+    if is_tree(inst):
+        jobs = search_sched.TreeJobs(inst.plan.count, clocks=tree_clocks)
     return search_sched.Stream(inst.cfg, start=0, sk=False, tree=jobs)
 
 
 def longest_job(inst, m):
     """Engine clocks of the instance's longest job at its charge."""
-    if inst.tree is not None:
-        return max(job.nominal for job in tree.split_jobs(inst.tree.plan.count, inst.cfg.ndm))
+    if is_tree(inst):
+        return max(job.nominal for job in tree.split_jobs(inst.plan.count, inst.cfg.ndm))
     cfg = inst.cfg
     return max(search.job_clocks(cfg, size) for size in search.job_sizes(cfg.ndm)) \
         * cfg.channels(m) / search.CHANNEL_BLOCK
@@ -255,12 +487,23 @@ def check_block_rate(verdict, regs, insts, frames, m, points, allowed, waits, sk
 
 # Model runs
 
-def normalized(frames, start_frame, cfg):
-    """Integer normalized samples s_c(t) of an instance stream from start_frame on."""
-    chan, invalid = ss.channel_values(frames, start_frame)
-    samples, excise = search.integrate(search.stokes_i_int(chan), invalid, cfg.nf, cfg.nt)
-    out, _ = search.normalize(samples, excise, cfg.norm_log2, integer=True, zero_dm=cfg.zero_dm)
-    return out
+def normalize_power(power, invalid, cfg, integer=True):
+    """Normalized samples s_c(t) of Stokes I frames and the excised sample count."""
+    samples, excise = search.integrate(power, invalid, cfg.nf, cfg.nt)
+    out, _ = search.normalize(samples, excise, cfg.norm_log2, integer=integer, zero_dm=cfg.zero_dm)
+    return out, int(excise.sum())
+
+
+def stream_samples(frames, start, cfg, integer=True):
+    """Normalized samples s_c(t) of an instance stream from frame start, integer or float."""
+    chan, invalid = ss.channel_values(frames, start)
+    power = search.stokes_i_int(chan) if integer else search.stokes_i_scaled(chan)
+    return normalize_power(power, invalid, cfg, integer)
+
+
+def model_stream(beats, config, later=()):
+    """Channelizer frames of a run that starts with a commit of config before any sample."""
+    return channelizer.run_stream(beats, io.reset_config(), io.startup_changes(config, later)).frames
 
 
 def save_power(outdir, frames):
@@ -270,21 +513,71 @@ def save_power(outdir, frames):
     np.savez_compressed(os.path.join(outdir, "power.npz"), power=search.stokes_i_int(chan), invalid=invalid)
 
 
+@dataclass
+class TreeSearch:
+    """A tree search of some blocks of one stream.
+
+    Attributes:
+        events: boxcar events in drain order, times at the top of the band.
+        rows: per block (snr, sample, quiet) of tree_exec.boxcar_block.
+        records: per block, per trial (y values, mean, variance) after the block.
+        result: the Sifter result.
+        saturated: sums clamped to 16 bits.
+        blocks: blocks searched.
+        run: the TreeRun of the plan's execution.
+    """
+
+    events: list
+    rows: list
+    records: list
+    result: object
+    saturated: int
+    blocks: int
+    run: object = None
+
+
+def tree_search(out, plan, cfg, blocks, integer=True):
+    """Execute the plan and search blocks 0 to blocks - 1 as the boxcar stage does."""
+    sweeps = plan.root_sweeps()
+    need = search.BLOCK * blocks
+    if out.shape[0] < need:
+        out = np.concatenate([out, np.zeros((need - out.shape[0], out.shape[1]), dtype=out.dtype)])
+    run = tree_exec.execute(plan.entries, plan.channels, plan.ndm, out[:need], blocks, integer=integer)
+    if run.fault:
+        raise tree.PlanFault(*run.fault)
+    state = search.boxcar_state(plan.ndm, integer=integer)
+    events = []
+    rows = []
+    records = []
+    shift = cfg.box_shift
+    for block in range(blocks):
+        series = run.roots[block]
+        mean = state.mean.copy()
+        block_events, snr, place, quiet = tree_exec.boxcar_block(series, block, cfg, sweeps, state,
+                                                                 integer=integer)
+        events.extend(block_events)
+        rows.append((snr, place, quiet))
+        if integer:
+            values = series.astype(np.int64)
+            scaled = saturate(((values << 8) - mean[:, None] + (1 << (shift + 7))) >> (shift + 8),
+                              search.BOX_W)[0]
+            records.append([(tuple(int(v) for v in scaled[d, -HISTORY_VALUES:]), int(state.mean[d]),
+                             int(state.var[d])) for d in range(plan.ndm)])
+    result = search.Sifter(cfg, integer=integer).run(events)
+    return TreeSearch(events, rows, records, result, run.saturated, blocks, run)
+
+
+def whole_blocks(out, blocks=None):
+    """Blocks that the samples hold in full, at most blocks."""
+    count = out.shape[0] // search.BLOCK
+    return count if blocks is None else min(count, blocks)
+
+
 def model_search_saved(outdir, start_frame, cfg, plan, blocks):
     """Queued model candidates of a tree instance from the saved Stokes I, from start_frame on."""
     saved = np.load(os.path.join(outdir, "power.npz"))
-    power, invalid = saved["power"][start_frame:], saved["invalid"][start_frame:]
-    samples, excise = search.integrate(power, invalid, cfg.nf, cfg.nt)
-    out, _ = search.normalize(samples, excise, cfg.norm_log2, integer=True, zero_dm=cfg.zero_dm)
-    count = min(out.shape[0] // search.BLOCK, blocks)
-    run = tree_exec.execute(plan.entries, plan.channels, plan.ndm, out, count)
-    sweeps = plan.root_sweeps()
-    state = search.boxcar_state(plan.ndm, integer=True)
-    events = []
-    for block in range(count):
-        block_events, _, _, _ = tree_exec.boxcar_block(run.roots[block], block, cfg, sweeps, state)
-        events.extend(block_events)
-    return search.Sifter(cfg, integer=True).run(events).queued
+    out, _ = normalize_power(saved["power"][start_frame:], saved["invalid"][start_frame:], cfg)
+    return tree_search(out, plan, cfg, whole_blocks(out, blocks)).result.queued
 
 
 def model_search_tree(frames, start_frame, cfg, plan, blocks=None):
@@ -293,30 +586,158 @@ def model_search_tree(frames, start_frame, cfg, plan, blocks=None):
     Returns (events, result, count, run): the boxcar events with times referred to the
     top of the band, the Sifter result, the blocks searched and the TreeRun.
     """
-    out = normalized(frames, start_frame, cfg)
-    count = out.shape[0] // search.BLOCK
-    if blocks is not None:
-        count = min(count, blocks)
-    run = tree_exec.execute(plan.entries, plan.channels, plan.ndm, out, count)
-    if run.fault:
-        raise tree.PlanFault(*run.fault)
-    sweeps = plan.root_sweeps()
-    state = search.boxcar_state(plan.ndm, integer=True)
-    events = []
-    for block in range(count):
-        block_events, _, _, _ = tree_exec.boxcar_block(run.roots[block], block, cfg, sweeps, state)
-        events.extend(block_events)
-    result = search.Sifter(cfg, integer=True).run(events)
-    return events, result, count, run
+    out, _ = stream_samples(frames, start_frame, cfg)
+    count = whole_blocks(out, blocks)
+    found = tree_search(out, plan, cfg, count)
+    return found.events, found.result, count, found.run
 
 
 def model_candidates(frames, inst, start_frame, blocks, table):
     """Queued model candidates of an instance, tree or direct."""
-    if inst.tree is not None:
-        _, result, _, _ = model_search_tree(frames, start_frame, inst.cfg, inst.tree.plan, blocks)
+    if is_tree(inst):
+        _, result, _, _ = model_search_tree(frames, start_frame, inst.cfg, inst.plan, blocks)
     else:
         _, _, result, _ = ss.model_search(frames, start_frame, inst.cfg, table, integer=True, blocks=blocks)
     return result.queued
+
+
+def direct_search(out, cfg, table, blocks, integer=True):
+    """The model's direct search of the same samples, (events, rows, result)."""
+    delay = search.delays(cfg, table)
+    state = search.boxcar_state(cfg.ndm, integer=integer)
+    events = []
+    rows = []
+    for block in range(blocks):
+        series = search.dedisperse(out, delay, block)
+        block_events, snr, place = search.boxcar_block(series, block, cfg, state, integer=integer)
+        events.extend(block_events)
+        rows.append((snr, place, np.full(cfg.ndm, block < cfg.warmup)))
+    return events, rows, search.Sifter(cfg, integer=integer).run(events)
+
+
+def best_near(rows, end, reach, integer):
+    """Largest S/N of any searched trial, row and width whose sample lies within reach of end.
+
+    Returns (snr, dm, sample, width_log2), or None. Samples are at the top of the band.
+    """
+    best = None
+    for snr, place, quiet in rows:
+        mask = (np.abs(place - end) <= reach) & ~np.asarray(quiet)[:, None, None]
+        if not mask.any():
+            continue
+        values = np.where(mask, snr, -1.0)
+        index = np.unravel_index(int(np.argmax(values)), values.shape)
+        value = float(values[index])
+        if integer:
+            value /= 1 << search.SNR_FRAC_BITS
+        if best is None or value > best[0]:
+            best = (value, int(index[0]), int(place[index]), int(index[2]))
+    return best
+
+
+def warmup_of(inst):
+    """Blocks of every trial without peaks, W + ceil(sweep_d / 256)."""
+    return tree_exec.warmup_blocks(inst.cfg, inst.plan.root_sweeps())
+
+
+# Candidate and state checks
+
+def snr_close(got, want, tolerance=SNR_TOLERANCE):
+    return abs(got - want) <= tolerance * want
+
+
+def borderline_blocks(events, cfg):
+    """Blocks holding a model peak within the S/N tolerance above the threshold."""
+    level = cfg.snr_thresh * (1.0 + SNR_TOLERANCE)
+    return {event.block for event in events if event.kind == search.PEAK and event.snr < level}
+
+
+def match_exact(verdict, label, found, expected, cfg, events):
+    """Design candidates against the integer model on the same ring samples.
+
+    Time, DM and width must be equal and the S/N within SNR_TOLERANCE. The peak count and the
+    DM extent must be equal unless the candidate's block holds a peak within the S/N tolerance
+    of the threshold, which the design's S/N can put on either side. A candidate whose best
+    peak lies within the tolerance of the threshold may be missing or extra.
+    """
+    threshold = cfg.snr_thresh / (1 << search.SNR_FRAC_BITS)
+    margin = threshold * (1.0 + SNR_TOLERANCE)
+    loose = borderline_blocks(events, cfg)
+    left = list(found)
+    exact = 0
+    for want in expected:
+        snr = want.snr / (1 << search.SNR_FRAC_BITS)
+        hits = [got for got in left if (got.sample, got.dm, got.width_log2) == (want.sample, want.dm,
+                                                                                  want.width_log2)
+                and snr_close(got.snr, snr)]
+        text = f"t {want.sample} DM {want.dm} w {1 << want.width_log2} S/N {snr:.2f} peaks {want.peaks} " \
+               f"extent {want.dm_extent}"
+        if not hits:
+            if snr < margin:
+                verdict.info(f"{label}: model {text} lies within the S/N tolerance of the threshold and "
+                             f"was not found")
+                continue
+            near = [ss.describe(got) for got in left if abs(got.sample - want.sample) <= 64]
+            verdict.check(False, f"{label}: model candidate {text} missing, design candidates near it: {near}")
+            continue
+        got = hits[0]
+        left.remove(got)
+        same = (got.peaks, got.dm_extent) == (want.peaks, want.dm_extent)
+        if same:
+            exact += 1
+        elif want.block in loose:
+            verdict.info(f"{label}: {ss.describe(got)} peaks {got.peaks} extent {got.dm_extent} against "
+                         f"model {text}, in a block with a peak at the threshold")
+        else:
+            verdict.check(False, f"{label}: {ss.describe(got)} peaks {got.peaks} extent {got.dm_extent}, "
+                          f"model {text}")
+    # A peak at the threshold that only one side has can split a cluster, so an extra candidate
+    # is allowed in such a block when its best peak is one of the model's peaks
+    peaks = {(event.sample, event.dm, event.width_log2): event for event in events if event.kind == search.PEAK}
+    for got in left:
+        event = peaks.get((got.sample, got.dm, got.width_log2))
+        if got.snr < margin:
+            verdict.info(f"{label}: extra {ss.describe(got)} within the S/N tolerance of the threshold")
+        elif event is not None and event.block in loose and \
+                snr_close(got.snr, event.snr / (1 << search.SNR_FRAC_BITS)):
+            verdict.info(f"{label}: extra {ss.describe(got)}, a model peak split from its cluster in a block "
+                         f"with a peak at the threshold")
+        else:
+            verdict.check(False, f"{label}: extra candidate {ss.describe(got)} peaks {got.peaks} "
+                          f"extent {got.dm_extent}")
+    verdict.check(len(found) >= exact, f"{label}: {exact} of {len(expected)} model candidates equal in "
+                  f"time, DM, width, peaks and extent, {len(found)} design candidates")
+    return exact
+
+
+def check_times(verdict, label, found, samples):
+    """Every candidate time at the top of the band, not negative and inside the stream."""
+    bad = [ss.describe(item) for item in found if not 0 <= item.sample < samples]
+    verdict.check(not bad, f"{label}: every candidate time in 0 to {samples - 1}"
+                  + (f", outside: {bad}" if bad else ""))
+
+
+def check_instance_state(verdict, label, regs, prefix, saturated=None, tree_mode=True):
+    """Running with no fault and no candidate dropped, and for a tree instance no plan fault.
+
+    With saturated given, TREE_SAT_COUNT must equal the model's count.
+    """
+    state = regs.get(f"{prefix}STATE")
+    verdict.check(state is not None and state & (ss.STATE_MASK | ss.FAULT_MASK) == ss.STATE_RUNNING,
+                  f"{label}: running with no fault (STATE {state if state is None else hex(state)})")
+    if tree_mode:
+        fault = regs.get(f"{prefix}TREE_FAULT")
+        verdict.check(fault == 0, f"{label}: TREE_FAULT {fault}")
+    if saturated is not None:
+        value = regs.get(f"{prefix}TREE_SAT_COUNT")
+        verdict.check(value == saturated, f"{label}: TREE_SAT_COUNT {value}, model {saturated}")
+    for name in ("QUEUE_DROP_COUNT", "QUOTA_DROP_COUNT"):
+        verdict.check(regs.get(f"{prefix}{name}") == 0, f"{label}: {name} {regs.get(f'{prefix}{name}')}")
+
+
+def check_running(verdict, regs, index, inst):
+    """check_instance_state of an instance read by run_script."""
+    check_instance_state(verdict, f"instance {index}", regs, f"inst{index}_", tree_mode=is_tree(inst))
 
 
 # Memory port traffic of tree instances
@@ -409,11 +830,10 @@ def tree_job_timing(bursts, inst, area):
     its sources plus the adder's clocks, whichever is later, but no later than the next job
     of the instance starts, because a job starts only once the one before it has ended.
     """
-    plan, place = inst.tree.plan, inst.tree.place
-    base = inst.window_base
-    plan_low = base + place.plan_offset
+    plan = inst.plan
+    plan_low = inst.plan_address()
     plan_high = plan_low + tree.ENTRY_BYTES * plan.count - 1
-    state_low = base + place.state_offset
+    state_low = inst.state_address()
     state_high = state_low + plan.state_bytes - 1
     jobs = tree.split_jobs(plan.count, plan.ndm)
     owner = slot_owner(plan)
@@ -431,7 +851,7 @@ def tree_job_timing(bursts, inst, area):
     for burst in ours:
         if plan_low <= burst.addr <= plan_high and not burst.write:
             first = (burst.addr - plan_low) // tree.ENTRY_BYTES
-            last = min(first + burst.beats * (BEAT_BYTES // tree.ENTRY_BYTES), plan.count) - 1
+            last = min(first + burst.beats * (BEAT // tree.ENTRY_BYTES), plan.count) - 1
             done = current is None or covered > current.job.first + current.job.count - 1
             if done:
                 number = 0 if current is None else (jobs.index(current.job) + 1) % len(jobs)
@@ -510,7 +930,7 @@ def fill_direct(others, settings, nfs=(1,), nts=range(1, 65), ndms=(1,), step=25
     return best
 
 
-# Run script
+# Run script of several instances
 
 @dataclass
 class Run:
@@ -531,7 +951,7 @@ def tree_areas(insts):
     """Traffic area index of every tree instance, in instance order."""
     areas = {}
     for index, inst in enumerate(insts):
-        if inst.tree is not None:
+        if is_tree(inst):
             areas[index] = len(areas)
     return areas
 
@@ -553,11 +973,12 @@ def run_script(run, loads, total_beat_count, block_poll_clocks, dump_poll_clocks
     script.add("chan_ready", 100, 0)
     script.add("dump_ready", 100, 0)
     script.add("mem_load", "plans.txt")
-    for index, area in tree_areas(run.insts).items():
+    for index in tree_areas(run.insts):
         inst = run.insts[index]
         script.add("traffic_watch", f"{inst.window_base:x}", f"{inst.window_base + inst.window_size - 1:x}")
     ss.ring_setup(script, run.nseg, run.seg_log2)
     script.add("wait_clocks", RING_CLEAR_CLOCKS)
+
     def start(index, inst):
         ss.write_instance(script, index, inst)
         write_tree(script, index, inst)
@@ -609,7 +1030,7 @@ def run_script(run, loads, total_beat_count, block_poll_clocks, dump_poll_clocks
     return script
 
 
-# Global and instance checks
+# Global and dump checks
 
 IRQ_FRAME_DROP = 1 << 3
 IRQ_RING_FAULT = 1 << 4
@@ -634,19 +1055,6 @@ def check_globals(verdict, regs, run):
         verdict.check(drops == 0, f"checkpoint {point}: RING_DROP_COUNT {drops}")
 
 
-def check_running(verdict, regs, index, inst):
-    """Running with no fault, no candidate dropped and no saturated tree sum."""
-    prefix = f"inst{index}_"
-    state = regs.get(prefix + "STATE")
-    verdict.check(state is not None and state & (ss.STATE_MASK | ss.FAULT_MASK) == ss.STATE_RUNNING,
-                  f"instance {index}: running with no fault cause (STATE {state})")
-    for counter in ("QUEUE_DROP_COUNT", "QUOTA_DROP_COUNT"):
-        verdict.check(regs.get(prefix + counter) == 0, f"instance {index}: {counter} {regs.get(prefix + counter)}")
-    if inst.tree is not None:
-        fault = regs.get(prefix + "TREE_FAULT")
-        verdict.check(fault == 0, f"instance {index}: TREE_FAULT {fault}")
-
-
 def check_dump_counts(verdict, regs, outdir, run, found):
     """Spans of the dumping instance: at least one sent, each the span of a queued candidate
     at the dump threshold, packets counted, refusals counted, and the span's data against the
@@ -654,6 +1062,7 @@ def check_dump_counts(verdict, regs, outdir, run, found):
     """
     sys.path.insert(1, os.path.join(HERE, "..", "top_dump_span"))
     import dump_stim as ds
+    from cor_model import trigger
 
     index = run.dump_index
     inst = run.insts[index]
@@ -664,7 +1073,6 @@ def check_dump_counts(verdict, regs, outdir, run, found):
     groups = ds.group_packets(packets)
     stream, problems = ds.stream_ring_frames(outdir)
     verdict.extend(problems)
-    from cor_model import trigger
     exact_slots = trigger.slot_stream(stream, run.seg_log2)
     over = [item for item in found if int(round(item.snr * (1 << search.SNR_FRAC_BITS))) >= cfg.dump_thresh]
     spans = {}
@@ -710,15 +1118,11 @@ class Expected:
 
 
 def save_expected(outdir, data):
-    import json
-
     with open(os.path.join(outdir, "expected.json"), "w", encoding="ascii") as handle:
         json.dump(data, handle, indent=1)
 
 
 def load_expected(verdict, outdir):
-    import json
-
     path = os.path.join(outdir, "expected.json")
     if not os.path.exists(path):
         verdict.check(False, "expected.json is missing")
