@@ -180,11 +180,13 @@ Unit tests
      - tree mode refusal of the shipped build
      - 1
    * - ``regs_header``
-     - The C register header agrees with the register package and the
-       enumerations of ``cor_pkg`` in every offset, field position, field
-       width and value, with no macro missing or extra. The register offsets
-       and candidate word fields of this interface agree with the header, and
-       the header compiles as C11 without warnings.
+     - The C register header agrees with the register package, the
+       enumerations of ``cor_pkg`` and the plan fault rules of
+       ``cor_tree_pkg`` in every offset, field position, field width and
+       value, with no macro missing or extra. The register offsets, the
+       candidate word fields, the fields of the tree registers and the rule
+       numbers of Plan faults in the interface specification agree with the
+       header, and the header compiles as C11 without warnings.
      - register header
      - 1
    * - ``regs_window_hold``

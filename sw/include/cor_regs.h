@@ -316,6 +316,15 @@
 #define COR_FAULT_OVERRUN 3u
 #define COR_FAULT_PLAN 4u
 
+/* Plan fault rules of TREE_FAULT */
+#define COR_PLAN_OK 0u
+#define COR_PLAN_LEAF_CHAN 1u
+#define COR_PLAN_LEAF_SHIFT 2u
+#define COR_PLAN_ROW_SHIFT 3u
+#define COR_PLAN_RING 4u
+#define COR_PLAN_ROOT 5u
+#define COR_PLAN_TIME 6u
+
 /* Commit results */
 #define COR_COMMIT_OK 0u
 #define COR_COMMIT_RANGE 1u

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Register header check: sw/include/cor_regs.h against the register package,
-the register map and candidate words of doc/interface.rst, and a C compiler."""
+the register map, candidate words and plan fault rules of doc/interface.rst,
+and a C compiler."""
 
 import os
 import re
@@ -13,6 +14,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[3]
 PACKAGE = ROOT / "rtl" / "cor_regs_pkg.sv"
 TYPES = ROOT / "rtl" / "cor_pkg.sv"
+TREE_TYPES = ROOT / "rtl" / "cor_tree_pkg.sv"
 HEADER = ROOT / "sw" / "include" / "cor_regs.h"
 SPEC = ROOT / "doc" / "interface.rst"
 
@@ -26,7 +28,19 @@ CAND_FIELDS = {
     ("HEAD3", 31, 16): "CAND_HEAD3_EXTENT",
 }
 
+# Tree register fields of the specification and the macro of each
+TREE_FIELDS = {
+    ("TREE_MODE", 0, 0): "TREE_MODE_ENABLE",
+    ("TREE_MODE", 28, 16): "TREE_MODE_CHANS",
+    ("TREE_ENTRIES", 16, 0): "TREE_ENTRIES_COUNT",
+    ("TREE_PLAN", 31, 6): "TREE_PLAN_OFFSET",
+    ("TREE_STATE", 31, 12): "TREE_STATE_OFFSET",
+    ("TREE_FAULT", 16, 0): "TREE_FAULT_ENTRY",
+    ("TREE_FAULT", 26, 24): "TREE_FAULT_RULE",
+}
+
 ENUMS = ("cor_mode_e", "cor_inst_state_e", "cor_fault_e", "cor_commit_e", "cor_trig_refuse_e")
+TREE_ENUMS = ("cor_plan_rule_e",)
 HELPERS = {"COR_INST_REG": "(i, offset)"}
 
 
@@ -73,11 +87,11 @@ def parse_package(path):
     return values
 
 
-def parse_enums(path):
-    """Members of the enums software sees, from the shared type package."""
+def parse_enums(path, enums):
+    """Members of the enums software sees, from a type package."""
     text = path.read_text()
     values = {}
-    for enum in ENUMS:
+    for enum in enums:
         match = re.search(r"typedef\s+enum\s+logic\s*\[\d+:0\]\s*\{([^}]*)\}\s*" + enum + r"\s*;", text)
         if not match:
             raise ParseError(f"{path.name}: enum {enum} not found")
@@ -151,12 +165,16 @@ def parse_header(path):
 
 
 def parse_spec(path):
-    """Register offsets and candidate word fields of the specification."""
+    """Register offsets, candidate word and tree register fields, and plan fault rules of the specification."""
     registers = {}
     fields = {}
+    rules = set()
     section = None
+    tree_register = None
+    in_rules = False
     row = re.compile(r"(0x[0-9A-Fa-f]+)\s+([A-Z0-9_./]+)\s+(RO|RW|WO|W1C)\b")
     word = re.compile(r"(HEAD[0-3])\s+\[(\d+):(\d+)\]\s+(\S.*)")
+    bits = re.compile(r"\[(\d+)(?::(\d+))?\]")
     for line in path.read_text().splitlines():
         if line.startswith("Global registers:"):
             section = "COR_REG_"
@@ -164,7 +182,30 @@ def parse_spec(path):
             section = "COR_INST_"
         elif re.match(r"[A-Z][a-z]", line) and not line.startswith("Offset"):
             section = None
+
+        # Rule numbers of the plan fault table
+        if line.startswith("Rule  The entry or job faults when"):
+            in_rules = True
+        elif in_rules and re.match(r"[A-Z][a-z]", line):
+            in_rules = False
+        rule = re.match(r"(\d+)\s+\S", line)
+        if in_rules and rule:
+            rules.add(int(rule.group(1)))
+
+        # Fields of a tree register row and its continuation lines
         match = row.match(line)
+        if match:
+            tree_register = match.group(2) if section == "COR_INST_" and match.group(2).startswith("TREE_") else None
+        elif not line.startswith(" "):
+            tree_register = None
+        if tree_register:
+            for found in bits.finditer(line):
+                msb = int(found.group(1))
+                lsb = int(found.group(2)) if found.group(2) else msb
+                key = (tree_register, msb, lsb)
+                if key not in TREE_FIELDS:
+                    raise ParseError(f"{path.name}: {tree_register} field [{msb}:{lsb}] has no macro name")
+                fields[TREE_FIELDS[key]] = key
         if match and section:
             offset = int(match.group(1), 16)
             name = match.group(2)
@@ -186,10 +227,10 @@ def parse_spec(path):
             key = (match.group(1), int(match.group(2)), int(match.group(3)))
             if key in CAND_FIELDS:
                 fields[CAND_FIELDS[key]] = key
-    return registers, fields
+    return registers, fields, rules
 
 
-def spec_errors(spec_registers, spec_fields, header):
+def spec_errors(spec_registers, spec_fields, spec_rules, rule_values, header):
     """Differences between the specification and the header."""
     errors = []
     if len(spec_registers) < 60:
@@ -201,6 +242,14 @@ def spec_errors(spec_registers, spec_fields, header):
             errors.append(f"{name}: header {header[name]:#x}, specification {address:#x}")
     for field in sorted(set(CAND_FIELDS.values()) - set(spec_fields)):
         errors.append(f"candidate field {field} not found in the specification")
+    for field in sorted(set(TREE_FIELDS.values()) - set(spec_fields)):
+        errors.append(f"tree register field {field} not found in the specification")
+    rule_codes = {value for value in rule_values.values() if value}
+    if not spec_rules:
+        errors.append("no plan fault rule found in the specification")
+    elif spec_rules != rule_codes:
+        errors.append(f"plan fault rules {sorted(spec_rules)} of the specification, "
+                      f"{sorted(rule_codes)} in the tree package")
     for field, (_, msb, lsb) in sorted(spec_fields.items()):
         mask = ((1 << (msb - lsb + 1)) - 1) << lsb
         if header.get(f"COR_{field}_SHIFT") != lsb or header.get(f"COR_{field}_MASK") != mask:
@@ -236,15 +285,18 @@ def compile_errors(header):
 
 
 def main():
-    print(f"reading {PACKAGE.relative_to(ROOT)} and {TYPES.relative_to(ROOT)}")
+    print(f"reading {PACKAGE.relative_to(ROOT)}, {TYPES.relative_to(ROOT)} and {TREE_TYPES.relative_to(ROOT)}")
     try:
         package = parse_package(PACKAGE)
-        enums = parse_enums(TYPES)
-        expected = expected_macros(package, enums)
+        enums = parse_enums(TYPES, ENUMS)
+        rule_values = parse_enums(TREE_TYPES, TREE_ENUMS)
+        if set(enums) & set(rule_values):
+            raise ParseError(f"enum members defined twice: {sorted(set(enums) & set(rule_values))}")
+        expected = expected_macros(package, {**enums, **rule_values})
         print(f"reading {HEADER.relative_to(ROOT)}")
         header = parse_header(HEADER)
         print(f"reading {SPEC.relative_to(ROOT)}")
-        spec_registers, spec_fields = parse_spec(SPEC)
+        spec_registers, spec_fields, spec_rules = parse_spec(SPEC)
     except (OSError, ParseError) as error:
         print(f"error: {error}")
         print("TEST FAILED")
@@ -262,8 +314,9 @@ def main():
     if len(expected) < 100:
         errors.append(f"only {len(expected)} macros expected, the package looks truncated")
 
-    print(f"{len(spec_registers)} registers and {len(spec_fields)} candidate fields in the specification")
-    errors += spec_errors(spec_registers, spec_fields, header)
+    print(f"{len(spec_registers)} registers, {len(spec_fields)} candidate and tree register fields and "
+          f"{len(spec_rules)} plan fault rules in the specification")
+    errors += spec_errors(spec_registers, spec_fields, spec_rules, rule_values, header)
     print("compiling the header as C")
     errors += compile_errors(header)
 
