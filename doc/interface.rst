@@ -1166,6 +1166,119 @@ place of x_d(t) in the boxcar stage, the sifter and the triggers. Tree mode
 takes about log2(C) additions per trial and sample instead of C, so a tree
 instance searches many more trials for the same share of the engine.
 
+Setting up a tree instance
+''''''''''''''''''''''''''
+
+These steps take an idle instance into tree mode. The sections after them
+give the rules that the steps rely on.
+
+1. Load the channelizer mode and the delay table, commit the mode, and wait
+   until ``CHAN_ACTIVE[2:0]`` shows its size code. The instance commit
+   checks the plan's channel count against M / N_f at the M in force, and M
+   is 256 after reset.
+2. Choose N_f, which gives the instance channels C = M / N_f, and N_t. Then
+   choose the trials and the sweep of each, which is the trial's delay in
+   instance samples from the top of the band (u = 0) to the bottom (u = 1).
+   Trial d is the root d of the plan, and candidates name it by d.
+3. Build the plan with the reference builder and place it in the window, as
+   in the example below. The builder needs the delay table entries of the
+   instance channels, U(c N_f + floor(N_f / 2)) for c = 0 to C - 1, taken
+   from the M values that you load through ``DELAY_DATA``.
+4. Check the load. ``plan.load(N_t, M)`` gives the load that admission
+   charges (see Sharing the engine), and the loads of all running instances
+   together, which their ``LOAD`` registers show, must stay within
+   ``LOAD_LIMIT``.
+5. Choose a window base, 4 KB aligned, and a size of at least
+   ``place.window_bytes``. The window must not overlap the window of another
+   running or faulted instance, or the ring window while the ring is enabled.
+   The size check of the commit covers only the filterbank ring and the
+   records, so it accepts a window too small for the plan and the state
+   area, and the first plan or row burst outside the window then faults the
+   instance with ``FAULT_WINDOW``.
+6. Write ``plan.image()``, 16 R bytes, to memory at the window base plus
+   ``place.plan_offset``. The block has no port for this, so write it through
+   the memory's own path. The state area needs no initial value.
+7. Write the instance's shadow registers (see Configuration), with the tree
+   registers set as in the table below.
+8. Write 1 to ``CMD[0]`` and wait until ``STATE[12]`` reads 0. An accepted
+   commit gives ``STATE[1:0]`` = 1 (running) and ``STATE[11:8]`` =
+   ``COMMIT_OK``, and ``LOAD`` then shows ``plan.load(N_t, M)``. A refused
+   commit leaves the instance idle with the reason in ``STATE[11:8]`` (see
+   Commit). For a tree instance the likely reasons are ``COMMIT_RANGE`` for
+   an R below N_DM, ``COMMIT_PLAN`` for a plan whose channel count is not
+   M / N_f, ``COMMIT_WINDOW_SIZE``, ``COMMIT_WINDOW_OVERLAP`` and
+   ``COMMIT_LOAD``.
+9. Read the candidates from the queue (see Candidates and triggers) and
+   ``BLOCK_COUNT`` for the blocks searched. Trial d makes no candidate in its
+   first W + ceil(sweep_d / 256) blocks, where W is the warm-up count in
+   ``BOXCAR[11:8]`` and sweep_d is the root's sweep field.
+10. Watch the instance's fault interrupt (``IRQ_STATUS[1]`` of the
+    instance, enabled by ``IRQ_ENABLE[1]``). If the instance faults, read
+    ``STATE[6:4]`` and, for ``FAULT_PLAN``, ``TREE_FAULT``, then correct the
+    plan or the registers as Plan faults describes, write 1 to ``CMD[2]`` to
+    clear the fault, and commit again from step 6 or 7.
+
+Leave the plan in memory while the instance runs, because the engine reads
+it again for every block. To stop the instance, write 1 to ``CMD[1]``. To
+change M under a tree instance, stop the instance, commit the mode and set
+the instance up again with a plan for the new channel count.
+
+The project's model holds the reference plan builder
+(``dv/model/cor_model/tree_plan.py``). It takes the delay table entries of
+the instance channels and the sweep of every trial, and it returns a plan
+with its entries, the ring length and slots of every row, and the size of the
+state area. ``plan.layout()`` places the plan at the first 64-byte boundary
+after the filterbank ring and the records, and the state area at the next
+4 KB boundary after the plan. ``place.window_bytes`` is the smallest window
+that holds them. The builder stops with an error when a trial would need a
+leaf shift above 768, which the engine faults, or a shift above 4,095, which
+an entry cannot hold. It halves the sums of the levels at which a sum of
+leaves could outgrow 16 bits, so the roots carry the scale 2^-h, where h is
+``plan.halvings``, and the S/N does not depend on it except for rounding.
+
+For example, an instance at M = 256 with N_f = 8 (C = 32), N_t = 2 and 64
+trials with sweeps of 0 to 63 samples, on the delay table of a band whose
+frequency falls by half from channel 0 to channel 255, is built with
+``dv/model`` on the Python path as follows::
+
+   from cor_model import search, tree, tree_plan
+
+   M, nf, nt, ndm = 256, 8, 2, 64
+   delay_table = search.unit_table(M)
+   units = search.table_entries(delay_table, nf)
+   plan = tree_plan.build_plan(units, list(range(ndm)))
+   place = plan.layout()
+   regs = tree.TreeConfig(plan.channels, plan.count, place.plan_offset,
+                          place.state_offset).registers()
+   image = plan.image()
+
+``search.unit_table(M)`` stands for the M values that you load into the delay
+table, and you pass your own table in its place. The plan has R = 285
+entries, 221 rows and 64 roots, in two jobs a block, and its image takes 4,560
+bytes. The filterbank ring and the records take 544,768 bytes, so
+``place.plan_offset`` is 0x85000, ``place.state_offset`` is 0x87000, the state
+area takes 156,160 bytes and ``place.window_bytes`` is 712,704 (0xAE000).
+``plan.halvings`` is 0, and ``plan.load(2, 256)`` is 7,553,024, 50.0% of
+``LOAD_LIMIT``. With the window at 0x10_0000_0000 you write the image at
+0x10_0008_5000 and then these registers.
+
+==================  ============  ============================================
+Register            Value         Meaning
+==================  ============  ============================================
+``NDM``             64            N_DM, the number of root entries
+``INTEG``           0x0008_0002   N_f = 8, N_t = 2
+``WIN_BASE_LO/HI``  0x0, 0x10     window base 0x10_0000_0000
+``WIN_SIZE_LO/HI``  0xAE000, 0x0  at least ``place.window_bytes``
+``TREE_MODE``       0x0020_0001   tree mode with C_plan = 32, 1 + C x 2^16
+``TREE_ENTRIES``    0x11D         R, which is ``plan.count``
+``TREE_PLAN``       0x85000       ``place.plan_offset``
+``TREE_STATE``      0x87000       ``place.state_offset``
+==================  ============  ============================================
+
+``regs`` holds the four tree register values. The other shadow registers
+(``NORM``, ``THRESH``, ``BOXCAR``, ``SIFT`` and the dump registers) are set
+as for a direct instance, and ``DM0`` and ``DMSTEP`` may be left at 0.
+
 Configuration
 '''''''''''''
 
@@ -1331,6 +1444,46 @@ the faulting one may have been executed and written, and no row of the
 faulting entry or of a later one is written. The fault acts as any other
 fault (see Faults).
 
+``TREE_FAULT`` keeps the entry and rule of the last plan fault until reset.
+Clearing the fault, a restart and a later fault of another cause leave it
+unchanged, so read it only when ``STATE[6:4]`` shows ``FAULT_PLAN``. The
+header ``sw/include/cor_regs.h`` names the rules ``COR_PLAN_LEAF_CHAN`` to
+``COR_PLAN_TIME``. A plan that the reference builder wrote for C = M / N_f
+and loaded as the steps above describe is built to break none of rules 1 to
+5, so one of them points to a plan that was written wrongly, never written,
+or read from the wrong offset.
+
+====  =====================  ====================================================
+Rule  Header name            What to do
+====  =====================  ====================================================
+1     ``PLAN_LEAF_CHAN``     Build the plan for C = M / N_f channels and set
+                             ``TREE_MODE[28:16]`` to the plan's channel count.
+                             Check that ``TREE_PLAN`` holds ``place.plan_offset``
+                             and that the image at that offset is the plan's.
+2     ``PLAN_LEAF_SHIFT``    The trials' sweeps are too large for the channel
+                             count. Use fewer or smaller sweeps, or more
+                             instance channels (a smaller N_f).
+3     ``PLAN_ROW_SHIFT``     Give the source row a ring of at least
+                             ceil(shift / 256) + 1 slots.
+4     ``PLAN_RING``          Write ring lengths log2 of 0 to 5 (1 to 32 slots)
+                             in every destination and state row source.
+5     ``PLAN_ROOT``          Set ``NDM`` to the plan's root count (``plan.ndm``)
+                             and ``TREE_ENTRIES`` to its entry count
+                             (``plan.count``).
+6     ``PLAN_TIME``          The job at the reported entry took four times its
+                             charge. Order the entries so that an entry seldom
+                             reads the row that the entry just before it wrote,
+                             and check the memory latency. A plan of the
+                             reference builder keeps within its charge at 100
+                             clocks of latency.
+====  =====================  ====================================================
+
+A plan or row burst outside the window faults the instance with
+``FAULT_WINDOW`` and leaves ``TREE_FAULT`` unchanged. Make the window at
+least ``place.window_bytes`` long and check the offsets in ``TREE_PLAN`` and
+``TREE_STATE``. A tree instance can also fault with ``FAULT_AXI_RESP`` and
+``FAULT_OVERRUN`` as a direct instance does (see Faults).
+
 Sharing the engine
 ''''''''''''''''''
 
@@ -1400,6 +1553,14 @@ instead of W. In those blocks it makes no peak and seeds its statistics again
 n < max(W, 1) + ceil(sweep_d / 256)). Every row searched after the warm-up is
 then a full sum, and a peak's time less its sweep is never negative.
 
+You read a tree instance's candidates as a direct instance's (see Candidate
+queue). ``CAND_HEAD2[10:0]`` gives the trial d, the index of the root in the
+plan, which you map to the sweep that you gave the builder for that trial.
+The sample t refers to the top of the band, as in direct mode.
+``TREE_SAT_COUNT`` counts the sums that were clamped to 16 bits. A clamped row
+distorts every root that reads it, so a count that grows shows that the plan
+halves too few of its levels for the data.
+
 Restart, stop and fault
 '''''''''''''''''''''''
 
@@ -1421,112 +1582,6 @@ itself a quarter of a beat, and the row write 8 beats. A root entry also
 reads and writes its trial's 5-beat boxcar record. While tree jobs run, the
 dump reader gets less read bandwidth. The tree clients and their caps are in
 the memory port tables (see Memory port).
-
-Building and loading a plan
-'''''''''''''''''''''''''''
-
-The project's model holds the reference plan builder
-(``dv/model/cor_model/tree_plan.py``). You give it the delay table entries of
-the instance channels and the sweep of every trial, which is its delay in
-samples from the top of the band (u = 0) to the bottom (u = 1), and it returns
-the entries, the ring length and slots of every row, and the size of the
-state area. With ``dv/model`` on the Python path, a plan for N_DM trials with
-sweeps 0 to N_DM - 1 samples is built from the M values that you load into the
-delay table as follows::
-
-   from cor_model import search, tree, tree_plan
-
-   units = search.table_entries(delay_table, nf)
-   plan = tree_plan.build_plan(units, list(range(ndm)))
-   place = plan.layout()
-
-The builder stops with an error when a trial would need a leaf shift above
-768, which the engine faults, or a shift above 4,095, which an entry cannot
-hold. A root's sweep field is its trial's delay of the bottom channel, so
-that a peak's time less the sweep refers to the top of the band.
-
-The plan and the state area must lie inside the instance's window and
-outside its filterbank ring and records. ``plan.layout()`` places the plan at
-the first 64-byte boundary after the records and the state area at the next
-4 KB boundary after the plan, and ``place.window_bytes`` is the smallest
-window that holds them. The size check of the commit covers only the ring and
-the records, so you must make the window this large yourself. Otherwise the
-first row burst outside it faults the instance with ``FAULT_WINDOW``.
-
-Write ``plan.image()``, 16 R bytes, at the window base plus
-``place.plan_offset`` before you commit. The engine reads the plan again for
-every block, so leave it in place while the instance runs. The state area
-needs no initial value. Then set these registers and commit.
-
-==================  ==========================================================
-Register            Value
-==================  ==========================================================
-``NDM``             N_DM, the number of root entries
-``TREE_MODE``       1 + C x 2^16, tree mode with C_plan = C
-``TREE_ENTRIES``    R, which is ``plan.count``
-``TREE_PLAN``       ``place.plan_offset``
-``TREE_STATE``      ``place.state_offset``
-``WIN_SIZE_LO/HI``  at least ``place.window_bytes``
-==================  ==========================================================
-
-``tree.TreeConfig(C, R, plan_offset, state_offset).registers()`` gives the
-four tree register values. ``plan.load(nt, M)`` gives the load that admission
-will charge, the same value that ``LOAD`` shows after the commit is accepted,
-so you can check the load sum of your instances against ``LOAD_LIMIT``
-beforehand. The roots carry the scale 2^-h, where h is ``plan.halvings``.
-
-Building and loading a plan
-'''''''''''''''''''''''''''
-
-The project's model holds the reference plan builder
-(``dv/model/cor_model/tree_plan.py``). You give it the delay table entries of
-the instance channels and the sweep of every trial, which is its delay in
-samples from the top of the band (u = 0) to the bottom (u = 1), and it returns
-the entries, the ring length and slots of every row, and the size of the
-state area. With ``dv/model`` on the Python path, a plan for N_DM trials with
-sweeps 0 to N_DM - 1 samples is built from the M values that you load into the
-delay table as follows::
-
-   from cor_model import search, tree, tree_plan
-
-   units = search.table_entries(delay_table, nf)
-   plan = tree_plan.build_plan(units, list(range(ndm)))
-   place = plan.layout()
-
-The builder stops with an error when a trial would need a leaf shift above
-768, which the engine faults, or a shift above 4,095, which an entry cannot
-hold. A root's sweep field is its trial's delay of the bottom channel, so
-that a peak's time less the sweep refers to the top of the band.
-
-The plan and the state area must lie inside the instance's window and
-outside its filterbank ring and records. ``plan.layout()`` places the plan at
-the first 64-byte boundary after the records and the state area at the next
-4 KB boundary after the plan, and ``place.window_bytes`` is the smallest
-window that holds them. The size check of the commit covers only the ring and
-the records, so you must make the window this large yourself. Otherwise the
-first row burst outside it faults the instance with ``FAULT_WINDOW``.
-
-Write ``plan.image()``, 16 R bytes, at the window base plus
-``place.plan_offset`` before you commit. The engine reads the plan again for
-every block, so leave it in place while the instance runs. The state area
-needs no initial value. Then set these registers and commit.
-
-==================  ==========================================================
-Register            Value
-==================  ==========================================================
-``NDM``             N_DM, the number of root entries
-``TREE_MODE``       1 + C x 2^16, tree mode with C_plan = C
-``TREE_ENTRIES``    R, which is ``plan.count``
-``TREE_PLAN``       ``place.plan_offset``
-``TREE_STATE``      ``place.state_offset``
-``WIN_SIZE_LO/HI``  at least ``place.window_bytes``
-==================  ==========================================================
-
-``tree.TreeConfig(C, R, plan_offset, state_offset).registers()`` gives the
-four tree register values. ``plan.load(nt, M)`` gives the load that admission
-will charge, the same value that ``LOAD`` shows after the commit is accepted,
-so you can check the load sum of your instances against ``LOAD_LIMIT``
-beforehand. The roots carry the scale 2^-h, where h is ``plan.halvings``.
 
 Triggers, pins and dumps
 ------------------------
