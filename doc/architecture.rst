@@ -297,8 +297,16 @@ ring                   NSEG segments of 2^SEG_LOG2 bytes, filled with the
                        writer while pinned
 instance               the filterbank ring of 16,384 samples of each of its C
                        channels (16 C bytes per row tile of 16 samples), then
-                       one 320-byte boxcar record per DM trial
+                       one 320-byte boxcar record per DM trial, and for a tree
+                       instance the plan and the state area of its rows
 =====================  =========================================================
+
+Software writes a tree instance's plan into its window before the commit,
+and the engine reads it again for every block. The state area needs no
+initial value, because the executor reads every sample before the stream's
+start as 0 and a plan writes each row before it reads it. The interface specification gives the steps, under
+Setting up a tree instance, with the reference builder's layout of the plan
+and the state area behind the records.
 
 The memory traffic at full rate fits the port's one beat per clock in each
 direction with room to spare. The ring writer needs a quarter of the write bandwidth and
@@ -415,8 +423,11 @@ bytes apart, so a leaf would take 16 or 17 single-beat bursts and a two-leaf
 entry more than its 24 clocks under the read cap. It would also need a flag
 lookup port and a per-beat zeroing step of its own.
 
-At one row entry per K_row = 24 clocks the executor reads 17 beats and writes 8
-per entry, 0.71 and 0.33 beats per clock. With 100 clocks of memory latency an
+The executor is built for one row entry every 24 clocks, and then reads 17
+beats and writes 8 per entry, 0.71 and 0.33 beats per clock. The charge
+K_row of the interface is 32 clocks, because a row write takes longer than
+24 clocks while the ring writer and the filterbank writers run at their full
+rates. With 100 clocks of memory latency an
 entry holds its source slot about 150 clocks from the issue to the sums, so 8
 slots keep about 6 entries in flight, and it holds its table entry about 300
 clocks, so the table of 16 covers about 12. The reads in flight are then about
