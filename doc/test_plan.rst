@@ -787,10 +787,21 @@ instance ID and full byte enables.
      - review finding T3
      - 1, 2
 
-The tree tests preload the plan and the state area with the harness command
-``mem_load FILE``, and ``top_tree_roots`` logs the record write-backs with
-``mem_write_log LOW HIGH FILE``, which writes every stored write beat in the
-range with its clock.
+The tree top-level tests build their instances, plans, preload files and
+harness scripts with the tree stimulus module
+``dv/tests/top_search_pulse/tree_stim.py``, which lies beside the search
+stimulus module and uses it. The isolation tree tests (``top_tree_iso``,
+``top_tree_refused`` and ``top_tree_leaf_shift``) add their own steps in
+``dv/tests/top_tree_iso/tree_iso_stim.py`` on top of it. Every plan comes
+from the reference builder, except the slow plans of ``top_tree_slow`` and
+the broken entries that the fault tests write. The tests preload the plan,
+and most of them a state area of random bytes, from a file of beats with the
+harness command ``mem_load FILE``. ``mem_write_log LOW HIGH FILE`` logs every
+write beat stored in an address range with its clock, from which
+``top_tree_roots`` compares the record write-backs, and ``top_tree_refused``
+and ``top_tree_leaf_shift`` the state rows, with the model. ``traffic_watch`` logs every burst of
+up to four address ranges with the clocks of its address, its last read beat
+or its write response, from which a check times an instance's tree jobs.
 
 The isolation tests use these harness commands of ``dv/tb/tb_top.sv``. An
 error rule gives an error response to the bursts of one direction, one ID and
@@ -801,14 +812,6 @@ window fetches. A candidate watch pops the candidates of chosen instances and
 logs each with the clock at which the instance interrupt rose and the ADC
 beat count of that clock, from which the check takes the latency from the end
 of the candidate's block.
-
-The tree tests also preload memory from a file of beats (``mem_load``), which
-holds the plan and a state area of random bytes, and log every write beat
-stored in an address range with its clock (``mem_write_log``), from which
-they compare the state rows with the model. ``traffic_watch`` logs every
-burst of up to four address ranges with the clocks of its address, its last
-read beat or its write response, from which a check times an instance's tree
-jobs.
 
 ``top_tree_rate`` seed 2 runs at M = 4,096, where a tree trial is searched only
 from its fourth block of 262,144 clocks, so it runs 1.73 million clocks, which
