@@ -173,11 +173,12 @@ Unit tests
      - review finding 6, second-review cases 2 and 3
      - 1 to 3
    * - ``regs_tree_off``
-     - The register block as ``cor_top`` builds it (``TREE_ENABLE`` at 0).
-       Every commit with ``TREE_MODE[0]`` set is refused with
-       ``COMMIT_RANGE``, whatever its other fields, while the tree
-       registers, the plan fault input and the saturation count work.
-     - tree mode refusal of the shipped build
+     - The register block with ``TREE_ENABLE`` at its default of 0, a build
+       without tree mode (``cor_top`` sets it to 1). Every commit with
+       ``TREE_MODE[0]`` set is refused with ``COMMIT_RANGE``, whatever its
+       other fields, while the tree registers, the plan fault input and the
+       saturation count work.
+     - tree mode refusal of a build without it
      - 1
    * - ``regs_header``
      - The C register header agrees with the register package, the
