@@ -1444,9 +1444,10 @@ the faulting one may have been executed and written, and no row of the
 faulting entry or of a later one is written. The fault acts as any other
 fault (see Faults).
 
-``TREE_FAULT`` keeps the entry and rule of the last plan fault until reset.
-Clearing the fault, a restart and a later fault of another cause leave it
-unchanged, so read it only when ``STATE[6:4]`` shows ``FAULT_PLAN``. The
+``TREE_FAULT`` reads 0 from reset until the first plan fault, and then keeps
+the entry and rule of the last plan fault until reset. Clearing the fault, a
+restart and a later fault of another cause leave it unchanged, so read it
+only when ``STATE[6:4]`` shows ``FAULT_PLAN``. The
 header ``sw/include/cor_regs.h`` names the rules ``COR_PLAN_LEAF_CHAN`` to
 ``COR_PLAN_TIME``. A plan that the reference builder wrote for C = M / N_f
 and loaded as the steps above describe is built to break none of rules 1 to
