@@ -70,9 +70,11 @@ export COR_PORTS_FROM_TREE = 1
 # Timing repair margins and the hold repair of port paths after the clock tree.
 # The engine's paths from its window macros to the accumulator registers lost
 # up to 22 ps of hold slack between the clock tree repair and the routed
-# extraction, so the engine is repaired to a wider hold margin.
+# extraction, and the normalizer's SK close registers 15 ps at BC, so those
+# two units are repaired to a wider hold margin.
+WIDE_HOLD_UNITS := cor_dedisp cor_normalize
 export SETUP_SLACK_MARGIN ?= 10
-export HOLD_SLACK_MARGIN ?= $(if $(filter cor_dedisp,$(UNIT)),40,10)
+export HOLD_SLACK_MARGIN ?= $(if $(filter $(WIDE_HOLD_UNITS),$(UNIT)),40,10)
 export POST_CTS_TCL = $(SYN_DIR)/pnr_hold.tcl
 
 # Limit the clock skew of the engine's tree. Without a limit its clock
