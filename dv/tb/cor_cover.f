@@ -1,6 +1,7 @@
 dv/tb/cor_cover.vlt
 rtl/cor_pkg.sv
 rtl/cor_regs_pkg.sv
+rtl/cor_tree_pkg.sv
 dv/tb/cor_cover_inst.sv
 dv/tb/cor_cover_global.sv
 dv/tb/cor_cover_axil.sv
@@ -23,5 +24,9 @@ dv/tb/cor_cover_record.sv
 dv/tb/cor_cover_writeback.sv
 dv/tb/cor_cover_walk.sv
 dv/tb/cor_cover_seq.sv
+dv/tb/cor_cover_tree_plan.sv
+dv/tb/cor_cover_tree_issue.sv
+dv/tb/cor_cover_tree_add.sv
 dv/tb/cor_cover_bind.sv
 dv/tb/cor_cover_bind_search.sv
+dv/tb/cor_cover_bind_tree.sv

@@ -10,7 +10,8 @@ bind cor_dedisp_sched cor_cover_sched #(
     .i_fallback(!rr_found),
     .i_unequal(big_jobs_r[grant_inst] != '0),
     .i_fetch_bound(fetch_bound[grant_inst]),
-    .i_credit(credit_r)
+    .i_credit(credit_r),
+    .i_late_pay((late_pend_r & running & ~i_inst_restart) != '0)
 );
 
 bind cor_dedisp_accum cor_cover_accum u_cover_accum (

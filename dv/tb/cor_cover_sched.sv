@@ -12,7 +12,8 @@ module cor_cover_sched
     input logic i_fallback,
     input logic i_unequal,
     input logic i_fetch_bound,
-    input logic signed [CREDIT_W-1:0] i_credit[NUM_INST]
+    input logic signed [CREDIT_W-1:0] i_credit[NUM_INST],
+    input logic i_late_pay
 );
 
   logic credit_top;
@@ -41,5 +42,9 @@ module cor_cover_sched
   cover property (@(posedge clk) disable iff (!rst_n) i_grant && i_unequal);
   cover_job_fetch_bound :
   cover property (@(posedge clk) disable iff (!rst_n) i_grant && i_fetch_bound);
+
+  // Tree job overrun charged at its end
+  cover_tree_late_payment :
+  cover property (@(posedge clk) disable iff (!rst_n) i_late_pay);
 
 endmodule
