@@ -102,6 +102,7 @@ def check_charges(events, index, jobs, errors):
     start = None
     charge = None
     job_index = 0
+    lates = 0
     for kind, values in events:
         if kind == "R" and values[1] == index:
             credit = 0
@@ -130,6 +131,7 @@ def check_charges(events, index, jobs, errors):
             if late and not values[3]:
                 credit = max(credit - 2 * late, -CREDIT_LIMIT)
                 expected.append(credit)
+                lates += 1
         if kind == "P" and values[1] == index:
             credit = 0
             expected.append(0)
@@ -142,7 +144,6 @@ def check_charges(events, index, jobs, errors):
         seen_dedup = seen_dedup[1:]
     if seen_dedup != dedup:
         fail(errors, f"instance {index}: credits {seen_dedup[:8]}.. against the charges' {dedup[:8]}..")
-    lates = sum(1 for k in range(1, len(dedup)) if dedup[k] < dedup[k - 1])
     return lates
 
 
