@@ -30,7 +30,9 @@ def inst(tree_mode, ndm, nf, blocks, load=0, dm0=0, step=256, restart_block=-1, 
 # its credit moves only by charges and late payments. Seed 2: a tree and a
 # direct instance. Seed 3: a restart of a tree instance while its row writes
 # are in flight. Seed 4: a tree job whose reads stall past four K_block.
-# Seed 5: a restart of a tree instance while its root rows leave.
+# Seed 5: a restart of a tree instance while its root rows leave. Seed 6: a
+# tree instance alone on zero load whose block ends with a job of one root,
+# which takes longer than its charge of K_root and pays late.
 SCENARIOS = {
     1: {"latency": 100, "instances": {1: inst(True, 150, 8, 3)}},
     2: {"latency": 60, "instances": {0: inst(False, 8, 16, 3, load=1 << 20, step=512),
@@ -40,6 +42,7 @@ SCENARIOS = {
     4: {"latency": 100, "instances": {0: inst(False, 6, 16, 4, load=1 << 20, step=1024),
                                       3: inst(True, 20, 8, 3, stall_job=2)}},
     5: {"latency": 60, "instances": {2: inst(True, 150, 8, 3, restart_block=1, restart_roots=1)}},
+    6: {"latency": 100, "instances": {1: inst(True, 129, 8, 3)}},
 }
 
 
