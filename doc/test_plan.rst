@@ -319,7 +319,9 @@ Unit tests
        a load of 0, and checks every nominal charge at the grant and every
        late payment max(0, E - N) at the job end against the credit, with E
        measured in the testbench from the job's start, the later of its grant
-       and the end of the direct job before it. Seed 2 mixes a tree and a
+       and the end of the direct job before it. No job of seed 1 runs longer
+       than its charge, so its late payments are all 0 (see
+       ``dedisp_tree_late``). Seed 2 mixes a tree and a
        direct instance, whose rows are checked against the direct sums. Seed
        3 holds the row writes once one is unanswered, restarts the tree
        instance while a row waits for its request, and checks that no read or
@@ -333,9 +335,22 @@ Unit tests
        and checks the new stream's rows in full. Every seed checks that the
        oldest sample a tree instance reports never passes 256 b - 768 of the
        job it runs. SK flags are not set in this test.
-     - engine with tree jobs, plan rule 6, late payment, restart of a tree
-       instance, review finding T3 at engine level
+     - engine with tree jobs, plan rule 6, restart of a tree instance,
+       review finding T3 at engine level
      - 1 to 5
+   * - ``dedisp_tree_late``
+     - The bench, generator and check of ``dedisp_tree`` on one more case: a
+       tree instance alone at C = 32 and N_DM = 129 on a load of 0, at 100
+       clocks of memory latency, whose blocks end with a job of one root
+       entry charged K_root = 56 clocks that runs about 250. Every charge and
+       late payment is checked against the credit as in seed 1 of
+       ``dedisp_tree``, and every root row against the model's executor. It
+       fails today, because the late payment lands in the credit after the
+       charge of the next block's first job, which the scheduler grants in
+       the clock in which the executor reports the end, where the interface
+       has the credit pay at the end.
+     - late payment
+     - 6
    * - ``boxcar``
      - Peaks, stale-row markers and records against the integer model of the
        boxcar stage, with pulses injected into the drain beats. Seeds 1 to 4
@@ -854,8 +869,8 @@ Coverage
 
 ``make test`` builds every Verilator testbench with line coverage and with
 the checker modules of ``dv/tb/cor_cover_*.sv``, which the bind files
-``dv/tb/cor_cover_bind.sv`` and ``dv/tb/cor_cover_bind_search.sv`` place into
-the design (the options are ``coverage_build`` and ``coverage_run`` in
+``dv/tb/cor_cover_bind.sv``, ``dv/tb/cor_cover_bind_search.sv`` and
+``dv/tb/cor_cover_bind_tree.sv`` place into the design (the options are ``coverage_build`` and ``coverage_run`` in
 ``tools/sim.cfg``, added by the runner's ``--coverage``). The RTL files are not
 changed for it. Each run writes ``coverage.dat`` into its own folder beside
 ``sim.log``, and the runner deletes an older one before the run starts.
@@ -868,7 +883,8 @@ It fails if lines or branches are below 90% in total, if a run folder has no
 data file or one it cannot parse, if an exclusion matches nothing, or if a
 cover point is missing or was never hit. A cover point that no test reaches
 yet is listed in ``dv/coverage_unreached.txt`` with the reason and the test
-that would reach it. The script prints such a point as "not reached (listed)"
+that would reach it, and a point that the specification rules out with the
+argument for that. The script prints such a point as "not reached (listed)"
 and does not fail on it, fails if a listed point was hit after all, and still
 fails on every other point at 0. It writes every line and branch that
 was not hit to ``build/coverage/uncovered.txt``. The coverage of a run that
@@ -906,6 +922,13 @@ not reached without failing, and fails on a listed point that is hit, so the
 list cannot outlive its reason. The cover property ``cover_commit_fetch`` is
 counted by the report but is not a point of the test plan, and no test reaches
 it.
+
+The cover points of the tree mode were added after that run. The Verilator
+coverage runs of ``tree_smoke``, ``tree_exec``, ``dedisp_tree`` and
+``dedisp_tree_late`` reached each of them, as the table below gives, except
+``cover_tree_halved_sat``, which no test can reach and which is listed with
+the arithmetic that rules it out. The top-level tree tests were not run with
+these points yet.
 
 Run time
 --------
@@ -1394,7 +1417,8 @@ tests that reached it, and fails if any is 0. A point is counted where it
 happens in the design, so a unit test that drives the unit reaches it as well
 as a top-level test. The report also lists the cover properties that the
 table does not name, such as ``cover_commit_fetch``, which counts the reserved
-code ``COMMIT_FETCH`` and must stay 0.
+code ``COMMIT_FETCH`` and must stay 0. The points of the tree mode name in
+parentheses the unit tests and seeds that reached them.
 
 .. list-table::
    :header-rows: 1
@@ -1492,3 +1516,30 @@ code ``COMMIT_FETCH`` and must stay 0.
        ``cg_error.cp_client.dump``
    * - A reset in mid-traffic and an access in the first clock after it
      - ``cover_reset_mid_traffic``, ``cover_access_after_reset``
+   * - Every plan fault rule of a tree instance, counted when the executor
+       reports it
+     - ``cg_plan.cp_rule.leaf_channel``, ``cg_plan.cp_rule.leaf_shift``,
+       ``cg_plan.cp_rule.row_shift``, ``cg_plan.cp_rule.ring``,
+       ``cg_plan.cp_rule.root``, ``cg_plan.cp_rule.time_limit`` (rules 1 to
+       6 in this order, rules 1 to 5 by ``tree_exec`` seed 3, rule 1 also by
+       ``tree_smoke``, rule 6 by ``tree_smoke``, ``tree_exec`` seed 4 and
+       ``dedisp_tree`` seed 4)
+   * - A tree job stopped at four times its charge, where the charge is above
+       K_block
+     - ``cover_tree_limit_charge`` (``tree_exec`` seed 4, ``dedisp_tree``
+       seed 4)
+   * - A tree job that ends normally at its 64th root entry, before its
+       256th entry and the block's last entry
+     - ``cover_tree_job_64_roots`` (``tree_exec`` seed 8, ``dedisp_tree``
+       seeds 1 and 5, ``dedisp_tree_late``)
+   * - A late payment of a tree job charged to a running instance
+     - ``cover_tree_late_payment`` (``dedisp_tree_late``)
+   * - An entry's source read held by the table of unanswered row writes
+     - ``cover_tree_read_held`` (``tree_smoke``, ``tree_exec`` seeds 1 to 6,
+       ``dedisp_tree`` seed 4)
+   * - A leaf source B whose samples reach before the stream's first sample
+     - ``cover_tree_leaf_before_start`` (every seed of ``tree_smoke``,
+       ``tree_exec``, ``dedisp_tree`` and ``dedisp_tree_late``)
+   * - A halved tree sum that clamps
+     - ``cover_tree_halved_sat`` (no test can reach it, see
+       ``dv/coverage_unreached.txt``)
