@@ -923,12 +923,13 @@ list cannot outlive its reason. The cover property ``cover_commit_fetch`` is
 counted by the report but is not a point of the test plan, and no test reaches
 it.
 
-The cover points of the tree mode were added after that run. The Verilator
-coverage runs of ``tree_smoke``, ``tree_exec``, ``dedisp_tree`` and
-``dedisp_tree_late`` reached each of them, as the table below gives, except
-``cover_tree_halved_sat``, which no test can reach and which is listed with
-the arithmetic that rules it out. The top-level tree tests were not run with
-these points yet.
+The cover points of the tree mode, and the error responses of the two tree
+memory clients, were added after that run. The Verilator coverage runs of
+``tree_smoke``, ``tree_exec``, ``dedisp_tree``, ``dedisp_tree_late``,
+``mem_fault``, ``top_tree_slow`` and ``top_tree_leaf_shift`` reached each of
+them, as the table below gives, except ``cover_tree_halved_sat``, which no
+test can reach and which is listed with the arithmetic that rules it out. The
+other top-level tree tests were not run with these points.
 
 Run time
 --------
@@ -1418,7 +1419,8 @@ happens in the design, so a unit test that drives the unit reaches it as well
 as a top-level test. The report also lists the cover properties that the
 table does not name, such as ``cover_commit_fetch``, which counts the reserved
 code ``COMMIT_FETCH`` and must stay 0. The points of the tree mode name in
-parentheses the unit tests and seeds that reached them.
+parentheses the tests and seeds that reached them in the runs described under
+Coverage.
 
 .. list-table::
    :header-rows: 1
@@ -1513,7 +1515,8 @@ parentheses the unit tests and seeds that reached them.
        ``cg_error.cp_client.filterbank_1``, ``cg_error.cp_client.filterbank_2``,
        ``cg_error.cp_client.filterbank_3``, ``cg_error.cp_client.record_write``,
        ``cg_error.cp_client.window_fetch``, ``cg_error.cp_client.record_read``,
-       ``cg_error.cp_client.dump``
+       ``cg_error.cp_client.dump``, ``cg_error.cp_client.tree_read``,
+       ``cg_error.cp_client.tree_write`` (both tree clients by ``mem_fault``)
    * - A reset in mid-traffic and an access in the first clock after it
      - ``cover_reset_mid_traffic``, ``cover_access_after_reset``
    * - Every plan fault rule of a tree instance, counted when the executor
@@ -1522,24 +1525,27 @@ parentheses the unit tests and seeds that reached them.
        ``cg_plan.cp_rule.row_shift``, ``cg_plan.cp_rule.ring``,
        ``cg_plan.cp_rule.root``, ``cg_plan.cp_rule.time_limit`` (rules 1 to
        6 in this order, rules 1 to 5 by ``tree_exec`` seed 3, rule 1 also by
-       ``tree_smoke``, rule 6 by ``tree_smoke``, ``tree_exec`` seed 4 and
-       ``dedisp_tree`` seed 4)
+       ``tree_smoke``, rule 2 also by ``top_tree_leaf_shift``, rule 6 by
+       ``tree_smoke``, ``tree_exec`` seed 4, ``dedisp_tree`` seed 4 and
+       ``top_tree_slow`` seed 1)
    * - A tree job stopped at four times its charge, where the charge is above
        K_block
      - ``cover_tree_limit_charge`` (``tree_exec`` seed 4, ``dedisp_tree``
-       seed 4)
+       seed 4, ``top_tree_slow`` seed 1)
    * - A tree job that ends normally at its 64th root entry, before its
        256th entry and the block's last entry
      - ``cover_tree_job_64_roots`` (``tree_exec`` seed 8, ``dedisp_tree``
        seeds 1 and 5, ``dedisp_tree_late``)
    * - A late payment of a tree job charged to a running instance
-     - ``cover_tree_late_payment`` (``dedisp_tree_late``)
+     - ``cover_tree_late_payment`` (``dedisp_tree_late``, ``top_tree_slow``
+       seed 2)
    * - An entry's source read held by the table of unanswered row writes
      - ``cover_tree_read_held`` (``tree_smoke``, ``tree_exec`` seeds 1 to 6,
-       ``dedisp_tree`` seed 4)
+       ``dedisp_tree`` seed 4, ``top_tree_slow``, ``top_tree_leaf_shift``)
    * - A leaf source B whose samples reach before the stream's first sample
-     - ``cover_tree_leaf_before_start`` (every seed of ``tree_smoke``,
-       ``tree_exec``, ``dedisp_tree`` and ``dedisp_tree_late``)
+     - ``cover_tree_leaf_before_start`` (every run of ``tree_smoke``,
+       ``tree_exec``, ``dedisp_tree``, ``dedisp_tree_late``,
+       ``top_tree_slow`` and ``top_tree_leaf_shift``)
    * - A halved tree sum that clamps
      - ``cover_tree_halved_sat`` (no test can reach it, see
        ``dv/coverage_unreached.txt``)
