@@ -870,9 +870,9 @@ Coverage
 ``make test`` builds every Verilator testbench with line coverage and with
 the checker modules of ``dv/tb/cor_cover_*.sv``, which the bind files
 ``dv/tb/cor_cover_bind.sv``, ``dv/tb/cor_cover_bind_search.sv`` and
-``dv/tb/cor_cover_bind_tree.sv`` place into the design (the options are ``coverage_build`` and ``coverage_run`` in
-``tools/sim.cfg``, added by the runner's ``--coverage``). The RTL files are not
-changed for it. Each run writes ``coverage.dat`` into its own folder beside
+``dv/tb/cor_cover_bind_tree.sv`` place into the design (the options are
+``coverage_build`` and ``coverage_run`` in ``tools/sim.cfg``, added by the
+runner's ``--coverage``). The RTL files are not changed for it. Each run writes ``coverage.dat`` into its own folder beside
 ``sim.log``, and the runner deletes an older one before the run starts.
 The other simulator counts no coverage, so its runs add nothing to it.
 
