@@ -123,6 +123,7 @@ def main():
     landed = {}
     landed_order = []
     refused = set()
+    refused_reads = []
     roots = {n: [] for n in range(len(streams))}
     faults = {n: [] for n in range(len(streams))}
     fault_outputs = {n: [] for n in range(len(streams))}
@@ -154,6 +155,9 @@ def main():
             accepted[int(rec[3])].append((int(rec[2]), int(rec[5], 16), int(rec[6])))
         elif kind == "F":
             refused.add(int(rec[2]))
+        elif kind == "r":
+            if int(rec[5]) == 0:
+                refused_reads.append((int(rec[1]), int(rec[2])))
         elif kind == "W":
             landed[int(rec[2])] = (int(rec[3]), int(rec[5], 16), beats_bytes(rec[6:]))
             landed_order.append(int(rec[2]))
@@ -324,12 +328,22 @@ def main():
             checker.fail(f"{tag}: unexpected plan faults {faults[n]}")
         if window_short:
             refused_here = [idx for idx, _, passed in accepted[n] if not passed]
-            if not refused_here:
+            kind = "read" if stream["refused_read"] else "write"
+            if stream["refused_read"]:
+                start = grants[n][0][0]
+                stop = kill_cycle[n] if kill_cycle[n] is not None else start
+                reads_here = [cycle for cycle, inst in refused_reads
+                              if inst == stream["inst"] and start <= cycle <= stop]
+                if not reads_here:
+                    checker.fail(f"{tag}: the read outside the window was never issued")
+                if refused_here:
+                    checker.fail(f"{tag}: a write outside the window was issued before the refused read")
+            elif not refused_here:
                 checker.fail(f"{tag}: the write outside the window was never issued")
             if not fault_outputs[n]:
-                checker.fail(f"{tag}: no fault output for the refused write")
+                checker.fail(f"{tag}: no fault output for the refused {kind}")
             if state[n] != "cut":
-                checker.fail(f"{tag}: the instance did not stop at the refused write")
+                checker.fail(f"{tag}: the instance did not stop at the refused {kind}")
         if stream["err_job"] and state[n] == "cut" and not fault_outputs[n]:
             checker.fail(f"{tag}: no fault output for the read error")
         if not (expected_fault or limit_job or window_short or stream["err_job"]) and fault_outputs[n]:

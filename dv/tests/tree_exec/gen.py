@@ -243,7 +243,8 @@ def scenario(seed, rng):
     a read error on the instance's first read beat 20 clocks or more after
     the grant of that job. charge_job sets that job's nominal charge to
     charge_value. after_reset streams start in the first clock after the
-    reset.
+    reset. A window below the full size refuses the stream's first burst
+    past it, a row write or, with refused_read set, a state row read.
     """
     plans = []
     streams = []
@@ -258,7 +259,7 @@ def scenario(seed, rng):
     def add_stream(inst, plan, blocks, **extra):
         stream = {"inst": inst, "plan": plan, "blocks": blocks, "kill_job": 0, "kill_offset": 0,
                   "start_delay": 0, "after_reset": 0, "charge_job": 0, "charge_value": 0, "err_job": 0,
-                  "limit_job": 0,
+                  "limit_job": 0, "refused_read": 0,
                   "window": WINDOW_BYTES}
         stream.update(extra)
         streams.append(stream)
@@ -359,6 +360,21 @@ def scenario(seed, rng):
         global_cfg["rate"] = 1
         ref = reference_plan(4096, 16, range(0, 256))
         add_stream(0, add_plan(ref.entries, ref.channels, ref.ndm, "reference C 256, N_DM 256"), 2)
+    elif seed == 9:
+        # A state row read outside the window before any write outside it.
+        # Entry 0 writes slot 0 of a row of two slots, the window ends after
+        # that slot, and entry 1 reads the row shifted by 100, which reaches
+        # its slot of the block before, slot 1. The instance then restarts
+        # with the full window while another instance runs.
+        rows = [
+            tree.Entry(tree.leaf(0), tree.leaf(1), 0, row=0, ring=1),
+            tree.Entry(tree.row(0, 1), tree.row(0, 1), 100, halve=True, row=2, ring=0),
+            tree.Entry(tree.row(2, 0), tree.leaf(2), 0, root=True, sweep=0),
+        ]
+        plan_read = add_plan(rows, 16, 1, "row read outside a window of one slot")
+        add_stream(0, plan_read, 2, window=STATE_OFFSET + SLOT_BYTES, refused_read=1)
+        add_stream(0, plan_read, 3, start_delay=50)
+        add_stream(1, add_plan(random_plan(rng, 16, 60, 10), 16, 10, "random C 16"), 3)
     else:
         raise SystemExit(f"gen: no scenario for seed {seed}")
     return timing, global_cfg, plans, streams, leaf_channels, sk
