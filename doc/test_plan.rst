@@ -291,9 +291,13 @@ Unit tests
        of a killed instance may be taken after its kill. Seeds 7 and 8 check
        every block against the sum of its jobs' nominal charges at 100 clocks
        of latency on the reference plans of C = 64, N_DM = 64 and C = 256,
-       N_DM = 256, and print the clocks per entry.
+       N_DM = 256, and print the clocks per entry. Seed 9 ends a window
+       after the one slot that entry 0 writes, so that entry 1's read of the
+       row's slot of the block before is the first burst outside it, must be
+       refused and must stop the instance, which then restarts with the full
+       window while another instance runs.
      - tree executor, review findings T1, T3 and T5
-     - 1 to 8
+     - 1 to 9
    * - ``tree_smoke``
      - Bring-up of the tree executor alone against a plan evaluated in the
        testbench by the Arithmetic rules: a small tree over three blocks with
