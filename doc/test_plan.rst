@@ -295,7 +295,8 @@ Unit tests
        after the one slot that entry 0 writes, so that entry 1's read of the
        row's slot of the block before is the first burst outside it, must be
        refused and must stop the instance, which then restarts with the full
-       window while another instance runs.
+       window while another instance runs, and a third instance gets an
+       error response to a row write, must stop and then restarts.
      - tree executor, review findings T1, T3 and T5
      - 1 to 9
    * - ``tree_smoke``

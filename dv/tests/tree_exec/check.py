@@ -124,6 +124,7 @@ def main():
     landed_order = []
     refused = set()
     refused_reads = []
+    write_errors = []
     roots = {n: [] for n in range(len(streams))}
     faults = {n: [] for n in range(len(streams))}
     fault_outputs = {n: [] for n in range(len(streams))}
@@ -184,6 +185,9 @@ def main():
             ends[stream].append([int(v) for v in rec[1:]])
         elif kind == "e":
             pass
+        elif kind == "k":
+            if rec[3] == "write":
+                write_errors.append((int(rec[1]), int(rec[2])))
         elif kind == "!":
             checker.fail("testbench: " + " ".join(rec[2:]))
     for n in state:
@@ -346,7 +350,17 @@ def main():
                 checker.fail(f"{tag}: the instance did not stop at the refused {kind}")
         if stream["err_job"] and state[n] == "cut" and not fault_outputs[n]:
             checker.fail(f"{tag}: no fault output for the read error")
-        if not (expected_fault or limit_job or window_short or stream["err_job"]) and fault_outputs[n]:
+        if stream["werr_job"]:
+            start = grants[n][0][0]
+            stop = kill_cycle[n] if kill_cycle[n] is not None else start
+            if not [cycle for cycle, inst in write_errors if inst == stream["inst"] and start <= cycle <= stop]:
+                checker.fail(f"{tag}: no write error was given")
+            if not fault_outputs[n]:
+                checker.fail(f"{tag}: no fault output for the write error")
+            if state[n] != "cut":
+                checker.fail(f"{tag}: the instance did not stop at the write error")
+        if not (expected_fault or limit_job or window_short or stream["err_job"] or stream["werr_job"]) and \
+                fault_outputs[n]:
             checker.fail(f"{tag}: fault output at cycle {fault_outputs[n][0]} with no fault")
 
         # Saturated samples

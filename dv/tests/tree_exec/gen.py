@@ -241,7 +241,8 @@ def scenario(seed, rng):
     clocks after the grant of its job of that number (from 1). limit_job is
     the job (from 1) that runs into the four-times limit. err_job gives
     a read error on the instance's first read beat 20 clocks or more after
-    the grant of that job. charge_job sets that job's nominal charge to
+    the grant of that job, and werr_job an error response to its first row
+    write answered 20 clocks or more after the grant of that job. charge_job sets that job's nominal charge to
     charge_value. after_reset streams start in the first clock after the
     reset. A window below the full size refuses the stream's first burst
     past it, a row write or, with refused_read set, a state row read.
@@ -259,6 +260,7 @@ def scenario(seed, rng):
     def add_stream(inst, plan, blocks, **extra):
         stream = {"inst": inst, "plan": plan, "blocks": blocks, "kill_job": 0, "kill_offset": 0,
                   "start_delay": 0, "after_reset": 0, "charge_job": 0, "charge_value": 0, "err_job": 0,
+                  "werr_job": 0,
                   "limit_job": 0, "refused_read": 0,
                   "window": WINDOW_BYTES}
         stream.update(extra)
@@ -365,7 +367,9 @@ def scenario(seed, rng):
         # Entry 0 writes slot 0 of a row of two slots, the window ends after
         # that slot, and entry 1 reads the row shifted by 100, which reaches
         # its slot of the block before, slot 1. The instance then restarts
-        # with the full window while another instance runs.
+        # with the full window while another instance runs. A third instance
+        # gets an error response to a row write of its second job and
+        # restarts.
         rows = [
             tree.Entry(tree.leaf(0), tree.leaf(1), 0, row=0, ring=1),
             tree.Entry(tree.row(0, 1), tree.row(0, 1), 100, halve=True, row=2, ring=0),
@@ -375,6 +379,9 @@ def scenario(seed, rng):
         add_stream(0, plan_read, 2, window=STATE_OFFSET + SLOT_BYTES, refused_read=1)
         add_stream(0, plan_read, 3, start_delay=50)
         add_stream(1, add_plan(random_plan(rng, 16, 60, 10), 16, 10, "random C 16"), 3)
+        plan_werr = add_plan(random_plan(rng, 32, 300, 20), 32, 20, "random C 32")
+        add_stream(2, plan_werr, 2, werr_job=2)
+        add_stream(2, plan_werr, 2, start_delay=40)
     else:
         raise SystemExit(f"gen: no scenario for seed {seed}")
     return timing, global_cfg, plans, streams, leaf_channels, sk
@@ -461,7 +468,8 @@ def main():
                 mem_lines.append(f"{(stream['plan_addr'] >> 6) + beat:x} {data[::-1].hex()}")
         print(f"gen: stream {number}: instance {inst}, plan {stream['plan']}, {stream['blocks']} blocks, "
               f"window {stream['window']:#x}, kill after job {stream['kill_job']} + {stream['kill_offset']}, "
-              f"read error after job {stream['err_job']}, charge of job {stream['charge_job']} "
+              f"read error after job {stream['err_job']}, write error after job {stream['werr_job']}, "
+              f"charge of job {stream['charge_job']} "
               f"set to {stream['charge_value']}, after reset {stream['after_reset']}")
     addrs = [int(line.split()[0], 16) for line in mem_lines]
     if len(addrs) != len(set(addrs)):
@@ -483,7 +491,8 @@ def main():
     for stream in streams:
         lines.append(" ".join(str(stream[k]) for k in (
             "inst", "plan", "blocks", "base", "plan_addr", "state_addr", "window", "sk_code", "kill_job",
-            "kill_offset", "start_delay", "after_reset", "charge_job", "charge_value", "err_job")))
+            "kill_offset", "start_delay", "after_reset", "charge_job", "charge_value", "err_job",
+            "werr_job")))
     (outdir / "config.txt").write_text("\n".join(lines) + "\n")
     (outdir / "mem.txt").write_text("\n".join(mem_lines) + "\n")
     (outdir / "leaf.hex").write_text("\n".join(leaf_lines) + "\n")

@@ -185,6 +185,7 @@ module tb_tree_exec;
   int st_charge_job[MAX_STREAMS];
   int st_charge_value[MAX_STREAMS];
   int st_err_job[MAX_STREAMS];
+  int st_werr_job[MAX_STREAMS];
   logic [AXI_DATA_W-1:0] leaf_words[LEAF_WORDS];
   logic [255:0] sk_words[NUM_INST*SK_WINDOW_WORDS];
 
@@ -206,6 +207,7 @@ module tb_tree_exec;
   longint st_start_at[MAX_STREAMS];
   longint st_kill_at[MAX_STREAMS];
   longint st_err_at[MAX_STREAMS];
+  longint st_werr_at[MAX_STREAMS];
   int inst_stream[NUM_INST];
   int last_stream[NUM_INST];
   int inst_pending[NUM_INST];
@@ -364,7 +366,7 @@ module tb_tree_exec;
     for (int s = 0; s < num_streams; s = s + 1) begin
       fields = $fscanf(
           file,
-          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
           st_inst[s],
           st_plan[s],
           st_blocks[s],
@@ -379,9 +381,10 @@ module tb_tree_exec;
           st_after_reset[s],
           st_charge_job[s],
           st_charge_value[s],
-          st_err_job[s]
+          st_err_job[s],
+          st_werr_job[s]
       );
-      if (fields != 15) $fatal(1, "bad stream line %0d", s);
+      if (fields != 16) $fatal(1, "bad stream line %0d", s);
     end
     $fclose(file);
 
@@ -631,6 +634,7 @@ module tb_tree_exec;
       st_granted[s] = 0;
       st_kill_at[s] = -1;
       st_err_at[s] = -1;
+      st_werr_at[s] = -1;
     end
     for (int i = 0; i < NUM_INST; i = i + 1) begin
       inst_stream[i] = -1;
@@ -767,6 +771,7 @@ module tb_tree_exec;
       rr_next = (inst + 1) % NUM_INST;
       if (st_kill_job[s] == st_granted[s]) st_kill_at[s] = cycle + st_kill_offset[s];
       if (st_err_job[s] == st_granted[s]) st_err_at[s] = cycle + 20;
+      if (st_werr_job[s] == st_granted[s]) st_werr_at[s] = cycle + 20;
       if (reset_grant > 0 && grants_total == reset_grant && !reset_done)
         reset_at = cycle + reset_offset;
       last_progress = cycle;
@@ -1055,10 +1060,23 @@ module tb_tree_exec;
     if (wresp_due.size() > 0 && wresp_due[0] <= cycle) begin
       wr_burst_t burst;
       string text;
+      bit err;
       burst = wresp_q.pop_front();
       void'(wresp_due.pop_front());
+
+      // Answer the stream's first write 20 clocks or more after the chosen
+      // grant with an error, and land its data all the same
+      err = 0;
+      if (burst.stream >= 0 && st_werr_at[burst.stream] >= 0 && cycle >= st_werr_at[burst.stream] &&
+          st_state[burst.stream] == ST_RUN) begin
+        err = 1;
+        st_werr_at[burst.stream] = -1;
+        inst_fault_event[burst.inst] = cycle;
+        $display("tb_tree_exec: write error for instance %0d at cycle %0d", burst.inst, cycle);
+        schedule_kill(burst.inst, "write error");
+      end
       wr_resp_valid <= 1'b1;
-      wr_resp_err   <= 1'b0;
+      wr_resp_err   <= err;
       for (int b = 0; b < ROW_SLOT_BEATS; b = b + 1)
       mem[(burst.addr>>6)+b] = wr_store[longint'(burst.idx)*8+b];
       inst_outstanding[burst.inst] = inst_outstanding[burst.inst] - 1;
