@@ -125,6 +125,7 @@ def main():
     refused = set()
     refused_reads = []
     write_errors = []
+    withdrawn = []
     roots = {n: [] for n in range(len(streams))}
     faults = {n: [] for n in range(len(streams))}
     fault_outputs = {n: [] for n in range(len(streams))}
@@ -185,6 +186,8 @@ def main():
             ends[stream].append([int(v) for v in rec[1:]])
         elif kind == "e":
             pass
+        elif kind == "V":
+            withdrawn.append((int(rec[1]), int(rec[2])))
         elif kind == "k":
             if rec[3] == "write":
                 write_errors.append((int(rec[1]), int(rec[2])))
@@ -359,6 +362,13 @@ def main():
                 checker.fail(f"{tag}: no fault output for the write error")
             if state[n] != "cut":
                 checker.fail(f"{tag}: the instance did not stop at the write error")
+        if stream["kill_leaf"]:
+            if cut_reason[n] != "leaf-wait":
+                checker.fail(f"{tag}: no kill met a waiting leaf load")
+            elif (kill_cycle[n], stream["inst"]) not in withdrawn:
+                checker.fail(f"{tag}: the leaf load that waited at the kill was not withdrawn")
+            else:
+                print(f"check: {tag}: leaf load withdrawn at the kill in cycle {kill_cycle[n]}")
         if not (expected_fault or limit_job or window_short or stream["err_job"] or stream["werr_job"]) and \
                 fault_outputs[n]:
             checker.fail(f"{tag}: fault output at cycle {fault_outputs[n][0]} with no fault")

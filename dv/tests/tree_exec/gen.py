@@ -29,6 +29,8 @@ TIMING = {
                    rd_beat=80, root_ready=60, leaf_ready=70, fetch=(50, 900), kill=(1, 4)),
     "long_write": dict(rd_lat=(5, 60), wr_lat=(150, 400), rd_ready=90, wr_ready=80, wdata_ready=70,
                        rd_beat=85, root_ready=50, leaf_ready=80, fetch=(50, 400), kill=(1, 4)),
+    "slow_leaf": dict(rd_lat=(20, 220), wr_lat=(20, 220), rd_ready=70, wr_ready=70, wdata_ready=80,
+                      rd_beat=80, root_ready=60, leaf_ready=5, fetch=(50, 900), kill=(1, 4)),
     "rate": dict(rd_lat=(100, 100), wr_lat=(100, 100), rd_ready=100, wr_ready=100, wdata_ready=100,
                  rd_beat=100, root_ready=100, leaf_ready=100, fetch=(612, 612), kill=(1, 1)),
 }
@@ -238,7 +240,9 @@ def scenario(seed, rng):
     A stream runs one plan on one instance from block 0. Streams of one
     instance run in list order, each after the one before has ended, been
     killed or been cut by the reset. kill_job kills the stream kill_offset
-    clocks after the grant of its job of that number (from 1). limit_job is
+    clocks after the grant of its job of that number (from 1), or with
+    kill_leaf set at the first clock from then on in which a leaf load of the
+    instance waits, so that the load is withdrawn. limit_job is
     the job (from 1) that runs into the four-times limit. err_job gives
     a read error on the instance's first read beat 20 clocks or more after
     the grant of that job, and werr_job an error response to its first row
@@ -260,7 +264,7 @@ def scenario(seed, rng):
     def add_stream(inst, plan, blocks, **extra):
         stream = {"inst": inst, "plan": plan, "blocks": blocks, "kill_job": 0, "kill_offset": 0,
                   "start_delay": 0, "after_reset": 0, "charge_job": 0, "charge_value": 0, "err_job": 0,
-                  "werr_job": 0,
+                  "werr_job": 0, "kill_leaf": 0,
                   "limit_job": 0, "refused_read": 0,
                   "window": WINDOW_BYTES}
         stream.update(extra)
@@ -382,6 +386,18 @@ def scenario(seed, rng):
         plan_werr = add_plan(random_plan(rng, 32, 300, 20), 32, 20, "random C 32")
         add_stream(2, plan_werr, 2, werr_job=2)
         add_stream(2, plan_werr, 2, start_delay=40)
+    elif seed == 10:
+        # Kills while a leaf load waits. Leaf loads are taken in one clock of
+        # twenty, so a load waits at almost every kill. Both instances then
+        # run again in full.
+        timing = "slow_leaf"
+        ref = reference_plan(1024, 16, range(0, 64))
+        plan_ref = add_plan(ref.entries, ref.channels, ref.ndm, "reference C 64")
+        add_stream(0, plan_ref, 2, kill_job=1, kill_leaf=1)
+        add_stream(0, plan_ref, 2, start_delay=50)
+        plan_rand = add_plan(random_plan(rng, 48, 120, 12), 48, 12, "random C 48")
+        add_stream(2, plan_rand, 2, kill_job=2, kill_leaf=1)
+        add_stream(2, plan_rand, 2, start_delay=20)
     else:
         raise SystemExit(f"gen: no scenario for seed {seed}")
     return timing, global_cfg, plans, streams, leaf_channels, sk
@@ -467,7 +483,8 @@ def main():
                 data = image[beat * BEAT_BYTES:(beat + 1) * BEAT_BYTES]
                 mem_lines.append(f"{(stream['plan_addr'] >> 6) + beat:x} {data[::-1].hex()}")
         print(f"gen: stream {number}: instance {inst}, plan {stream['plan']}, {stream['blocks']} blocks, "
-              f"window {stream['window']:#x}, kill after job {stream['kill_job']} + {stream['kill_offset']}, "
+              f"window {stream['window']:#x}, kill after job {stream['kill_job']} + {stream['kill_offset']}"
+              f"{' at a waiting leaf load' if stream['kill_leaf'] else ''}, "
               f"read error after job {stream['err_job']}, write error after job {stream['werr_job']}, "
               f"charge of job {stream['charge_job']} "
               f"set to {stream['charge_value']}, after reset {stream['after_reset']}")
@@ -492,7 +509,7 @@ def main():
         lines.append(" ".join(str(stream[k]) for k in (
             "inst", "plan", "blocks", "base", "plan_addr", "state_addr", "window", "sk_code", "kill_job",
             "kill_offset", "start_delay", "after_reset", "charge_job", "charge_value", "err_job",
-            "werr_job")))
+            "werr_job", "kill_leaf")))
     (outdir / "config.txt").write_text("\n".join(lines) + "\n")
     (outdir / "mem.txt").write_text("\n".join(mem_lines) + "\n")
     (outdir / "leaf.hex").write_text("\n".join(leaf_lines) + "\n")

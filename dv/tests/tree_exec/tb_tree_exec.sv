@@ -186,6 +186,7 @@ module tb_tree_exec;
   int st_charge_value[MAX_STREAMS];
   int st_err_job[MAX_STREAMS];
   int st_werr_job[MAX_STREAMS];
+  int st_kill_leaf[MAX_STREAMS];
   logic [AXI_DATA_W-1:0] leaf_words[LEAF_WORDS];
   logic [255:0] sk_words[NUM_INST*SK_WINDOW_WORDS];
 
@@ -238,6 +239,11 @@ module tb_tree_exec;
 
   // Requests held valid at a kill, which may still be taken
   bit leaf_held[NUM_INST];
+
+  // Leaf load left waiting at the last edge, and a kill that keeps it waiting
+  bit leaf_was_waiting;
+  int leaf_wait_inst;
+  bit leaf_hold;
 
   // Read client: decisions in order, then data after the latency
   longint rdec_due[$];
@@ -366,7 +372,7 @@ module tb_tree_exec;
     for (int s = 0; s < num_streams; s = s + 1) begin
       fields = $fscanf(
           file,
-          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
           st_inst[s],
           st_plan[s],
           st_blocks[s],
@@ -382,9 +388,10 @@ module tb_tree_exec;
           st_charge_job[s],
           st_charge_value[s],
           st_err_job[s],
-          st_werr_job[s]
+          st_werr_job[s],
+          st_kill_leaf[s]
       );
-      if (fields != 16) $fatal(1, "bad stream line %0d", s);
+      if (fields != 17) $fatal(1, "bad stream line %0d", s);
     end
     $fclose(file);
 
@@ -564,6 +571,7 @@ module tb_tree_exec;
     fetch_due.delete();
     fetch_q.delete();
     fetch_last = 0;
+    leaf_was_waiting = 0;
     for (int h = 0; h < 2; h = h + 1) half_state[h] = HALF_FREE;
     for (int i = 0; i < NUM_INST; i = i + 1) begin
       inst_outstanding[i] = 0;
@@ -627,6 +635,8 @@ module tb_tree_exec;
     reset_left = 0;
     reset_done = 0;
     job_stream = -1;
+    leaf_wait_inst = 0;
+    leaf_hold = 0;
     for (int s = 0; s < MAX_STREAMS; s = s + 1) begin
       st_state[s] = ST_IDLE;
       st_block[s] = 0;
@@ -716,6 +726,16 @@ module tb_tree_exec;
     end
     if (!rst_n) return;
 
+    // Log a leaf load that was withdrawn instead of taken
+    if (leaf_was_waiting && !leaf_load_valid) begin
+      $fdisplay(log_file, "V %0d %0d", cycle - 1, leaf_wait_inst);
+      $display("tb_tree_exec: leaf load of instance %0d withdrawn at cycle %0d", leaf_wait_inst,
+               cycle - 1);
+    end
+    leaf_was_waiting = leaf_load_valid && !leaf_load_ready;
+    leaf_wait_inst = int'(leaf_load.inst);
+    leaf_hold = 0;
+
     // Outputs of the previous clock
     check_kill_window();
     memory_read();
@@ -777,13 +797,20 @@ module tb_tree_exec;
       last_progress = cycle;
     end
 
-    // Kills that are due, planned or after a fault
+    // Kills that are due, planned or after a fault. A kill at a waiting leaf
+    // load holds the load's ready low in the clock of the kill.
     for (int i = 0; i < NUM_INST; i = i + 1) begin
       int s;
       s = inst_stream[i];
-      if (s >= 0 && st_state[s] == ST_RUN && st_kill_at[s] >= 0 && cycle >= st_kill_at[s]) begin
+      if (s >= 0 && st_state[s] == ST_RUN && st_kill_at[s] >= 0 && cycle >= st_kill_at[s] &&
+          (st_kill_leaf[s] == 0 || leaf_was_waiting && leaf_wait_inst == i)) begin
         st_kill_at[s] = -1;
-        kill_now(i, "planned");
+        if (st_kill_leaf[s] != 0) begin
+          leaf_hold = 1;
+          kill_now(i, "leaf-wait");
+        end else begin
+          kill_now(i, "planned");
+        end
       end else if (inst_kill_due[i] >= 0 && cycle >= inst_kill_due[i]) begin
         kill_now(i, "fault");
       end
@@ -817,7 +844,7 @@ module tb_tree_exec;
     // Random readiness for the next clock
     rd_req_ready <= rng.chance(rd_ready_pct);
     wr_req_ready <= rng.chance(wr_ready_pct);
-    leaf_load_ready <= rng.chance(leaf_ready_pct);
+    leaf_load_ready <= rng.chance(leaf_ready_pct) && !leaf_hold;
     root_ready <= rng.chance(root_ready_pct);
     wr_pull <= wq.size() > 0 && wq[wq.size()-1].beats < 8 || wr_req_valid && wr_req_ready ?
         rng.chance(
@@ -1285,11 +1312,20 @@ module tb_tree_exec;
   logic leaf_wait;
   logic root_wait;
   logic any_kill;
+  logic [NUM_INST-1:0] stop_now;
   assign any_kill = kill != '0 || fault != '0 || plan_fault_valid;
+
+  // A waiting leaf load may be withdrawn at a stop of its instance or at the
+  // end of its job
+  always_comb begin
+    stop_now = kill | fault;
+    if (plan_fault_valid) stop_now[plan_fault.inst] = 1'b1;
+  end
+
   assign rd_req_wait = rd_req_valid && !rd_req_ready && !any_kill;
   assign wr_req_wait = wr_req_valid && !wr_req_ready && !any_kill;
   assign wr_data_wait = wr_data_valid && !wr_data_ready;
-  assign leaf_wait = leaf_load_valid && !leaf_load_ready;
+  assign leaf_wait = leaf_load_valid && !leaf_load_ready && !stop_now[leaf_load.inst] && !job_end_valid;
   assign root_wait = root_valid && !root_ready;
 
   a_rd_req_stable :
