@@ -296,9 +296,16 @@ Unit tests
        row's slot of the block before is the first burst outside it, must be
        refused and must stop the instance, which then restarts with the full
        window while another instance runs, and a third instance gets an
-       error response to a row write, must stop and then restarts.
+       error response to a row write, must stop and then restarts. Seed 10
+       takes a leaf load in one clock of twenty and kills two instances, each
+       in the first clock after the grant of a chosen job in which a leaf
+       load of the instance waits, so that the load must be withdrawn, and
+       then runs both again in full. It fails today at its second kill: an
+       entry of the killed instance had already been issued with its leaf in
+       the half whose load was withdrawn, its source slot never fills, and the
+       sums of every instance wait behind it until the watchdog stops the run.
      - tree executor, review findings T1, T3 and T5
-     - 1 to 9
+     - 1 to 10
    * - ``tree_smoke``
      - Bring-up of the tree executor alone against a plan evaluated in the
        testbench by the Arithmetic rules: a small tree over three blocks with
