@@ -1,8 +1,8 @@
 Coriander-FRB formal proofs
 ===========================
 
-Five properties of the block are proved with SymbiYosys on the units that own
-them. Each proof wraps its unit in a module under ``dv/formal/<proof>/``,
+Five properties of the block, and the tree adder's rule that a halved sum
+never clamps, are proved with SymbiYosys on the units that own them. Each proof wraps its unit in a module under ``dv/formal/<proof>/``,
 leaves every unit input free except for the assumptions listed below, and
 checks the property with immediate assertions over helper state in the
 wrapper. Yosys reads SystemVerilog through ``read_slang``, which accepts only
@@ -73,6 +73,12 @@ other size is the shipped one.
      - shipped (4 instances)
      - abc pdr
      - unbounded
+   * - ``formal_halve``
+     - ``cor_formal_halve``, ``cor_dedisp_tree_add`` with its source buffers
+       reduced to their ports
+     - shipped (32 samples a word)
+     - smtbmc bitwuzla
+     - unbounded, k-induction at depth 12
    * - ``formal_window.write``
      - ``cor_formal_window``, ``cor_mem_port`` as the write port
      - shipped (6 clients)
@@ -100,8 +106,9 @@ other size is the shipped one.
      - unbounded, k-induction at depth 4
 
 Every proof but ``formal_wait`` also has a cover task, run by ``make formal``
-as ``formal_frames.cover``, ``formal_window.cover``, ``formal_pins.seq_cover``,
-``formal_pins.walk_cover`` and ``formal_queue.cover``. A cover task passes
+as ``formal_frames.cover``, ``formal_halve.cover``, ``formal_window.cover``,
+``formal_pins.seq_cover``, ``formal_pins.walk_cover`` and
+``formal_queue.cover``. A cover task passes
 only when a bounded search reaches every cover statement at the end of its
 wrapper, which shows that the cases the checks are written for can happen
 under the wrapper's assumptions. The window cover runs on the write port. The
@@ -110,19 +117,24 @@ sample in the second row of a mode, a gap inside a row and at a row start, a
 switch after a full row, a tagged request passed and refused, two tagged
 queue entries popped in order, a push and a pop in one clock, a pin set while
 the writer holds a reservation, a refused reservation, a walk at its quota
-and a cut walk. A bounded search for ``formal_wait`` did not reach a grant to
+and a cut walk, a halved tree word at each end of the 16-bit range and a
+plain tree sum that clamps. A bounded search for ``formal_wait`` did not reach a grant to
 a third instance while the first still waited within 300 s, so that proof has
 no cover task.
 
 All thirteen tasks pass. ``make formal JOBS=2`` took 94 s of wall time and
 188 s of processor time. The frames cover takes 69 s of it, the history task
-21 s, and every other task between 2 s and 27 s.
+21 s, and every other task between 2 s and 27 s. The two tasks of
+``formal_halve`` were added after that run. Run alone (``python3
+dv/formal/run.py -j 1 --proof formal_halve --proof formal_halve.cover``) on
+the shared machine, they passed in 20 s and 24 s.
 
 Each proof was also run once against a copy of the design with a planted
 fault, to show that its checks can fail: the ingest's lanes swapped in one
 word, the round robin starting at the last granted instance, a window end
 check 64 bytes too wide, the sequencer's reservation check removed, the
-walk's quota compare relaxed to at most, and the queue FIFO reading its tail.
+walk's quota compare relaxed to at most, the queue FIFO reading its tail,
+and the tree adder rounding a halved sum with 3 in place of 1.
 Each fault failed its proof, with a counterexample of 3 to 16 clocks.
 
 Samples and frames (``formal_frames``)
@@ -260,6 +272,20 @@ holds 64 entries. At 64 entries of 128 bits the FIFO uses its RAM path, as
 the shipped 256 entries do, so the proof covers the prefetch buffer and the
 register file macro models.
 
+Halved tree sums (``formal_halve``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The interface states that a halved sum of two 16-bit values never clamps, so
+the test plan's cover point ``cover_tree_halved_sat`` can never be hit. The
+wrapper checks this on the tree adder: no lane of a word whose entry has the
+halve bit set has clamped when the word leaves the clamp stage. The two
+source buffers are replaced by a module with the RAM wrapper's ports whose
+read words take any value in any clock, so every pair of 16-bit sources is
+inside the proof. Entry descriptions, slot flags, kills and the write and
+root backpressure are free as well.
+
+Assumptions: none beyond reset.
+
 Concurrent assertions in the units
 ----------------------------------
 
@@ -284,6 +310,7 @@ Proof              Assertions
                    ``a_start_idle`` for the trigger unit's contract
 ``formal_queue``   ``cor_sifter_queue``: ``a_tracked_level``,
                    ``a_tracked_head``, ``a_no_push_full``
+``formal_halve``   ``cor_dedisp_tree_add``: ``a_halved_no_clamp``
 =================  =========================================================
 
 Limits

@@ -21,6 +21,8 @@ PROOFS = [
     ("formal_frames.cover", "frames/frames.sby", "ingest_cover"),
     ("formal_frames.hist", "frames/frames.sby", "hist"),
     ("formal_wait", "wait/wait.sby", None),
+    ("formal_halve", "halve/halve.sby", "prove"),
+    ("formal_halve.cover", "halve/halve.sby", "cover"),
     ("formal_window.write", "window/window.sby", "write"),
     ("formal_window.read", "window/window.sby", "read"),
     ("formal_window.cover", "window/window.sby", "write_cover"),
