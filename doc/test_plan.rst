@@ -1559,5 +1559,5 @@ Coverage.
        ``tree_exec``, ``dedisp_tree``, ``dedisp_tree_late``,
        ``top_tree_slow`` and ``top_tree_leaf_shift``)
    * - A halved tree sum that clamps
-     - ``cover_tree_halved_sat`` (no test can reach it, see
-       ``dv/coverage_unreached.txt``)
+     - ``cover_tree_halved_sat`` (no test can reach it, as the proof
+       ``formal_halve`` shows, see ``dv/coverage_unreached.txt``)
