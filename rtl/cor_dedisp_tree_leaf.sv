@@ -66,6 +66,7 @@ module cor_dedisp_tree_leaf
   logic [WORD_W-1:0] word_r;
   logic take;
   logic skip;
+  logic close;
   logic issue;
   logic [LEAF_POS_W-1:0] pos;
   logic [UNIT_W-1:0] first_unit;
@@ -91,6 +92,11 @@ module cor_dedisp_tree_leaf
   assign skip = take && i_slot_stale[i_copy.slot];
   assign o_copy_ready = take;
 
+  // Close a taken copy whose entry was killed while its half is not loaded.
+  // The half's load may have been withdrawn at the kill, so it would never
+  // fill. No word of the copy has been read yet, so nothing is in flight.
+  assign close = active_r && i_slot_stale[copy_r.slot] && !i_leaf_loaded[copy_r.half] && !done_from_skid;
+
   // Read one word per clock while the half is loaded and the skid has room
   always_comb begin
     inflight = '0;
@@ -112,6 +118,8 @@ module cor_dedisp_tree_leaf
       if (take && !skip) begin
         active_r <= 1'b1;
         word_r   <= '0;
+      end else if (close) begin
+        active_r <= 1'b0;
       end else if (issue) begin
         word_r <= word_r + 1'b1;
         if (word_r == WORD_W'(ROW_SLOT_BEATS - 1)) begin
@@ -217,18 +225,26 @@ module cor_dedisp_tree_leaf
 
   assign o_buf_wr_data = extended;
 
-  // Report a copy done at its last write, or at once when skipped
+  // Report a copy done at its last write, or at once when skipped or closed
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       o_copy_done_valid <= 1'b0;
     end else begin
-      o_copy_done_valid <= done_from_skid || skip;
+      o_copy_done_valid <= done_from_skid || skip || close;
     end
   end
 
   always_ff @(posedge clk) begin
-    o_copy_done_slot <= done_from_skid ? skid_out.slot : i_copy.slot;
-    o_copy_done_half <= done_from_skid ? skid_out.half : i_copy.half;
+    if (done_from_skid) begin
+      o_copy_done_slot <= skid_out.slot;
+      o_copy_done_half <= skid_out.half;
+    end else if (close) begin
+      o_copy_done_slot <= copy_r.slot;
+      o_copy_done_half <= copy_r.half;
+    end else begin
+      o_copy_done_slot <= i_copy.slot;
+      o_copy_done_half <= i_copy.half;
+    end
   end
 
 `ifndef SYNTHESIS
@@ -239,6 +255,24 @@ module cor_dedisp_tree_leaf
   // Reads only from a loaded half
   a_read_loaded :
   assert property (@(posedge clk) disable iff (!rst_n) issue |-> i_leaf_loaded[copy_r.half]);
+
+  // A copy waiting for its half has read nothing, so a close leaves no word
+  // in flight
+  a_wait_unread :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      active_r && !i_leaf_loaded[copy_r.half] |-> word_r == '0);
+
+  // A copy of a killed entry waits at most two clocks for a half that is
+  // not loaded, the second only behind the last word of the copy before
+  logic stale_wait;
+  assign stale_wait = active_r && i_slot_stale[copy_r.slot] && !i_leaf_loaded[copy_r.half];
+
+  a_stale_copy_closes :
+  assert property (@(posedge clk) disable iff (!rst_n) stale_wait ##1 stale_wait |=> !stale_wait);
+
+  // One copy reported done per clock
+  a_done_single :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({done_from_skid, skip, close}));
 `endif
 
 endmodule
