@@ -467,14 +467,18 @@ A kill of an instance drops its entries at once. The executor passes over
 the source bursts of the instance's slots, withdraws a waiting entry, source
 or leaf request, and the fetcher withdraws a waiting leaf read, so no burst
 of the instance is handed to the memory manager after the clock of the kill.
-An entry whose sums have begun finishes them. Its row write is dropped with
-its beats, unless the memory client has already taken its request, in which
-case the data still goes out as AXI requires. The table entry of a dropped
-row leaves at once, that of a row on its way at its response, and the
-scheduler grants the restarted instance no job until ``o_write_busy`` has
-fallen, so no write of the old stream lands after one of the new stream.
-Root rows of a killed job, and every root row in the clock of a kill, leave
-with the stale mark.
+The leaf copies of the instance's slots are passed over too. A copy that was
+taken before the slot's stale mark and still waits for its half is closed as
+soon as the mark is set, because the half's load may have been withdrawn at
+the kill and would never fill. The half is read only once it has loaded, so
+such a copy has read nothing. An entry whose sums have begun finishes them.
+Its row write is dropped with its beats, unless the memory client has
+already taken its request, in which case the data still goes out as AXI
+requires. The table entry of a dropped row leaves at once, that of a row on
+its way at its response, and the scheduler grants the restarted instance no
+job until ``o_write_busy`` has fallen, so no write of the old stream lands
+after one of the new stream. Root rows of a killed job, and every root row
+in the clock of a kill, leave with the stale mark.
 
 Root rows go into an accumulator bank of their own, taken at a job's first
 root row and handed to the drain at its last, so they reach the boxcar stage

@@ -300,10 +300,11 @@ Unit tests
        takes a leaf load in one clock of twenty and kills two instances, each
        in the first clock after the grant of a chosen job in which a leaf
        load of the instance waits, so that the load must be withdrawn, and
-       then runs both again in full. It fails today at its second kill: an
-       entry of the killed instance had already been issued with its leaf in
-       the half whose load was withdrawn, its source slot never fills, and the
-       sums of every instance wait behind it until the watchdog stops the run.
+       then runs both again in full. An entry of the killed instance may
+       already be issued with its leaf in the half whose load is withdrawn,
+       and its leaf copy must then be closed, or its source slot never fills
+       and the sums of every instance wait behind it until the watchdog
+       stops the run.
      - tree executor, review findings T1, T3 and T5
      - 1 to 10
    * - ``tree_smoke``
