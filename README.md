@@ -60,12 +60,9 @@ AXI4-Lite <-> regs      engine <- rings <----- memory manager (AXI4 512b) <--+
 - AXI4 memory manager with window checks, AXI4-Lite registers with registered
   ready outputs, admission control and per-instance interrupts.
 
-This is release 1.0 with the tree dedispersion mode added. Release 1.0 holds
-every feature of the first release. The tree mode runs and is tested at the
-top level, and its closure (proofs, cover points, layout) is still open.
-`doc/known_issues.rst` lists each target that the block misses with its best
-figure and reason, each check that is skipped or waived, and what the tree
-mode still needs.
+This is release 1.1, which adds the tree dedispersion mode to every feature of
+release 1.0. `doc/known_issues.rst` lists each target that the block misses
+with its best figure and reason, and each check that is skipped or waived.
 
 ## Documents
 
@@ -173,14 +170,14 @@ routing room away. The engine's clock tree is built with a skew limit of
 | `cor_pfb` | full | 101,041 / 141,834 | 396 | +203.5 | +15.4 | +1,013.4 | +6.8 | 0 | equivalent | pass | 5410e3a |
 | `cor_fft` | full | 291,014 / 359,540 | 202 | +151.9 | +22.3 | +879.0 | +0.8 | 0 | equivalent | pass | 46e41dd |
 | `cor_requant` | full | 17,300 / 42,346 | 112 | +195.5 | +50.0 | +909.1 | +5.5 | 0 | equivalent | pass | 86bb5dd |
-| `cor_ring` | 64 segments | 44,670 / 69,395 | 24 | +58.0 | +19.3 | +532.5 | +3.4 | 0 | equivalent | pass | 46e41dd |
-| `cor_mem` | full | 13,235 / 22,034 | 0 | +273.4 | +29.5 | +657.7 | +8.2 | 0 | equivalent | pass | 5410e3a |
-| `cor_regs` | full | 35,204 / 43,678 | 0 | +126.1 | +25.8 | +873.8 | +7.9 | 0 | equivalent | pass | 4126b1d |
-| `cor_detect` | full | 29,810 / 44,706 | 64 | +205.7 | +35.3 | +718.2 | +2.7 | 0 | equivalent | pass | ce41e63 |
+| `cor_ring` | 64 segments | 45,290 / 69,252 | 24 | +71.9 | +25.5 | +684.2 | +5.5 | 0 | equivalent | pass | 1d2b6d2 |
+| `cor_mem` | full | 13,761 / 23,761 | 0 | +200.5 | +43.4 | +606.6 | +8.7 | 0 | equivalent | pass | 1d2b6d2 |
+| `cor_regs` | full | 42,323 / 52,024 | 0 | +120.1 | +29.5 | +880.5 | +7.7 | 0 | equivalent | pass | 1d2b6d2 |
+| `cor_detect` | full | 30,280 / 44,834 | 64 | +201.6 | +45.1 | +738.6 | +3.3 | 0 | equivalent | pass | 1d2b6d2 |
 | `cor_normalize` | full | 65,980 / 145,353 | 420 | +46.3 | +47.4 | +593.2 | +5.4 | 0 | equivalent | pass | 5410e3a |
 | `cor_dedisp` | full | 87,527 / 157,937 | 280 | +178.0 | +66.3 | +774.0 | +16.7 | 0 | equivalent | pass | fe0559a |
-| `cor_boxcar` | full | 116,858 / 160,016 | 20 | +54.6 | +38.2 | +671.3 | +3.9 | 0 | equivalent | pass | 86bb5dd |
-| `cor_sifter` | 4 clusters, 16-entry queues | 64,102 / 83,342 | 0 | +343.8 | +27.1 | +1,099.0 | +8.7 | 0 | equivalent | pass | 5410e3a |
+| `cor_boxcar` | full | 118,360 / 162,594 | 20 | +100.1 | +38.0 | +601.4 | +7.8 | 0 | equivalent | pass | 1d2b6d2 |
+| `cor_sifter` | 4 clusters, 16-entry queues | 66,457 / 86,383 | 0 | +263.3 | +35.2 | +1,110.7 | +8.9 | 0 | equivalent | pass | 1d2b6d2 |
 
 The tools behind each step, and the versions used, are listed in
 `tools/README.rst`. `cor_top` itself, whose glue between the units is
