@@ -174,7 +174,7 @@ routing room away. The engine's clock tree is built with a skew limit of
 | `cor_mem` | full | 13,761 / 23,761 | 0 | +200.5 | +43.4 | +606.6 | +8.7 | 0 | equivalent | pass | 1d2b6d2 |
 | `cor_regs` | full | 42,323 / 52,024 | 0 | +120.1 | +29.5 | +880.5 | +7.7 | 0 | equivalent | pass | 1d2b6d2 |
 | `cor_detect` | full | 30,280 / 44,834 | 64 | +201.6 | +45.1 | +738.6 | +3.3 | 0 | equivalent | pass | 1d2b6d2 |
-| `cor_normalize` | full | 65,980 / 145,353 | 420 | +46.3 | +47.4 | +593.2 | +5.4 | 0 | equivalent | pass | 5410e3a |
+| `cor_normalize` | full | 65,858 / 153,842 | 420 | +50.1 | +34.1 | +649.9 | +17.2 | 0 | equivalent | pass | 2b937e7 |
 | `cor_dedisp` | full | 87,527 / 157,937 | 280 | +178.0 | +66.3 | +774.0 | +16.7 | 0 | equivalent | pass | fe0559a |
 | `cor_boxcar` | full | 118,360 / 162,594 | 20 | +100.1 | +38.0 | +601.4 | +7.8 | 0 | equivalent | pass | 1d2b6d2 |
 | `cor_sifter` | 4 clusters, 16-entry queues | 66,457 / 86,383 | 0 | +263.3 | +35.2 | +1,110.7 | +8.9 | 0 | equivalent | pass | 1d2b6d2 |
