@@ -65,14 +65,21 @@ def mix(seed):
     clocks per channel block against at most 1,792 of compute, and the first window term of
     each job is its compute less 64 clocks. The one-trial instance's delay fills the load to
     just below the limit. The window fetch then needs about 0.55 beats a clock.
+
+    Seed 3 gives instance 1 only the top 7 trials of its grid, fewer than the 8 records the
+    boxcar stage reads ahead, and the one-trial instance a delay of 240 samples that makes up
+    the load.
     """
     common = dict(nsk=256, norm_log2=5, dump_thresh=0xFFFF, box_shift=0, warmup=2, time_tol=8)
     dump_thresh = (20 << 8) if seed == 2 else (12 << 8)
+    short = seed == 3
+    one_delay = 240 if short else 64
+    trials = 7 if short else 14
     return [
-        search.SearchConfig(ndm=1, dm0=64 << 8, dm_step=0, nt=1, nf=1, snr_thresh=8 << 8,
+        search.SearchConfig(ndm=1, dm0=one_delay << 8, dm_step=0, nt=1, nf=1, snr_thresh=8 << 8,
                             dm_tol=1, width_tol=1, block_quota=8,
                             **dict(common, dump_thresh=dump_thresh)),
-        search.SearchConfig(ndm=14, dm0=B_TOP - 13 * 2048, dm_step=2048, nt=1, nf=4,
+        search.SearchConfig(ndm=trials, dm0=B_TOP - (trials - 1) * 2048, dm_step=2048, nt=1, nf=4,
                             snr_thresh=7 << 8, dm_tol=3, width_tol=1, block_quota=16, **common),
         search.SearchConfig(ndm=14, dm0=B_TOP - 13 * 2048, dm_step=2048, nt=1, nf=16,
                             snr_thresh=7 << 8, dm_tol=3, width_tol=1, block_quota=16, **common),
