@@ -1,8 +1,10 @@
 #!/usr/bin/env python3
-"""Mixed search test: drops, faults, block rate, candidates and dumps against the model."""
+"""Mixed search test: drops, faults, block rate, candidates, records and dumps."""
 
 import os
 import sys
+
+import numpy as np
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, "..", "top_search_pulse"))
@@ -17,10 +19,14 @@ import iso_stim as iso  # noqa: E402
 import search_stim as ss  # noqa: E402
 from search_stim import io, search  # noqa: E402
 from cor_model import trigger  # noqa: E402
+from cor_model.fixed import saturate  # noqa: E402
 
 IRQ_FRAME_DROP = 1 << 3
 IRQ_RING_FAULT = 1 << 4
 IRQ_RING_DROP = 1 << 7
+
+RECORD_BEATS = search.RECORD_BYTES // search.BEAT_BYTES
+RECORD_VALUES = 128
 
 
 def read_pairs(path):
@@ -90,6 +96,98 @@ def check_instances(verdict, regs, insts, table, model, chosen):
             hits = [item for item in found if abs(item.sample - sample) <= 1 << item.width_log2]
             verdict.check(bool(hits), f"instance {index}: pulse ending at sample {sample} found "
                           f"({[ss.describe(item) for item in hits]})")
+
+
+def ring_samples(memory, base, channels, tiles):
+    """Samples s_c(t) of the first tiles of a ring dump, or None if a beat is missing."""
+    tile_bytes = 16 * channels
+    chunks = []
+    for tile in range(tiles):
+        for offset in range(0, tile_bytes, search.BEAT_BYTES):
+            beat = memory.get(base + tile_bytes * tile + offset)
+            if beat is None:
+                return None
+            chunks.append(beat)
+
+    # Beat q of a tile holds 16 samples of each of channels 4q to 4q + 3
+    raw = np.frombuffer(b"".join(chunks), dtype=np.int8).astype(np.int64)
+    values = raw.reshape(tiles, channels, search.TILE)
+    return values.transpose(0, 2, 1).reshape(tiles * search.TILE, channels)
+
+
+def stored_records(memory, base, channels, ndm):
+    """(y values, mean, variance) of each trial's record dump, or None where a beat is missing."""
+    found = []
+    for d in range(ndm):
+        address = search.record_address(d, channels, base)
+        beats = [memory.get(address + search.BEAT_BYTES * k) for k in range(RECORD_BEATS)]
+        if None in beats:
+            found.append(None)
+            continue
+        values = np.frombuffer(b"".join(beats[:4]), dtype="<i2")
+        stats = int.from_bytes(beats[4], "little")
+        mean = stats & 0xFFFFFFFF
+        mean -= (mean >> 31) << 32
+        found.append((tuple(int(v) for v in values), mean, (stats >> 32) & ((1 << 56) - 1)))
+    return found
+
+
+def ring_search(out, cfg, table, blocks):
+    """Events of a search of the ring's own samples, and each trial's record after it."""
+    delay = search.delays(cfg, table)
+    state = search.boxcar_state(cfg.ndm, integer=True)
+    events = []
+    shift = cfg.box_shift
+    scaled = None
+    for block in range(blocks):
+        series = search.dedisperse(out, delay, block).astype(np.int64)
+        mean = state.mean.copy()
+        block_events, _, _ = search.boxcar_block(series, block, cfg, state, integer=True)
+        events.extend(block_events)
+        centred = (series << 8) - mean[:, None] + (1 << (shift + 7))
+        scaled = saturate(centred >> (shift + 8), search.BOX_W)[0]
+    records = [(tuple(int(v) for v in scaled[d, -RECORD_VALUES:]), int(state.mean[d]),
+                int(state.var[d])) for d in range(cfg.ndm)]
+    return events, records
+
+
+def check_ring_search(verdict, regs, outdir, insts, table):
+    """Records and candidates of every instance against a search of its own ring.
+
+    The dedispersed sums, the scaled values and the running statistics are exact, so the
+    records must match bit for bit. Only the S/N scaling differs from the model here, which
+    separates a fault of the search from a difference of the detector.
+    """
+    for index, inst in enumerate(insts):
+        cfg = inst.cfg
+        label = f"instance {index}, own ring"
+        channels = cfg.channels(gen.M)
+        start = regs.get(f"inst{index}_START_FRAME", 0)
+        blocks = ss.expected_blocks(gen.FRAMES, cfg, start)
+        tiles = gen.ring_tiles(gen.FRAMES - start)
+        names = [os.path.join(outdir, f"{kind}{index}.txt") for kind in ("ring", "records")]
+        missing = [name for name in names if not os.path.exists(name)]
+        if missing:
+            verdict.check(False, f"{label}: {missing} missing")
+            continue
+        out = ring_samples(io.read_memory(names[0], search.BEAT_BYTES), inst.window_base, channels,
+                           tiles)
+        if out is None:
+            verdict.check(False, f"{label}: a ring beat of the first {tiles} tiles is missing")
+            continue
+        events, expected = ring_search(out, cfg, table, blocks)
+        stored = stored_records(io.read_memory(names[1], search.BEAT_BYTES), inst.window_base,
+                                channels, cfg.ndm)
+        wrong = [d for d in range(cfg.ndm) if stored[d] != expected[d]]
+        verdict.check(not wrong, f"{label}: records after block {blocks - 1} match in "
+                      f"{cfg.ndm - len(wrong)} of {cfg.ndm} trials, differing trials {wrong}")
+
+        # Candidates against the search of the same samples
+        result = search.Sifter(cfg, integer=True).run(events)
+        found, _ = ss.parse_candidates(regs, index, min(len(result.queued) + 8, search.QUEUE_DEPTH))
+        found = [item for item in found if any(item.words)]
+        threshold = cfg.snr_thresh / (1 << search.SNR_FRAC_BITS)
+        ss.match_sets(verdict, label, found, result.queued, threshold)
 
 
 def check_dumps(verdict, regs, outdir, insts, model):
@@ -195,6 +293,7 @@ def main():
     check_globals(verdict, regs, outdir, model, frames)
     check_block_rate(verdict, regs, insts, frames)
     check_instances(verdict, regs, insts, table, model, chosen)
+    check_ring_search(verdict, regs, outdir, insts, table)
     check_dumps(verdict, regs, outdir, insts, model)
     report_dumps(verdict, outdir)
 

@@ -199,6 +199,11 @@ def allowed_clocks(insts, frames):
     return allowed, waits, jobs
 
 
+def ring_tiles(frames):
+    """Whole row tiles of an instance stream of N_t = 1 over the frames."""
+    return frames // search.TILE
+
+
 def checkpoint_beats(total):
     return [int(total * fraction) for fraction in CHECKPOINTS]
 
@@ -277,6 +282,14 @@ def main():
     for name in ("RING_STATUS", "RING_DROP_COUNT", "FRAME_DROP_COUNT", "FRAME_COUNT", "IRQ_STATUS"):
         script.read(getattr(io, name), name)
     script.add("mark", "final")
+
+    # Rings and boxcar records of every instance
+    for index, inst in enumerate(insts):
+        channels = inst.cfg.channels(M)
+        script.add("dump", f"{inst.window_base:x}", f"{16 * channels * ring_tiles(frames):x}",
+                   f"ring{index}.txt")
+        script.add("dump", f"{search.record_address(0, channels, inst.window_base):x}",
+                   f"{search.RECORD_BYTES * inst.cfg.ndm:x}", f"records{index}.txt")
     script.add("stats")
     script.save(outdir)
 
