@@ -794,7 +794,7 @@ def boxcar_block(series, block, cfg, state, integer=True):
 
 @dataclass
 class Candidate:
-    """A closed cluster, following cor_cand_t."""
+    """A closed cluster, following cor_cand_t, with the peaks that formed it."""
 
     sample: int
     dm: int
@@ -803,6 +803,7 @@ class Candidate:
     peaks: int
     dm_extent: int
     block: int = 0
+    members: tuple = ()
 
 
 @dataclass
@@ -817,6 +818,7 @@ class Cluster:
     best: Peak
     peaks: int = 1
     opened: int = 0
+    members: list = field(default_factory=list)
 
     def candidate(self):
         return Candidate(
@@ -827,6 +829,7 @@ class Cluster:
             min(self.peaks, 0xFFFF),
             self.high_dm - self.low_dm,
             self.best.block,
+            tuple(self.members),
         )
 
 
@@ -898,6 +901,7 @@ class Sifter:
         cluster.low_dm = min(cluster.low_dm, peak.dm)
         cluster.high_dm = max(cluster.high_dm, peak.dm)
         cluster.peaks += 1
+        cluster.members.append(peak)
         if peak.snr > cluster.best.snr:
             cluster.best = peak
 
@@ -916,7 +920,7 @@ class Sifter:
             width = 1 << peak.width_log2
             slot = self.slots.index(None)
             self.slots[slot] = Cluster(peak.sample - width + 1, peak.sample, peak.dm, peak.dm, peak.dm, peak,
-                                       opened=self.opened)
+                                       opened=self.opened, members=[peak])
             self.opened += 1
         elif peak.kind == DM_END:
             for slot, cluster in enumerate(self.slots):
