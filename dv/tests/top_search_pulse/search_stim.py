@@ -649,6 +649,14 @@ def describe(candidate, integer=True):
             f"S/N {snr:.2f}")
 
 
+def near_peaks(candidate, snr_tol):
+    """Peaks of a model candidate's cluster, other than its best, within snr_tol of its S/N."""
+    best = (candidate.sample, candidate.dm, candidate.width_log2)
+    return [peak for peak in getattr(candidate, "members", ())
+            if peak.snr >= candidate.snr * (1.0 - snr_tol)
+            and (peak.sample, peak.dm, peak.width_log2) != best]
+
+
 def match_sets(verdict, label, found, expected, threshold, snr_tol=0.05):
     """Match candidates in any order, each within the tolerances of match().
 
@@ -657,12 +665,26 @@ def match_sets(verdict, label, found, expected, threshold, snr_tol=0.05):
     """
     margin = threshold * (1.0 + snr_tol)
     left = list(found)
+    unmatched = []
     for want in expected:
         hits = [got for got in left if not match(got, want)]
-        snr = candidate_snr(want, True)
         if hits:
             left.remove(hits[0])
             verdict.check(True, f"{label}: {describe(hits[0])} matches model {describe(want)}")
+        else:
+            unmatched.append(want)
+
+    # The S/N may differ from the model by snr_tol, so the design's best peak of a cluster may
+    # be another of its peaks within that tolerance, at another trial and sample. These are
+    # tried only after every plain match, so they take no candidate that a plain match needs.
+    for want in unmatched:
+        pairs = [(got, peak) for peak in near_peaks(want, snr_tol) for got in left if not match(got, peak)]
+        snr = candidate_snr(want, True)
+        if pairs:
+            got, peak = pairs[0]
+            left.remove(got)
+            verdict.check(True, f"{label}: {describe(got)} matches model {describe(want)} through its "
+                          f"peak {describe(peak)} of S/N within {100 * snr_tol:.0f}%")
         elif snr < margin:
             verdict.info(f"{label}: model {describe(want)} lies within the S/N tolerance "
                          f"of the threshold and was not found")
