@@ -66,13 +66,15 @@ def mix(seed):
     each job is its compute less 64 clocks. The one-trial instance's delay fills the load to
     just below the limit. The window fetch then needs about 0.55 beats a clock.
 
-    Seed 3 gives instance 1 only the top 7 trials of its grid, fewer than the 8 records the
-    boxcar stage reads ahead, and the one-trial instance a delay of 240 samples that makes up
-    the load.
+    Seeds 3 and 8 give instance 1 only the top 7 trials of its grid, fewer than the 8 records
+    the boxcar stage reads ahead, and the one-trial instance a delay of 240 samples that makes
+    up the load. In seed 8 instance 1 sees a pulse at trials 0 and 2 with S/N 0.06% apart.
+    Trial 2 is the higher in the model's integer S/N and trial 0 in floating point, so either
+    may be the best peak of the candidate.
     """
     common = dict(nsk=256, norm_log2=5, dump_thresh=0xFFFF, box_shift=0, warmup=2, time_tol=8)
     dump_thresh = (20 << 8) if seed == 2 else (12 << 8)
-    short = seed == 3
+    short = seed in (3, 8)
     one_delay = 240 if short else 64
     trials = 7 if short else 14
     return [
