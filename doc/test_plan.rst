@@ -392,6 +392,16 @@ port and of each client. The control port answers OKAY, once per accepted
 access and one access of each kind at a time. A dump packet carries one
 instance ID and full byte enables.
 
+Where a test matches candidates against the model and states no rule of its
+own, each model candidate needs a design candidate within one trial of its
+DM, within its best peak's width in time, within a factor 2 in width and
+with its S/N within the S/N tolerance of 5%. A candidate whose S/N lies
+within that tolerance of the threshold may be missing or extra. The S/N is
+not bit-exact, so two peaks of one cluster whose S/N lie within the tolerance
+can trade places as its best peak. Once every plain match is made, a model
+candidate that is still unmatched is therefore matched through any other
+peak of its cluster within the tolerance of its S/N.
+
 .. list-table::
    :header-rows: 1
    :widths: 20 54 18 8
@@ -536,17 +546,27 @@ instance ID and full byte enables.
        those whose readiness lies within the scheduler model's longest wait
        for this mix, one job of every other instance and 2,500 clocks.
        Candidates against the model, each dumped span against the model's walk
-       and the channel stream, and ``TRIG_REFUSED_COUNT``. Seed 1 dumps four
-       spans of 2 segments at 47.1 bytes a clock inside packets with no window
-       fetch beside them. Seed 2 dumps one span of 33 segments (64 KB) while the
-       fetch-heavy instances search, with the dump reader behind the engine's
-       reads: 28.6 to 28.7 bytes a clock (0.447 to 0.448 beats) over about
-       75,500 clocks, 528 dump reads of 4 KB with at most 2 outstanding, the
-       fetch at 0.379 beats a clock and the read data channel at 0.84. The oldest ready block waits
-       at most 4,352 clocks at a checkpoint in both seeds. The sifter's event
-       buffer peaks at 1 of 32 entries in both seeds.
-     - throughput target, dump bandwidth, sifter event buffer
-     - 1, 2
+       and the channel stream, and ``TRIG_REFUSED_COUNT``. Each instance's ring
+       and records are dumped at the end, the records of every trial must match
+       bit for bit a search of the ring's own samples, and the candidates must
+       match that search as well. Seeds 3 and 8 give the second instance only
+       the top 7 trials (fewer than the 8 records that the boxcar stage reads
+       ahead) and the one-trial instance a delay of 240 samples, at 99.06% of
+       the load limit. In seed 8 that instance reports trial 0 as the best peak
+       of a pulse that the model's integer S/N puts at trial 2, 0.06% higher,
+       where the floating-point S/N and the search of the design's own ring put
+       trial 0 first. Seed 1 dumps four spans of 2 segments at 47.1 bytes a
+       clock inside packets with no window fetch beside them. Seed 2 dumps one
+       span of 33 segments (64 KB) while the fetch-heavy instances search, with
+       the dump reader behind the engine's reads: 28.6 to 28.7 bytes a clock
+       (0.447 to 0.448 beats) over about 75,500 clocks, 528 dump reads of 4 KB
+       with at most 2 outstanding, the fetch at 0.379 beats a clock and the
+       read data channel at 0.84. The oldest ready block waits at most 4,352
+       clocks at a checkpoint in seeds 1 and 2, and 8,448 in seeds 3 and 8. The
+       sifter's event buffer peaks at 1 of 32 entries in every seed.
+     - throughput target, dump bandwidth, sifter event buffer, boxcar
+       records
+     - 1 to 3, 8
    * - ``top_search_admission``
      - Every refusal reason, commits in mid-traffic and window overlaps, and
        tree mode commits refused with ``COMMIT_RANGE`` (R below N_DM) and
@@ -980,8 +1000,8 @@ The runs that stay in CI were chosen by these rules:
   Those seeds stay in CI:
   every channel count of ``top_chan_accuracy`` (the -60 dBc target at each
   size), M = 768 and 4,096 of ``top_reconstruct``, both mixes of
-  ``top_search_rate`` (review findings 3 and 4), both dump cases of
-  ``top_search_mix``, the pulse widths 1 to 16 (seeds 1 to 5) and 32 to 128
+  ``top_search_rate`` (review findings 3 and 4), both dump cases and both
+  seven-trial seeds of ``top_search_mix``, the pulse widths 1 to 16 (seeds 1 to 5) and 32 to 128
   (seed 11) of ``top_search_pulse``, and the fault kinds of
   ``top_iso_fault`` that only it reaches (seed 3, the only error response on
   a record write, and seed 5, the only stale row at a fault).
@@ -1055,7 +1075,7 @@ where they are given (the Verilator seeds of ``top_iso_fault`` and
      - both simulators (Verilator 13 and 56 s, other simulator 24 and 44 s)
      - none
    * - ``top_search_mix``
-     - 1, 2
+     - 1 to 3, 8
      - both simulators
      - none
    * - ``top_tree_pulse``
