@@ -65,14 +65,23 @@ def mix(seed):
     clocks per channel block against at most 1,792 of compute, and the first window term of
     each job is its compute less 64 clocks. The one-trial instance's delay fills the load to
     just below the limit. The window fetch then needs about 0.55 beats a clock.
+
+    Seeds 3 and 8 give instance 1 only the top 7 trials of its grid, fewer than the 8 records
+    the boxcar stage reads ahead, and the one-trial instance a delay of 240 samples that makes
+    up the load. In seed 8 instance 1 sees a pulse at trials 0 and 2 with S/N 0.06% apart.
+    Trial 2 is the higher in the model's integer S/N and trial 0 in floating point, so either
+    may be the best peak of the candidate.
     """
     common = dict(nsk=256, norm_log2=5, dump_thresh=0xFFFF, box_shift=0, warmup=2, time_tol=8)
     dump_thresh = (20 << 8) if seed == 2 else (12 << 8)
+    short = seed in (3, 8)
+    one_delay = 240 if short else 64
+    trials = 7 if short else 14
     return [
-        search.SearchConfig(ndm=1, dm0=64 << 8, dm_step=0, nt=1, nf=1, snr_thresh=8 << 8,
+        search.SearchConfig(ndm=1, dm0=one_delay << 8, dm_step=0, nt=1, nf=1, snr_thresh=8 << 8,
                             dm_tol=1, width_tol=1, block_quota=8,
                             **dict(common, dump_thresh=dump_thresh)),
-        search.SearchConfig(ndm=14, dm0=B_TOP - 13 * 2048, dm_step=2048, nt=1, nf=4,
+        search.SearchConfig(ndm=trials, dm0=B_TOP - (trials - 1) * 2048, dm_step=2048, nt=1, nf=4,
                             snr_thresh=7 << 8, dm_tol=3, width_tol=1, block_quota=16, **common),
         search.SearchConfig(ndm=14, dm0=B_TOP - 13 * 2048, dm_step=2048, nt=1, nf=16,
                             snr_thresh=7 << 8, dm_tol=3, width_tol=1, block_quota=16, **common),
@@ -192,6 +201,11 @@ def allowed_clocks(insts, frames):
     return allowed, waits, jobs
 
 
+def ring_tiles(frames):
+    """Whole row tiles of an instance stream of N_t = 1 over the frames."""
+    return frames // search.TILE
+
+
 def checkpoint_beats(total):
     return [int(total * fraction) for fraction in CHECKPOINTS]
 
@@ -270,6 +284,14 @@ def main():
     for name in ("RING_STATUS", "RING_DROP_COUNT", "FRAME_DROP_COUNT", "FRAME_COUNT", "IRQ_STATUS"):
         script.read(getattr(io, name), name)
     script.add("mark", "final")
+
+    # Rings and boxcar records of every instance
+    for index, inst in enumerate(insts):
+        channels = inst.cfg.channels(M)
+        script.add("dump", f"{inst.window_base:x}", f"{16 * channels * ring_tiles(frames):x}",
+                   f"ring{index}.txt")
+        script.add("dump", f"{search.record_address(0, channels, inst.window_base):x}",
+                   f"{search.RECORD_BYTES * inst.cfg.ndm:x}", f"records{index}.txt")
     script.add("stats")
     script.save(outdir)
 
