@@ -45,38 +45,25 @@ Layout
 the figures). All twelve units pass, each on the commit that its row names,
 every one routed with no violation and proved equal to its RTL.
 
-* ``cor_dedisp`` (full size) passes on fe0559a, with +66.3 ps of hold slack
-  at WC and +16.7 ps at BC. On the released RTL it missed hold by -89.6 ps at
-  WC and -59.1 ps at BC on 4 endpoints, the scheduler's fraction registers
-  behind the instance load inputs (``i_inst_load``), and a second run under
-  the fanout limit of the SDC met setup (+55.7 ps at WC) but missed hold by
-  -212.6 ps on 1,170 endpoints behind the configuration inputs. Two changes
-  made it pass. The engine now registers ``i_inst_cfg`` and ``i_inst_load``
-  at its boundary, so every path from those ports is a wire to one register,
+* The engine registers ``i_inst_cfg`` and ``i_inst_load`` at its boundary,
   and its clock tree is built with a skew limit of 100 ps (``CTS_ARGS`` in
-  ``syn/config.mk``). Without the limit the unit's clock arrivals spread
-  from about 280 to 820 ps, and because the port delays count their minimum
-  from the earliest sink, a port path to a late register needed hundreds of
-  picoseconds of hold buffers. With it the routed tree's arrivals lie within
-  502 to 591 ps at WC and 277 to 339 ps at BC, with the macro clock pins at
-  the early end of each range. The skew limit alone also passes: the steps
-  of ``make pnr UNIT=cor_dedisp`` on the released RTL with the limit gave
-  +115.5 ps of setup and +73.7 ps of hold slack at WC, +668.1 and +9.7 ps at
-  BC, no router violation and a routed netlist proved equal to its RTL
-  (83,913 cells synthesized, 147,385 routed). Its worst WC setup path runs
-  from ``i_inst_load`` to the fraction registers, which the boundary
-  registers take off the ports. The boundary registers alone also meet
-  timing: the same steps on fe0559a without the limit gave +82.9 ps of setup
-  and +14.3 ps of hold slack at WC, +548.6 and +21.6 ps at BC, no router
-  violation and a routed netlist proved equal to its RTL, with 183,821 cells
-  routed, because the hold repairs after the
-  clock tree added 69,764 buffers, against 44,644 with the limit. The
-  boundary registers add 1,357 registers and about 3,600 cells.
-* ``cor_normalize`` missed setup by -4,636.4 ps in its first run on the
-  released RTL, on a net of 257 adder inputs in the zero-DM sum that the
-  resizer left unbuffered after placement. A fanout limit of 32 in the SDC
-  fixed it in the second run. Units laid out on commits before 5410e3a were
-  laid out without that limit.
+  ``syn/config.mk``). Without the limit its clock arrivals spread over about
+  540 ps, and because the port delays count their minimum from the earliest
+  sink, a port path to a late register needed hundreds of picoseconds of hold
+  buffers. Release 1.0's engine missed hold at both corners without these two
+  changes. With the tree executor the engine synthesizes to 191,406 cells,
+  against 87,527 before it, and the hold repairs after the clock tree bring it
+  to 334,532 cells routed.
+* ``cor_normalize`` missed hold at BC by -5.1 ps on 5 endpoints (the SK close
+  registers behind ``u_sk.low_r``) in its first layout with the tree mode,
+  repaired to a hold margin of 10 ps. Its second layout, repaired to the
+  engine's margin of 40 ps, passes. An earlier run on release 1.0 missed
+  setup on a net of 257 adder inputs that the resizer left unbuffered after
+  placement, which a fanout limit of 32 in the SDC fixed. Units laid out on
+  commits before 5410e3a were laid out without that limit.
+* ``cor_ingest``, ``cor_pfb``, ``cor_fft`` and ``cor_requant`` were not laid
+  out again for release 1.1. Their RTL did not change, and their unit
+  synthesis on 1d2b6d2 writes netlists identical to those of 5410e3a.
 * The layout reads copies of the platform's ``fakeregfile_*`` (1R1W)
   abstracts whose M4 obstruction covers the whole body, as the
   ``fakeram7_*`` abstracts' does (``syn/widen_obstructions.py`` writes them
@@ -171,11 +158,18 @@ Design shortfalls
   without the dump reader's lower priority (in a side run the worst block
   waited 13,373 clocks against 16,992 allowed). The test therefore shows the
   priority at work in its figures, but it would not catch a loss of it.
-* One configuration tried for ``top_search_mix`` (instance 1 with 7 trials
-  and DM0 at the top of its grid less 6 steps) gave a candidate at t = 1,860,
-  DM 0 and an extra one at t = 2,444 in both simulators, where the model gives
-  t = 1,857 at DM 2. The cause has not been found. The test uses another
-  configuration.
+* The S/N is not bit-exact, so when two peaks of one cluster lie within a
+  fraction of a percent of each other, the design may report either one as
+  the candidate's best peak. In ``top_search_mix`` seed 8 the design reports
+  t = 1,948 at trial 0 (S/N 12.66), while the model's integer S/N puts
+  t = 1,946 at trial 2 first (12.641 against 12.633) and its floating-point
+  S/N puts trial 0 first. The candidate checks therefore accept another peak
+  of the model's cluster within the S/N tolerance, tried after every plain
+  match. A difference of this form was seen earlier on a seven-trial mix
+  (t = 1,860 at trial 0 against t = 1,857 at trial 2), whose stimulus was not
+  kept, and that exact case was not reproduced. In seeds 1 to 6 and 8 of that
+  mix the design's dedispersed sums equal the dedispersion of its own ring,
+  and its boxcar records match the specification's formulas bit for bit.
 * At 100 clocks of memory latency, with the ring at 16 B per clock and the
   filterbank writers at their full 0.25 beats per clock, a tree row's 8-beat
   write takes 30.2 clocks (``ring_mem_pace``), because the port's 8 writes, 2
@@ -280,11 +274,12 @@ Timing
 ------
 
 ``make synth`` meets the 2,222 ps clock at the slow corner only by the layout
-estimate of synthesis, with 25 ps to spare. Timed by ideal clock and fan-out
-wires before any buffering, the worst negative slack is -1,032.9 ps. Most
+estimate of synthesis, with 22 ps to spare. Timed by ideal clock and fan-out
+wires before any buffering, the worst negative slack is -1,020.5 ps. Most
 failing paths end behind nets of high fan-out that layout buffers, chiefly
 the address pins of the normalizers' SK close RAMs (a net of 48 loads ahead of
-36 macro pins) and the dump mover's write position in the ring. The rest are
+36 macro pins), the engine's accumulator bank read row, and the ring's segment
+list address behind its sequencer. The rest are
 carry chains that synthesis builds as ripple adders because the estimate meets
 the clock, and 16 x 16 multiplies. These figures move by some tens of
 picoseconds, and the count of failing endpoints by several times, from one

@@ -137,10 +137,10 @@ there.
 | Mutants | every one killed, at most two waived | 40 of 42 killed, 2 waived as equivalent by argument (deliberate test bugs, applied to copies) | `make mutants` |
 | CI on 8 cores | 30 minutes | 1,694 s (28.2 minutes) on a clean clone with an empty HOME, with the tree tests, on a machine at a load average near 10 | `.ci/run` |
 | CI on 2 cores | 120 minutes | not measured; about 95 minutes estimated from the 11,330 s of processor time of the 8-core run | `.ci/run` |
-| Full-design synthesis at the slow corner | one 450 MHz clock (2,222 ps) | 1,059,746 cells, 213,421 registers, 2,842 macros, 991,615 um2; worst slack +25 ps by the layout estimate, -1,032.9 ps before buffering (see `doc/known_issues.rst`) | `make synth` |
+| Full-design synthesis at the slow corner | one 450 MHz clock (2,222 ps) | 1,203,508 cells, 245,447 registers, 2,912 macros, 1,020,256 um2 with the tree mode; worst slack +22 ps by the layout estimate, -1,020.5 ps before buffering, and the worst path of each unit in its summary (see `doc/known_issues.rst`) | `make synth` |
 | Layout of every unit at WC and BC, routed netlist equal to its RTL | no violation, no negative slack | 12 of 12 units pass, each on the commit that its row names, routed with no violation and proved equal to their RTL (see Layout) | `make pnr` |
-| Synthesized top in the simulator, started from random flop and macro contents | `top_smoke` passes | passes in 68 s (seed 1): 17 frames, the 5 valid ones against the model, and the counters | `make gate-smoke` |
-| Synthesized top started from unknown values | every control output known after reset | passes, 65 clocks checked, no unknown control output | `make gate-reset` |
+| Synthesized top in the simulator, started from random flop and macro contents | `top_smoke` passes | passes in 79 s (seed 1) on the netlist with the tree mode: 17 frames, the 5 valid ones against the model, and the counters | `make gate-smoke` |
+| Synthesized top started from unknown values | every control output known after reset | passes on the netlist with the tree mode, 65 clocks checked, no unknown control output | `make gate-reset` |
 
 ## Layout
 
@@ -175,7 +175,7 @@ routing room away. The engine's clock tree is built with a skew limit of
 | `cor_regs` | full | 42,323 / 52,024 | 0 | +120.1 | +29.5 | +880.5 | +7.7 | 0 | equivalent | pass | 1d2b6d2 |
 | `cor_detect` | full | 30,280 / 44,834 | 64 | +201.6 | +45.1 | +738.6 | +3.3 | 0 | equivalent | pass | 1d2b6d2 |
 | `cor_normalize` | full | 65,858 / 153,842 | 420 | +50.1 | +34.1 | +649.9 | +17.2 | 0 | equivalent | pass | 2b937e7 |
-| `cor_dedisp` | full | 87,527 / 157,937 | 280 | +178.0 | +66.3 | +774.0 | +16.7 | 0 | equivalent | pass | fe0559a |
+| `cor_dedisp` | full | 191,263 / 334,532 | 350 | +257.3 | +72.8 | +747.1 | +20.5 | 0 | equivalent | pass | c3c6945 |
 | `cor_boxcar` | full | 118,360 / 162,594 | 20 | +100.1 | +38.0 | +601.4 | +7.8 | 0 | equivalent | pass | 1d2b6d2 |
 | `cor_sifter` | 4 clusters, 16-entry queues | 66,457 / 86,383 | 0 | +263.3 | +35.2 | +1,110.7 | +8.9 | 0 | equivalent | pass | 1d2b6d2 |
 
