@@ -3,6 +3,12 @@
 package cor_tree_pkg;
   import cor_pkg::*;
 
+  // A reduced build for proofs defines COR_TREE_TABLE_DEPTH, the entries of
+  // the executor's table of unanswered row writes (a power of two)
+`ifndef COR_TREE_TABLE_DEPTH
+  `define COR_TREE_TABLE_DEPTH 16
+`endif
+
   // Plan sizes
   localparam int ENTRY_BITS = 128;
   localparam int ENTRY_BYTES = ENTRY_BITS / 8;
@@ -139,7 +145,7 @@ package cor_tree_pkg;
   localparam int SRC_B_WORDS = 2 ** SRC_WORD_W;
   localparam int SRC_READ_WORDS = ROW_SLOT_BEATS + 1;
   localparam int SRC_PARTS_W = 3;
-  localparam int TABLE_DEPTH = 16;
+  localparam int TABLE_DEPTH = `COR_TREE_TABLE_DEPTH;
   localparam int TABLE_IDX_W = $clog2(TABLE_DEPTH);
   localparam int SLOT_IDX_W = ROW_OFFSET_W + 1;
   localparam int ZERO_LIMIT_W = $clog2(TREE_ROW_SAMPLES + 1);
