@@ -30,6 +30,8 @@ PROOFS = [
     ("formal_pins.walk_cover", "pins/pins.sby", "walk_cover"),
     ("formal_queue", "queue/queue.sby", "prove"),
     ("formal_queue.cover", "queue/queue.sby", "cover"),
+    ("formal_tree", "tree/tree.sby", "prove"),
+    ("formal_tree.cover", "tree/tree.sby", "cover"),
 ]
 
 
