@@ -682,6 +682,10 @@ module cor_dedisp_tree_issue
         i_kill[tab_inst_r[t]] && !(go && tab_free == TABLE_IDX_W'(t)) |=> !tab_valid_r[t]);
     a_valid_busy :
     assert property (@(posedge clk) disable iff (!rst_n) tab_valid_r[t] |-> tab_busy_r[t]);
+
+    // A released entry, answered, refused or dropped, is gone a clock later
+    a_release_leaves :
+    assert property (@(posedge clk) disable iff (!rst_n) i_table_release[t] |=> !tab_busy_r[t] && !tab_valid_r[t]);
   end
 
   // Released entries and slots were taken

@@ -246,6 +246,19 @@ module cor_dedisp_tree_write
   a_response_known :
   assert property (@(posedge clk) disable iff (!rst_n) i_wr_resp_valid |-> answer_valid);
 
+  // A refused write leaves the table and faults its instance, and an
+  // answered one leaves the table
+  a_refuse_release :
+  assert property (@(posedge clk) disable iff (!rst_n) i_wr_req_fault |=> o_table_release[$past(
+      decide_head.table_idx
+  )] && o_fault[$past(
+      decide_head.inst
+  )]);
+  a_answer_release :
+  assert property (@(posedge clk) disable iff (!rst_n) i_wr_resp_valid |=> o_table_release[$past(
+      answer_head.table_idx
+  )]);
+
   a_fate_room :
   assert property (@(posedge clk) disable iff (!rst_n) (req_take || req_drop) |-> fate_ready);
 
