@@ -956,6 +956,17 @@ running instances by deficit round-robin on credits.
 An instance that has a ready job and a credit that is not negative is granted
 before any other instance is granted twice.
 
+Tree jobs keep this bound. A tree job's overrun (see Sharing the engine under
+Tree dedispersion) is paid by its own instance only, just after the job ends,
+and the scheduler grants that instance nothing in the clock of the payment.
+That clock does not end the instance's wait, so an instance that waits with a
+ready job and a credit that is not negative sees at most three grants to other
+instances, at most one to each, before its own grant. Only a payment that takes
+its credit below zero ends the wait, and the instance then waits like any
+other instance with a negative credit. Because a tree job is stopped at
+4 max(N, K_block) clocks, its overrun is at most 4 max(N, K_block) - N engine
+clocks, which is 41,472 for the longest tree job.
+
 The ring of 16,384 samples leaves every block (16,384 - 4,096 - 256 - N_sk) /
 256, at least 43, block periods of slack between the time it is ready and the
 time its tiles would be overwritten. Under this scheduler the longest time
@@ -1363,7 +1374,7 @@ and the window buffer holds none of its channels. If it took E clocks from its s
 E - N more at that clock when E exceeds N, so a plan that runs slower than its
 charge costs only its own instance's credit. A job that has not ended when E
 reaches 4 max(N, K_block) is stopped in that clock and faults its instance
-with rule 6. The next job may be decided before a tree job ends, and it is
+with rule 6. The next job is decided once the tree job has ended, and it is
 granted by the rules of Scheduler. The floor of 4 K_block = 16,384 clocks covers the memory round trips
 that even a job of one root entry needs. The longest tree job is then
 4 x (64 K_root + 192 K_row + K_block), 55,296 clocks.
