@@ -706,11 +706,82 @@ module cor_dedisp_sched
       o_job_valid && o_job_tree |-> (o_tree_job.entries != '0) && (32'(o_tree_job.entries) <= JOB_ENTRIES_MAX) &&
       (32'(o_tree_job.roots) <= JOB_ROOTS_MAX));
 
+  // An instance waits while it has a ready job and a credit that is not
+  // negative. The clock of its own late payment does not end the wait, and
+  // it sees at most one grant to each other instance meanwhile.
+  localparam int WAIT_GRANTS = NUM_INST - 1;
+  localparam int WAIT_COUNT_W = 3;
+
+  logic [NUM_INST-1:0] waiting;
+  logic [WAIT_COUNT_W-1:0] wait_grants_r[NUM_INST];
+
+  always_comb begin
+    for (int i = 0; i < NUM_INST; i++) begin
+      waiting[i] = ready_r[i] && !kill[i] && !credit_r[i][CREDIT_BITS-1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < NUM_INST; i++) begin
+      if (!rst_n || !waiting[i] || grant_onehot[i]) begin
+        wait_grants_r[i] <= '0;
+      end else if (grant && wait_grants_r[i] != '1) begin
+        wait_grants_r[i] <= wait_grants_r[i] + 1'b1;
+      end
+    end
+  end
+
+  for (genvar i = 0; i < NUM_INST; i++) begin : g_wait_grants
+    a_wait_grants :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        waiting[i] && grant && !grant_onehot[i] |-> 32'(wait_grants_r[i]) < WAIT_GRANTS);
+  end
+
   // A late payment follows only a tree job's end
   a_late_after_end :
   assert property (@(posedge clk) disable iff (!rst_n) late_pend_r != '0 |-> $past(
       i_tree_end_valid
   ));
+
+  // Charge of the tree job that the executor took, and the overrun of the
+  // job whose end was reported last
+  localparam int CHARGE_MAX = JOB_ROOTS_MAX * K_ROOT + (JOB_ENTRIES_MAX - JOB_ROOTS_MAX) * K_ROW + K_BLOCK;
+  localparam int LATE_MAX = (TIME_LIMIT_FACTOR - 1) * CHARGE_MAX;
+
+  logic [CHARGE_W-1:0] taken_charge_r;
+  logic late_due_r;
+  logic [INST_W-1:0] late_inst_r;
+  logic [WAIT_W-1:0] late_clocks_r;
+
+  always_ff @(posedge clk) begin
+    if (o_job_valid && o_job_tree && i_job_taken) begin
+      taken_charge_r <= o_tree_job.charge;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      late_due_r <= 1'b0;
+    end else begin
+      late_due_r <= i_tree_end_valid && (i_tree_end.clocks > WAIT_W'(taken_charge_r));
+      late_inst_r <= i_tree_end.inst;
+      late_clocks_r <= i_tree_end.clocks - WAIT_W'(taken_charge_r);
+    end
+  end
+
+  for (genvar i = 0; i < NUM_INST; i++) begin : g_late
+    // Exactly the instance of an overrun tree job pays, in full, in the
+    // clock after its end, and its overrun stays within the specification's
+    // bound of three largest charges
+    a_late_own :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        late_pend_r[i] == (late_due_r && late_inst_r == INST_W'(i)));
+    a_late_amount :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        late_pend_r[i] |-> late_r[i] == COST_W'(late_clocks_r) << 1);
+    a_late_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) late_pend_r[i] |-> 32'(late_clocks_r) <= LATE_MAX);
+  end
 `endif
 
 endmodule
