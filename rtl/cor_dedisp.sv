@@ -548,6 +548,12 @@ module cor_dedisp
   assert property (@(posedge clk) disable iff (!rst_n)
       tree_job_valid && tree_job_ready |-> !old_writes_r[tree_job.inst]);
 
+  // A tree job is taken in the clock after its grant, well before its time
+  // limit, as the time limit proof assumes
+  a_tree_taken_at_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tree_job_valid |-> tree_job_ready && tree_job.waited == (CHARGE_W + 2)'(1));
+
   // A mode change's restarts reach the engine at most C/4 + 6 clocks after
   // its bank swap, so delay writes are held for at most C/4 + 8
   int unsigned hold_clocks_r;

@@ -440,6 +440,18 @@ module cor_dedisp_tree_plan
   assert property (@(posedge clk) disable iff (!rst_n) job_active_r && !started_r |-> clocks_r == '0);
   a_limit_floor :
   assert property (@(posedge clk) disable iff (!rst_n) job_active_r |-> 32'(limit_r) >= TIME_LIMIT_FACTOR * K_BLOCK);
+  a_limit_value :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_active_r |-> 32'(limit_r) == TIME_LIMIT_FACTOR * ((32'(job_r.charge) > K_BLOCK) ? 32'(job_r.charge) : K_BLOCK));
+
+  // A job stopped by the limit faults its instance with a plan cause, the
+  // time rule unless an entry fails in the same clock
+  a_limit_fault :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_limit && !job_done |=> o_job_end_valid && o_job_end.limit && o_plan_fault_valid &&
+      (o_plan_fault.inst == $past(
+      job_r.inst
+  )) && (o_plan_fault.rule != PLAN_OK));
 
   // An entry read of an ended job is withdrawn in the clock after the end
   a_read_withdrawn :
