@@ -675,6 +675,84 @@ module cor_dedisp_tree_issue
   a_no_read_after_unanswered :
   assert property (@(posedge clk) disable iff (!rst_n) go |-> hit_vec == '0);
 
+  // Slot of block b of a row with offset r and ring length 2^ring, r + (b mod L)
+  function automatic logic [SLOT_IDX_W-1:0] plan_slot(
+      logic [ROW_OFFSET_W-1:0] row, logic [RING_LOG2_W-1:0] ring, logic [TREE_BLOCK_W-1:0] block);
+    return SLOT_IDX_W'(row) + SLOT_IDX_W'(block & TREE_BLOCK_W'((1 << ring) - 1));
+  endfunction
+
+  // Slots the issued entry reads and writes, from its plan fields. Source B
+  // with shift s reads block b - ceil(s / 256) and, unless s is a multiple
+  // of 256, the block after it.
+  logic [TREE_BLOCK_W-1:0] plan_back;
+  logic plan_split;
+  logic [SLOT_IDX_W-1:0] plan_a;
+  logic [SLOT_IDX_W-1:0] plan_b1;
+  logic [SLOT_IDX_W-1:0] plan_b2;
+  logic [SLOT_IDX_W-1:0] plan_d;
+
+  assign plan_split = entry_r.entry.shift[7:0] != '0;
+  assign plan_back = i_job.block - TREE_BLOCK_W'(entry_r.entry.shift[SHIFT_W-1:8]) - TREE_BLOCK_W'(plan_split);
+  assign plan_a = plan_slot(entry_r.entry.src_a.index, entry_r.entry.src_a.ring, i_job.block);
+  assign plan_b1 = plan_slot(entry_r.entry.src_b.index, entry_r.entry.src_b.ring, plan_back);
+  assign plan_b2 = plan_slot(entry_r.entry.src_b.index, entry_r.entry.src_b.ring, plan_back + 1'b1);
+  assign plan_d = plan_slot(entry_r.entry.dest_row, entry_r.entry.dest_ring, i_job.block);
+
+  // Shadow of the write table, keyed by the plan's slots. An entry holds
+  // from its issue until the write unit releases it or its instance is
+  // killed.
+  logic [TABLE_DEPTH-1:0] shadow_valid_r;
+  logic [INST_W-1:0] shadow_inst_r[TABLE_DEPTH];
+  logic [SLOT_IDX_W-1:0] shadow_slot_r[TABLE_DEPTH];
+  logic [TABLE_DEPTH-1:0] shadow_hit;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      shadow_valid_r <= '0;
+    end else begin
+      for (int t = 0; t < TABLE_DEPTH; t++) begin
+        if (i_table_release[t] || i_kill[shadow_inst_r[t]]) begin
+          shadow_valid_r[t] <= 1'b0;
+        end
+      end
+      if (go && !entry_r.entry.root) begin
+        shadow_valid_r[tab_free] <= 1'b1;
+        shadow_inst_r[tab_free]  <= i_job.inst;
+        shadow_slot_r[tab_free]  <= plan_d;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < TABLE_DEPTH; t++) begin
+      shadow_hit[t] = shadow_valid_r[t] && (shadow_inst_r[t] == i_job.inst) &&
+          ((entry_r.entry.src_a.is_row && shadow_slot_r[t] == plan_a) ||
+           (entry_r.entry.src_b.is_row && (shadow_slot_r[t] == plan_b1 || (plan_split && shadow_slot_r[t] == plan_b2))));
+    end
+  end
+
+  // No entry is issued that reads a slot of an unreleased row write of its
+  // instance, and no entry takes a table place that is still held
+  a_no_read_of_held_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) go |-> shadow_hit == '0);
+  a_table_place_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      go && !entry_r.entry.root |-> !shadow_valid_r[tab_free]);
+
+  // An instance stays write-busy while a table entry of it is busy
+  for (genvar t = 0; t < TABLE_DEPTH; t++) begin : g_busy
+    logic busy_r;
+    logic [INST_W-1:0] busy_inst_r;
+
+    always_ff @(posedge clk) begin
+      busy_r <= rst_n && tab_busy_r[t];
+      busy_inst_r <= tab_inst_r[t];
+    end
+
+    a_write_busy_held :
+    assert property (@(posedge clk) disable iff (!rst_n) busy_r |-> o_write_busy[busy_inst_r]);
+  end
+
   // A kill leaves no hazard of the instance in the table
   for (genvar t = 0; t < TABLE_DEPTH; t++) begin : g_table
     a_kill_drops_entry :
