@@ -77,13 +77,80 @@ module cor_formal_wait
       .o_live(live_r)
   );
 
-  // The scheduler's own view of which instances wait with a ready job and
-  // credit that is not negative
+  // Longest wait of an instance with a ready job and a credit that is not
+  // negative, in grants to other instances
+  localparam int WAIT_GRANTS = NUM_INST - 1;
+  localparam int WAIT_COUNT_W = 3;
+
+  // Longest overrun a tree job can pay, 4 max(N, K_block) - N for the
+  // largest charge N of 64 roots and 192 rows with K_block, 41,472 clocks
+  localparam int CHARGE_MAX = JOB_ROOTS_MAX * K_ROOT + (JOB_ENTRIES_MAX - JOB_ROOTS_MAX) * K_ROW + K_BLOCK;
+  localparam int LATE_MAX = (TIME_LIMIT_FACTOR - 1) * CHARGE_MAX;
+
+  // An instance waits while it has a ready job and a credit that is not
+  // negative. The clock of its own late payment, in which the scheduler does
+  // not grant it, does not end the wait. A late payment that takes the
+  // credit below zero does.
   logic [NUM_INST-1:0] eligible;
   logic [NUM_INST-1:0] eligible_r;
   logic [NUM_INST-1:0] candidate_r;
+  logic [NUM_INST-1:0] waiting;
 
   assign eligible = u_sched.eligible;
+
+  for (genvar i = 0; i < NUM_INST; i++) begin : g_waiting
+    assign waiting[i] = u_sched.ready_r[i] && !kill[i] && !u_sched.credit_r[i][CREDIT_BITS-1];
+  end
+
+  // Executor contract. A taken tree job holds the executor, which takes no
+  // job and lets no job be decided until it reports the job's end. The end
+  // names the job's instance and comes at the latest when the job has run
+  // four times the larger of its charge and K_block.
+  logic job_taken;
+  logic tree_run_r;
+  logic [INST_W-1:0] run_inst_r;
+  logic [CHARGE_W-1:0] run_charge_r;
+  logic [CHARGE_W+1:0] run_limit;
+
+  assign job_taken = job_valid && i_job_ready;
+  assign run_limit = (CHARGE_W + 2)'(TIME_LIMIT_FACTOR) *
+      ((run_charge_r > CHARGE_W'(K_BLOCK)) ? (CHARGE_W + 2)'(run_charge_r) : (CHARGE_W + 2)'(K_BLOCK));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tree_run_r <= 1'b0;
+    end else if (job_taken && job_tree) begin
+      tree_run_r   <= 1'b1;
+      run_inst_r   <= tree_job.inst;
+      run_charge_r <= tree_job.charge;
+    end else if (i_tree_end_valid) begin
+      tree_run_r <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    if (i_tree_end_valid) begin
+      assume (tree_run_r && i_tree_end.inst == run_inst_r && i_tree_end.clocks <= run_limit);
+    end
+    if (tree_run_r && !i_tree_end_valid) begin
+      assume (!i_job_ready);
+    end
+  end
+
+  // Overrun of the tree job whose end was reported, paid in the next clock
+  logic late_due_r;
+  logic [INST_W-1:0] late_inst_r;
+  logic [CHARGE_W+1:0] late_clocks_r;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      late_due_r <= 1'b0;
+    end else begin
+      late_due_r <= i_tree_end_valid && (i_tree_end.clocks > (CHARGE_W + 2)'(run_charge_r));
+      late_inst_r <= i_tree_end.inst;
+      late_clocks_r <= i_tree_end.clocks - (CHARGE_W + 2)'(run_charge_r);
+    end
+  end
 
   // A grant shows as a new job on the fetcher port in the next clock
   logic job_valid_r;
@@ -94,27 +161,40 @@ module cor_formal_wait
   assign grant_seen = job_valid && !job_valid_r;
   assign granted = grant_seen ? (NUM_INST'(1) << job_inst) : '0;
 
-  // Record which instances were granted while each one waited
+  // Record which instances were granted while each one waited, and how many
+  // grants to others it has seen
   logic [NUM_INST-1:0][NUM_INST-1:0] since_r;
-  logic waiting_r;
+  logic [WAIT_COUNT_W-1:0] others_r[NUM_INST];
+  logic [NUM_INST-1:0] waiting_r;
+  logic idle_r;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       job_valid_r <= 1'b0;
       eligible_r <= '0;
       candidate_r <= '0;
-      waiting_r <= 1'b0;
+      waiting_r <= '0;
+      idle_r <= 1'b0;
       since_r <= '0;
+      for (int i = 0; i < NUM_INST; i++) begin
+        others_r[i] <= '0;
+      end
     end else begin
       job_valid_r <= job_valid;
       eligible_r  <= eligible;
       candidate_r <= u_sched.candidate;
-      waiting_r   <= (eligible != '0) && i_job_ready && !job_valid;
+      waiting_r   <= waiting;
+      idle_r      <= (eligible != '0) && i_job_ready && !job_valid;
       for (int i = 0; i < NUM_INST; i++) begin
+        if (!waiting[i] || granted[i]) begin
+          others_r[i] <= '0;
+        end else if (granted != '0 && waiting_r[i] && others_r[i] != '1) begin
+          others_r[i] <= others_r[i] + 1'b1;
+        end
         for (int j = 0; j < NUM_INST; j++) begin
-          if (!eligible[i] || granted[i]) begin
+          if (!waiting[i] || granted[i]) begin
             since_r[i][j] <= 1'b0;
-          end else if (granted[j] && eligible_r[i]) begin
+          end else if (granted[j] && waiting_r[i]) begin
             since_r[i][j] <= 1'b1;
           end
         end
@@ -122,24 +202,35 @@ module cor_formal_wait
     end
   end
 
-  // Check the bound and that a free fetcher is never left idle
+  // Check the bound, that a free fetcher is never left idle, and that a
+  // tree job's overrun is paid by its own instance in full
   for (genvar i = 0; i < NUM_INST; i++) begin : g_wait
     for (genvar j = 0; j < NUM_INST; j++) begin : g_other
       always_ff @(posedge clk) begin
-        if (rst_n && live_r && eligible_r[i] && granted[j]) begin
+        if (rst_n && live_r && waiting_r[i] && granted[j]) begin
           c_bounded_wait : assert (!since_r[i][j]);
         end
       end
     end
     always_ff @(posedge clk) begin
+      if (rst_n && live_r && waiting_r[i] && granted != '0 && !granted[i]) begin
+        c_wait_grants : assert (32'(others_r[i]) < WAIT_GRANTS);
+      end
       if (rst_n && live_r && granted[i]) begin
         c_grant_ready : assert (candidate_r[i]);
+      end
+      if (rst_n && live_r) begin
+        c_late_own : assert (u_sched.late_pend_r[i] == (late_due_r && late_inst_r == INST_W'(i)));
+      end
+      if (rst_n && live_r && late_due_r && late_inst_r == INST_W'(i)) begin
+        c_late_amount : assert (u_sched.late_r[i] == COST_W'(late_clocks_r) << 1);
+        c_late_bound : assert (32'(late_clocks_r) <= LATE_MAX);
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (rst_n && live_r && waiting_r) begin
+    if (rst_n && live_r && idle_r) begin
       c_work_conserving : assert (grant_seen);
     end
   end
