@@ -26,6 +26,7 @@ PROOFS = [
     ("formal_window.write", "window/window.sby", "write"),
     ("formal_window.read", "window/window.sby", "read"),
     ("formal_window.cover", "window/window.sby", "write_cover"),
+    ("formal_window.read_cover", "window/window.sby", "read_cover"),
     ("formal_pins.seq", "pins/pins.sby", "seq"),
     ("formal_pins.walk", "pins/pins.sby", "walk"),
     ("formal_pins.seq_cover", "pins/pins.sby", "seq_cover"),

@@ -37,6 +37,7 @@ module cor_formal_window
   localparam logic [PORT_CLIENTS-1:0][CAP_W-1:0] RD_CAPS = {
     8'd0, 8'd0, 8'd0, 8'd0, 8'd14, 8'd2, 8'd3, 8'(FETCH_MAX_READS)
   };
+  localparam logic [PORT_CLIENTS-1:0][CAP_W-1:0] CAPS = WRITE_SIDE ? WR_CAPS : RD_CAPS;
 
   logic [NUM_CLIENTS-1:0] req_ready;
   logic [NUM_CLIENTS-1:0] req_fault;
@@ -60,7 +61,7 @@ module cor_formal_window
   cor_mem_port #(
       .NUM_CLIENTS(NUM_CLIENTS),
       .MAX_OUT(MAX_OUT),
-      .CAPS(WRITE_SIDE ? WR_CAPS : RD_CAPS),
+      .CAPS(CAPS),
       .PRIORITY_FIRST(WRITE_SIDE),
       .OTHERS_MAX(WRITE_SIDE ? MAX_WRITES - 2 : MAX_READS),
       .ID_BASE(ID_BASE),
@@ -272,6 +273,24 @@ module cor_formal_window
     end
   end
 
+  // Check each client's cap, counted from the grant to the completion or the
+  // refusal. A granted burst is in the form stage, in the check stage, on
+  // the address channel, or issued.
+  for (genvar c = 0; c < NUM_CLIENTS; c++) begin : g_cap
+    int granted_count;
+
+    assign granted_count = int'(issued_r[c]) + int'(u_port.s1_valid_r && u_port.s1_client_r == CLIENT_W'(c)) +
+        int'(u_port.s2_valid_r && u_port.s2_client_r == CLIENT_W'(c)) +
+        int'(ax_valid && ax_client == CLIENT_W'(c));
+
+    always_ff @(posedge clk) begin
+      if (rst_n && live_r) begin
+        c_granted_count : assert (int'(u_port.out_client_r[c]) == granted_count);
+        c_client_cap : assert (granted_count <= int'(CAPS[c]));
+      end
+    end
+  end
+
   // Cases the cover run must reach
   always_comb begin
     if (rst_n && live_r) begin
@@ -279,6 +298,26 @@ module cor_formal_window
       v_tag_fault : cover (tagged_r && decide && ahead_r == '0 && req_fault != '0);
       v_tag_behind :
       cover (tagged_r && decide && ahead_r == '0 && req_pass != '0 && undecided_r == COUNT_W'(2));
+    end
+  end
+
+  // The tree client's request passes and is refused, and the tree row write
+  // reaches its own cap
+  localparam int TREE_CLIENT = WRITE_SIDE ? WR_TREE : RD_TREE;
+
+  always_comb begin
+    if (rst_n && live_r) begin
+      v_tree_pass : cover (tagged_r && decide && ahead_r == '0 && req_pass[TREE_CLIENT]);
+      v_tree_fault : cover (tagged_r && decide && ahead_r == '0 && req_fault[TREE_CLIENT]);
+    end
+  end
+
+  if (WRITE_SIDE) begin : g_tree_cap_cover
+    always_comb begin
+      if (rst_n && live_r) begin
+        v_tree_cap :
+        cover (int'(u_port.out_client_r[WR_TREE]) == int'(WR_CAPS[WR_TREE]) && i_req_valid[WR_TREE]);
+      end
     end
   end
 

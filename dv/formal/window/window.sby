@@ -2,12 +2,13 @@
 write prove_mode write_side
 read prove_mode read_side
 write_cover cover_mode write_side
+read_cover cover_mode read_side
 
 [options]
 prove_mode: mode prove
 prove_mode: depth 6
 cover_mode: mode cover
-cover_mode: depth 8
+cover_mode: depth 10
 
 [engines]
 smtbmc bitwuzla
