@@ -37,6 +37,11 @@ PROOFS = [
     ("formal_tree.cover", "tree/tree.sby", "cover"),
 ]
 
+# Proofs too long for make formal, run only when named with --proof
+LONG_PROOFS = [
+    ("formal_tree.shipped", "tree/tree.sby", "prove_shipped"),
+]
+
 
 def sby_options(path, task):
     """Return the [options] and the first [engines] line that apply to a task."""
@@ -117,7 +122,8 @@ def run_proof(name, sby_file, task, build_dir, timeout):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--proof", action="append", help="run only this proof (repeatable)")
+    parser.add_argument("--proof", action="append",
+                        help="run only this proof (repeatable), or a long proof by name")
     parser.add_argument("-j", "--jobs", type=int, default=2, help="proofs run in parallel")
     parser.add_argument("--build-dir", default="build/formal",
                         help="output folder, relative to the repository root")
@@ -127,13 +133,17 @@ def main():
 
     proofs = [p for p in PROOFS if not args.proof or p[0] in args.proof]
     if args.proof:
-        unknown = set(args.proof) - {p[0] for p in PROOFS}
+        proofs += [p for p in LONG_PROOFS if p[0] in args.proof]
+        unknown = set(args.proof) - {p[0] for p in PROOFS + LONG_PROOFS}
         if unknown:
             print("unknown proof: " + ", ".join(sorted(unknown)))
             return 1
     if args.list:
         for name, sby_file, task in proofs:
             print("%s %s %s" % (name, sby_file, task or ""))
+        if not args.proof:
+            for name, sby_file, task in LONG_PROOFS:
+                print("%s %s %s (only with --proof)" % (name, sby_file, task))
         return 0
 
     build_dir = os.path.join(ROOT, args.build_dir)
