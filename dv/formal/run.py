@@ -157,7 +157,7 @@ def main():
             futures.append(pool.submit(run_proof, name, sby_file, task, build_dir, args.timeout))
         for future in concurrent.futures.as_completed(futures):
             name, engine, result, depth, seconds, log_path = future.result()
-            print("%-22s %-18s %-8s %-36s %6.0f s" % (name, engine, result, depth, seconds),
+            print("%-25s %-18s %-8s %-36s %6.0f s" % (name, engine, result, depth, seconds),
                   flush=True)
             if result == "PASS":
                 passed += 1
