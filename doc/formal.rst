@@ -1,7 +1,7 @@
 Coriander-FRB formal proofs
 ===========================
 
-Five properties of the block are proved with SymbiYosys on the units that own
+Six properties of the block are proved with SymbiYosys on the units that own
 them. Each proof wraps its unit in a module under ``dv/formal/<proof>/``,
 leaves every unit input free except for the assumptions listed below, and
 checks the property with immediate assertions over helper state in the
@@ -35,7 +35,8 @@ a time-out (300 s by default) fails the target.
 ======================  ================================================
 Option of ``run.py``    Meaning
 ======================  ================================================
-``--proof NAME``        run only this proof (repeatable)
+``--proof NAME``        run only this proof (repeatable), also one that
+                        ``make formal`` leaves out
 ``-j N``                proofs run in parallel
 ``--timeout S``         seconds before a proof is stopped and failed
 ``--list``              list the proofs, run nothing
@@ -73,14 +74,19 @@ other size is the shipped one.
      - shipped (4 instances)
      - abc pdr
      - unbounded
+   * - ``formal_wait.limit``
+     - ``cor_formal_limit``, ``cor_dedisp_tree_plan``
+     - shipped
+     - smtbmc bitwuzla
+     - unbounded, k-induction at depth 4
    * - ``formal_window.write``
      - ``cor_formal_window``, ``cor_mem_port`` as the write port
-     - shipped (6 clients)
+     - shipped (7 clients, tree row write included)
      - smtbmc bitwuzla
      - unbounded, k-induction at depth 6
    * - ``formal_window.read``
      - ``cor_formal_window``, ``cor_mem_port`` as the read port
-     - shipped (3 clients)
+     - shipped (4 clients, tree read included)
      - smtbmc bitwuzla
      - unbounded, k-induction at depth 6
    * - ``formal_pins.seq``
@@ -98,25 +104,53 @@ other size is the shipped one.
      - 64 entries, RAM path
      - smtbmc bitwuzla
      - unbounded, k-induction at depth 4
+   * - ``formal_tree``
+     - ``cor_formal_tree``, ``cor_dedisp_tree_issue`` and
+       ``cor_dedisp_tree_write``
+     - write table of 4 entries (16 shipped), 4 instances
+     - smtbmc bitwuzla
+     - unbounded, k-induction at depth 4
+   * - ``formal_tree.shipped``
+     - as ``formal_tree``
+     - write table of 16 entries, 4 instances
+     - smtbmc bitwuzla
+     - unbounded, k-induction at depth 4
 
-Every proof but ``formal_wait`` also has a cover task, run by ``make formal``
-as ``formal_frames.cover``, ``formal_window.cover``, ``formal_pins.seq_cover``,
-``formal_pins.walk_cover`` and ``formal_queue.cover``. A cover task passes
-only when a bounded search reaches every cover statement at the end of its
-wrapper, which shows that the cases the checks are written for can happen
-under the wrapper's assumptions. The window cover runs on the write port. The
-covers reach a tagged
+Every proof but ``formal_wait`` and ``formal_frames.hist`` also has a cover
+task, run by ``make formal`` as ``formal_frames.cover``,
+``formal_wait.limit_cover``, ``formal_window.cover``,
+``formal_window.read_cover``, ``formal_pins.seq_cover``,
+``formal_pins.walk_cover``, ``formal_queue.cover`` and ``formal_tree.cover``.
+A cover task passes only when a bounded search reaches every cover statement
+at the end of its wrapper, which shows that the cases the checks are written
+for can happen under the wrapper's assumptions. The covers reach a tagged
 sample in the second row of a mode, a gap inside a row and at a row start, a
-switch after a full row, a tagged request passed and refused, two tagged
-queue entries popped in order, a push and a pop in one clock, a pin set while
-the writer holds a reservation, a refused reservation, a walk at its quota
-and a cut walk. A bounded search for ``formal_wait`` did not reach a grant to
-a third instance while the first still waited within 300 s, so that proof has
-no cover task.
+switch after a full row, a tree job that ends with its last sums, one that
+started after the direct job before it and one stopped by its time limit, a
+tagged request passed and
+refused on each port, a tree row write and a tree read passed and refused,
+the tree row write at its cap of 6, two tagged queue entries popped in
+order, a push and a pop in one clock, a pin set while the writer holds a
+reservation, a refused reservation, a walk at its quota, a cut walk, a source
+read held behind an unanswered row write, a row write answered, one refused,
+and one dropped after a kill. A bounded search for ``formal_wait`` did not
+reach a grant to a third instance while the first still waited within 300 s,
+so that proof has no cover task. Its late payment is reached from reset by
+the traces of 26 to 28 clocks that the planted faults below produced, but a
+bounded search with smtbmc reached only 21 clocks in 900 s, too short for a
+cover task. The limit cover
+reaches a stop through a job that waited long after its grant, because a job
+taken at once runs 4 K_block = 16,384 clocks or more before its limit.
 
-All thirteen tasks pass. ``make formal JOBS=2`` took 94 s of wall time and
-188 s of processor time. The frames cover takes 69 s of it, the history task
-21 s, and every other task between 2 s and 27 s.
+``formal_tree.shipped`` runs the tree proof at the shipped 16 table entries.
+It takes about two minutes, too long for ``make formal``, so it runs only when
+you name it (``python3 dv/formal/run.py --proof formal_tree.shipped``).
+
+All eighteen tasks pass. ``make formal JOBS=2`` took 202 s of wall time and
+about 370 s of processor time on a machine shared with other jobs.
+``formal_wait`` takes 164 s of it (108 s to 164 s over three runs), the
+frames cover 65 s, the history task 19 s, and every other task between 2 s
+and 28 s. ``formal_tree.shipped`` took 120 s when run by name.
 
 Each proof was also run once against a copy of the design with a planted
 fault, to show that its checks can fail: the ingest's lanes swapped in one
@@ -124,6 +158,78 @@ word, the round robin starting at the last granted instance, a window end
 check 64 bytes too wide, the sequencer's reservation check removed, the
 walk's quota compare relaxed to at most, and the queue FIFO reading its tail.
 Each fault failed its proof, with a counterexample of 3 to 16 clocks.
+
+The checks added for the tree mode were tried in the same way. The faults in
+the table below are deliberate test bugs, each applied to a copy of the RTL
+and never to the design. Each was searched from reset with a bounded model
+check of the proof's wrapper (SymbiYosys in bmc mode, smtbmc for the tree,
+limit and window wrappers, abc bmc3 or the proof's own abc pdr for the
+scheduler), and the table gives the check that failed and the length of the
+trace.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 50 32
+
+   * - Proof
+     - Planted fault
+     - Result
+   * - ``formal_tree``
+     - the issue unit ignores the second slot of a source B read that
+       straddles two blocks
+     - ``c_no_read_unanswered``, 10 clocks
+   * - ``formal_tree``
+     - the write unit keeps the table entry of a refused write
+     - ``c_refuse_leaves`` within 16 clocks (the lemma ``c_one_place`` first)
+   * - ``formal_tree``
+     - a kill leaves the instance's table entries valid
+     - ``c_kill_drops``, 8 clocks
+   * - ``formal_tree``
+     - the write unit hands on the request of a row that a kill cancelled
+     - ``c_no_write_after_kill`` within 14 clocks
+   * - ``formal_tree``
+     - write-busy is taken from the valid entries instead of the busy ones
+     - ``c_write_busy`` within 14 clocks
+   * - ``formal_wait``
+     - a tree job pays late also when it took exactly its charge
+     - ``c_late_own``, 26 clocks
+   * - ``formal_wait``
+     - the late payment is not doubled into half clocks
+     - ``c_late_amount``, 27 clocks
+   * - ``formal_wait``
+     - every tree entry is charged K_root
+     - ``c_late_bound``, 28 clocks
+   * - ``formal_wait``
+     - the round robin starts at the last granted instance
+     - ``c_bounded_wait``, 23 clocks
+   * - ``formal_wait``
+     - the lower credit clamp lets one half clock more through
+     - ``c_credit_range``, 24 clocks
+   * - ``formal_wait.limit``
+     - the limit compare fires one clock late
+     - ``c_within_limit`` within 12 clocks
+   * - ``formal_wait.limit``
+     - a job stopped by the limit reports no plan fault
+     - ``c_limit_fault`` within 12 clocks
+   * - ``formal_wait.limit``
+     - a job's end reports one clock less than it ran
+     - ``c_end_report`` within 12 clocks
+   * - ``formal_wait.limit``
+     - the unit is ready for a job while one is active
+     - ``c_one_job`` within 12 clocks
+   * - ``formal_window``
+     - a client is granted while it holds its cap
+     - ``c_client_cap`` within 12 clocks, clients 1 to 5
+
+Two tries found nothing, for stated reasons. A late payment charged to the
+last granted instance instead of the ended job's instance passed
+``formal_wait``, because under the executor's contract no job is granted
+while a tree job runs, so the two are always the same instance. The upper
+credit clamp set one half clock higher was not failed by ``abc pdr`` within
+900 s, because a credit reaches the clamp only after hundreds of thousands of
+clocks of earning. ``c_wait_grants`` cannot fail alone: with four instances,
+a fourth grant to others during one wait repeats an instance, which fails
+``c_bounded_wait`` first.
 
 Samples and frames (``formal_frames``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -186,23 +292,65 @@ flag are free.
 Bounded wait (``formal_wait``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The wrapper sees a grant as a new job on the fetcher port and records, for
-each instance that is eligible (ready with a credit that is not negative, the
-scheduler's own ``eligible``), which other instances were granted while it
-waited. It checks that no instance is granted twice while another waits
-eligible, that a grant goes only to a ready instance that is not being
-killed, and that the scheduler grants in the clock after an eligible
-instance finds the fetcher free. Configurations, loads, ring fill levels,
-instance states, restarts, faults and fetcher stalls are all free, so the
-proof covers any mix of job sizes, stalls and restarts. The tree mode bit of
-each configuration, the tree job ends and the tree row writes in flight are
-free as well, so tree instances, their late payments and their waits after a
-restart are inside the proof. A job is handed on in the first clock in which
-the engine is ready for one. The proof also checks that every credit stays
-between minus and plus 2^21 half clocks (one largest job) in every clock after
-reset.
+The wrapper sees a grant as a new job on the fetcher port. An instance waits,
+in the wrapper's terms, while it has a ready job, is not being killed and has
+a credit that is not negative (the scheduler's ``ready_r`` and ``credit_r``).
+The clock of its own late payment, in which the scheduler does not grant it,
+does not end the wait, and a late payment that takes its credit below zero
+does. The wrapper counts the grants to other instances during each wait and
+records which instances they went to. It checks that a waiting instance sees
+at most 3 grants to others (``WAIT_GRANTS``, NUM_INST - 1) and no instance
+granted twice, which is the bound stated under Scheduler in the interface
+specification, and that a grant goes only to a ready instance that is not
+being killed and not paying late. It also checks that the scheduler grants
+in the clock after an eligible instance finds the fetcher free, and that
+every credit stays between minus and plus 2^21 half clocks (one largest job)
+in every clock after reset.
 
-Assumptions: none beyond reset.
+For the tree mode the wrapper checks the late payment. When a tree job ends
+after E clocks against its charge N with E above N, exactly its own instance
+pays 2 (E - N) half clocks, in the clock after the end reaches the
+scheduler, and no instance pays late at any other time. The overrun is also
+checked against 41,472 clocks, the bound stated in the interface
+specification, which holds only if the scheduler's charge of a tree job
+stays within that of the longest job. With the four-times limit below, this
+bounds an overrun to 4 max(N, K_block) - N engine clocks.
+
+Assumptions: the executor's contract. A tree job that the engine takes holds
+the executor until the executor reports the job's end, and meanwhile the
+engine is not ready for a job, so no job is decided. The end names the job's
+instance and comes at the latest when the job has run 4 max(N, K_block)
+clocks, with N the charge of the taken job (rule 6). ``cor_dedisp`` gives
+the scheduler the executor's job ready, which is low while a job is active,
+and ``formal_wait.limit`` proves the rest of the contract on the executor's
+job control. Configurations, loads, ring fill levels, instance states,
+restarts, faults, tree mode bits, tree job lengths and fetcher stalls are
+free, so the proof covers any mix of direct and tree jobs, overruns and
+restarts. A job is handed on in the first clock in which the engine is ready
+for one.
+
+Tree job time limit (``formal_wait.limit``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The second task proves the executor's side of that contract on
+``cor_dedisp_tree_plan``, which takes the granted jobs, counts their time and
+stops them. The wrapper counts each taken job's clocks itself, from the later
+of its grant (the clocks the job waited are part of the job) and the first
+clock in which the direct job before it no longer holds the engine, and sets
+the limit to 4 max(N, K_block) from the job's own charge. It checks that the
+unit takes no job while one is active, that every end it reports names the
+job's instance and the clocks the wrapper counted, that no job is still
+running once its count has passed the limit, and that a job stopped by the
+limit reports exactly the limit and faults its instance with a plan cause.
+The cause is rule 6, unless an entry of the job fails its plan check in the
+same clock, which is then reported instead. The induction lemmas tie the
+unit's own count, limit and instance to the wrapper's.
+
+Assumptions: a job is taken at most 4 K_block - 1 clocks after its grant and
+has a charge that is not zero. ``cor_dedisp`` takes a tree job in the clock
+after its grant and asserts it (``a_tree_taken_at_once``). Entry beats, entry
+read handshakes, refusals, drops, the adder's last sums, kills, the issue's
+ready and the direct job's busy flag are free.
 
 Memory windows (``formal_window``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -215,7 +363,16 @@ window base, its end at or below base plus size, its address is beat aligned
 and it stays inside one 4 KB page. A pass must issue the same address and
 length with the client's ID in the same clock, and a refusal must fault the
 owner. Every new burst on the address channel must match a pass. The proof
-runs with the caps and priority of the write port and of the read port.
+runs with the caps and priority of the write port and of the read port. The
+write port has all seven write clients of the memory manager, the tree row
+write (ID 6) with its cap of 6 among them, and the read port its four read
+clients, the tree read (ID 11) with its cap of 14 among them, so the window
+check covers the tree clients' bursts as it does every other client's. The
+wrapper also counts each client's bursts from the grant to the completion or
+the refusal, wherever they are in the port (check stages, address channel or
+issued), and checks that the port's own count equals it and never exceeds
+the client's cap. The wrapper writes the caps out as ``cor_mem`` sets them,
+so a change of a cap in ``cor_mem`` must be copied to the wrapper.
 
 Assumptions: the windows and their enables hold still, because a window
 changes only with a restart of its instance, and a completion names only a
@@ -262,6 +419,53 @@ holds 64 entries. At 64 entries of 128 bits the FIFO uses its RAM path, as
 the shipped 256 entries do, so the proof covers the prefetch buffer and the
 register file macro models.
 
+Tree write table (``formal_tree``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tree executor enters a non-root entry in its table of unanswered row
+writes when it issues the entry, and holds back any later entry of the same
+instance that reads a row slot named in the table. The proof joins the
+issue unit, which owns the table, and the row write unit, which frees its
+entries. The solver tags one row write at its entry's issue. The wrapper
+computes the slot it writes, and the slots every later entry reads, from the
+plan fields by the rules of the interface specification (row r with ring
+length L keeps block b in slot r + (b mod L), and source B with shift s
+reads blocks b - ceil(s/256) and, unless s is a multiple of 256, the block
+after it). It follows the write's request through the write unit's queue and
+the port's decisions and responses, which come in order, by counting. It
+checks these properties.
+
+* No entry of the tagged write's instance that reads its slot is issued
+  until memory has answered the write, unless a kill of the instance came
+  first (``c_no_read_unanswered``).
+* A refused write faults its instance in the next clock and has left the
+  table one clock later (``c_refuse_faults``, ``c_refuse_leaves``).
+* A kill leaves no entry of the instance that holds reads back
+  (``c_kill_drops``), no request of a write that the kill reached is handed
+  to memory after the kill's clock (``c_no_write_after_kill``), and the
+  instance stays write-busy, the scheduler's condition for starting its new
+  stream, until every issued write is answered or dropped
+  (``c_write_busy``).
+
+The induction needs lemmas, each asserted as well: the tagged write stays in
+the table until it is answered, each busy table entry is in exactly one
+place (waiting for its row, in one of the write unit's three queues, or
+being released), the queues hold the tagged write at the place the wrapper's
+counts give it, and the issue unit's slot keys are those of the current job.
+
+Assumptions: the contracts of the units around the pair. The plan checks
+hand on only entries of the current job that passed rule 4, and a job keeps
+its instance and block until the next job is taken, which counts the job
+number up by one. The adder sends a row's request only for an entry that
+waits for its row and after it has reserved room with a start, sends eight
+beats per row, and drops a row only after a kill of its instance. The port
+decides the taken requests in order, one per clock, answers the passed ones
+in order (one AXI ID), and holds at most as many writes of the client as the
+table has entries (its cap is 6 at the shipped 16 entries). The adder's
+choice of which waiting row to send is free, so any order of rows is
+covered. Kills, resource stalls and source read completions are free. The
+row data is zero, because it does not reach the table.
+
 Concurrent assertions in the units
 ----------------------------------
 
@@ -273,10 +477,14 @@ Proof              Assertions
                    and written in one clock, taps in distinct banks;
                    ``cor_pfb``: the row and word each tap reads
                    (``g_tap_row_check``)
-``formal_wait``    ``cor_dedisp_sched``: ``a_bounded_wait``, ``a_grant_ready``,
-                   ``a_credit_range``
+``formal_wait``    ``cor_dedisp_sched``: ``a_bounded_wait``, ``a_wait_grants``,
+                   ``a_grant_ready``, ``a_credit_range``, ``a_late_after_end``,
+                   ``a_late_own``, ``a_late_amount``, ``a_late_bound``;
+                   ``cor_dedisp_tree_plan``: ``a_limit_bound``,
+                   ``a_limit_value``, ``a_limit_fault``; ``cor_dedisp``:
+                   ``a_tree_taken_at_once`` for the scheduler's contract
 ``formal_window``  ``cor_mem_port``: ``a_issue_in_window``,
-                   ``a_no_page_cross``
+                   ``a_no_page_cross``, ``a_client_bound``
 ``formal_pins``    ``cor_ring_seq``: ``a_reserved_unpinned``,
                    ``a_current_unpinned``, ``a_pin_not_writer``;
                    ``cor_ring``: ``a_written_unpinned``, and
@@ -287,6 +495,12 @@ Proof              Assertions
                    ``a_start_idle`` for the trigger unit's contract
 ``formal_queue``   ``cor_sifter_queue``: ``a_tracked_level``,
                    ``a_tracked_head``, ``a_no_push_full``
+``formal_tree``    ``cor_dedisp_tree_issue``: ``a_no_read_after_unanswered``,
+                   ``a_no_read_of_held_slot``, ``a_table_place_free``,
+                   ``a_release_leaves``, ``a_kill_drops_entry``,
+                   ``a_write_busy_held``;
+                   ``cor_dedisp_tree_write``: ``a_refuse_release``,
+                   ``a_answer_release``, ``a_no_dead_write``
 =================  =========================================================
 
 Limits
@@ -309,3 +523,28 @@ Limits
   that the clients' address makers never produce a burst that the port
   refuses.
 * The wrappers compare row numbers modulo 256 and hold the windows still.
+* ``formal_tree`` runs with a write table of 4 entries, so the write unit's
+  decision and answer queues are 4 deep as well. ``formal_tree.shipped`` runs
+  the same wrapper at the shipped 16 entries, outside ``make formal``.
+* In simulation, ``cor_dedisp_tree_issue`` keeps a shadow of its table keyed
+  by the slots computed from the plan fields and checks at every issue that
+  the entry reads no slot of an unreleased row write of its instance
+  (``a_no_read_of_held_slot``). That a table entry is released only by its
+  answer, its refusal or a drop after a kill is proved by ``formal_tree``
+  alone, because the unit assertions of ``cor_dedisp_tree_write`` check the
+  release against the write unit's own queues.
+* ``formal_tree`` takes the adder, the plan checks and the port from their
+  contracts. The adder's contract (a request only for a row whose entry
+  waits, a drop only after a kill) is not checked by an assertion in
+  ``cor_dedisp_tree_add``, and the composed executor is tested by simulation
+  only. The proof compares slot numbers, not addresses, so it relies on the
+  issue unit's address of slot k being the state offset plus 512 k, which
+  the unit tests check.
+* ``formal_wait`` assumes that no job is decided while a tree job runs, as
+  ``cor_dedisp`` does. A scheduler that decided jobs during a tree job would
+  need the proof again. The wait is bounded in grants, not in clocks, because
+  the length of a direct job depends on the memory.
+* ``formal_wait`` and ``formal_wait.limit`` meet at the executor's contract
+  but are not composed in one model. The scheduler's grant, the take in
+  ``cor_dedisp`` one clock later and the executor's end report are joined
+  only by the assertions listed above, in simulation.
