@@ -20,18 +20,28 @@ PROOFS = [
     ("formal_frames", "frames/frames.sby", "ingest"),
     ("formal_frames.cover", "frames/frames.sby", "ingest_cover"),
     ("formal_frames.hist", "frames/frames.sby", "hist"),
-    ("formal_wait", "wait/wait.sby", None),
+    ("formal_wait", "wait/wait.sby", "prove"),
+    ("formal_wait.limit", "wait/wait.sby", "limit"),
+    ("formal_wait.limit_cover", "wait/wait.sby", "limit_cover"),
     ("formal_halve", "halve/halve.sby", "prove"),
     ("formal_halve.cover", "halve/halve.sby", "cover"),
     ("formal_window.write", "window/window.sby", "write"),
     ("formal_window.read", "window/window.sby", "read"),
     ("formal_window.cover", "window/window.sby", "write_cover"),
+    ("formal_window.read_cover", "window/window.sby", "read_cover"),
     ("formal_pins.seq", "pins/pins.sby", "seq"),
     ("formal_pins.walk", "pins/pins.sby", "walk"),
     ("formal_pins.seq_cover", "pins/pins.sby", "seq_cover"),
     ("formal_pins.walk_cover", "pins/pins.sby", "walk_cover"),
     ("formal_queue", "queue/queue.sby", "prove"),
     ("formal_queue.cover", "queue/queue.sby", "cover"),
+    ("formal_tree", "tree/tree.sby", "prove"),
+    ("formal_tree.cover", "tree/tree.sby", "cover"),
+]
+
+# Proofs too long for make formal, run only when named with --proof
+LONG_PROOFS = [
+    ("formal_tree.shipped", "tree/tree.sby", "prove_shipped"),
 ]
 
 
@@ -114,7 +124,8 @@ def run_proof(name, sby_file, task, build_dir, timeout):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--proof", action="append", help="run only this proof (repeatable)")
+    parser.add_argument("--proof", action="append",
+                        help="run only this proof (repeatable), or a long proof by name")
     parser.add_argument("-j", "--jobs", type=int, default=2, help="proofs run in parallel")
     parser.add_argument("--build-dir", default="build/formal",
                         help="output folder, relative to the repository root")
@@ -124,13 +135,17 @@ def main():
 
     proofs = [p for p in PROOFS if not args.proof or p[0] in args.proof]
     if args.proof:
-        unknown = set(args.proof) - {p[0] for p in PROOFS}
+        proofs += [p for p in LONG_PROOFS if p[0] in args.proof]
+        unknown = set(args.proof) - {p[0] for p in PROOFS + LONG_PROOFS}
         if unknown:
             print("unknown proof: " + ", ".join(sorted(unknown)))
             return 1
     if args.list:
         for name, sby_file, task in proofs:
             print("%s %s %s" % (name, sby_file, task or ""))
+        if not args.proof:
+            for name, sby_file, task in LONG_PROOFS:
+                print("%s %s %s (only with --proof)" % (name, sby_file, task))
         return 0
 
     build_dir = os.path.join(ROOT, args.build_dir)
@@ -144,7 +159,7 @@ def main():
             futures.append(pool.submit(run_proof, name, sby_file, task, build_dir, args.timeout))
         for future in concurrent.futures.as_completed(futures):
             name, engine, result, depth, seconds, log_path = future.result()
-            print("%-22s %-18s %-8s %-36s %6.0f s" % (name, engine, result, depth, seconds),
+            print("%-25s %-18s %-8s %-36s %6.0f s" % (name, engine, result, depth, seconds),
                   flush=True)
             if result == "PASS":
                 passed += 1
