@@ -8,33 +8,18 @@ test run reads.
 Tree dedispersion mode
 ----------------------
 
-The tree dedispersion mode is built in the engine, the memory manager, the
-register block, the boxcar stage, the sifter and the trigger unit, and
-``cor_top`` enables it. Its closure to the sign-off of release 1.0 is not done
-yet, and ``VERSION`` still reads 1.0.
-
-* No formal proof covers the tree executor's table of unanswered writes, the
-  drop of an instance's entries at a fault, stop or restart, or a refused
-  burst. These are checked by concurrent assertions in simulation only.
-  ``formal_wait`` leaves the tree inputs of the scheduler free, so tree jobs
-  and their late payments are inside its proof (see ``doc/formal.rst``), but
-  no proof states the longest wait with the time limit as a number.
-* ``make coverage`` counts the tree RTL in its line and branch figures, but
-  no cover point of the tree mode is defined yet (plan-fault rules, a read
-  held by the table, a job ended at its 64th root, a late payment, the time
-  limit, a saturated sum, a leaf read before the stream's start).
-* The mutation table holds six rows over the tree executor and none over the
-  changed scheduler, memory manager, register block, boxcar stage, sifter and
-  trigger unit.
-* ``make synth`` and ``make pnr`` have not been run with the tree mode. The
-  README's layout of ``cor_dedisp`` is of the engine before its tree executor
-  (fe0559a), and the engine's unit synthesis grew from about 94,000 to
-  191,000 cells with it. The other changed units (``cor_mem``, ``cor_regs``,
-  ``cor_boxcar``, ``cor_ring``, ``cor_sifter``) were not laid out again.
 * The top-level tree tests run at reduced sizes (C up to 256, N_DM up to 320
   at the top level, see the test plan), because a block at the reference size
   (C = 1,024, N_DM = 2,048, about 19,500 entries) takes about 600,000 engine
   clocks and a test would need several million clocks of simulation.
+* The interface has a tree job's late payment reach the credit in the clock
+  of the job's end. The scheduler applies it when the end reaches it, after
+  it has granted and charged the next block's first job in the clock of the
+  end. ``dedisp_tree_late`` checks the interface's order and fails, and the
+  bounded-wait proof checks the scheduler's own order. The credit reaches the
+  same value after both steps in either order (in ``dedisp_tree_late`` a
+  late payment of 388 half clocks lands after a charge of 24,576), and only
+  a grant decided between the two sees the credit without the debt.
 * The late payment of a tree job that a restart ends is charged at the job's
   end, two clocks after the restart, so the new stream's credit pays it.
 
@@ -338,8 +323,28 @@ Formal proofs
 * ``formal_queue`` runs at 64 entries, which uses the 64 x 64 register-file
   models rather than the shipped 256-entry tiling.
 * ``formal_wait`` has no cover task. A bounded search for a third instance
-  granted while the first waits did not finish in 300 s, so only a planted
-  fault shows that its check can fire.
+  granted while the first waits did not finish in 300 s, and one for a late
+  payment (about 26 clocks from reset) reached only 21 clocks in 900 s, so
+  only planted faults show that its checks can fire.
+* ``formal_wait`` assumes the tree executor's contract (a tree job ends at
+  the latest at its time limit, and no job is decided meanwhile), and
+  ``formal_wait.limit`` proves the limit on the executor's job control, but
+  the two are not composed in one model. That a job is taken within
+  4 K_block clocks of its grant is checked only in simulation
+  (``a_tree_taken_at_once``).
+* ``formal_tree`` takes the adder, the plan checks and the memory port from
+  their contracts, and the adder's contract is not asserted in
+  ``cor_dedisp_tree_add``. That a table entry leaves only at its answer, its
+  refusal or a drop after a kill is proved, and no separate simulation
+  assertion checks it.
+* ``formal_tree`` runs in ``make formal`` with a table of 4 entries. The run
+  at the shipped 16 entries (``formal_tree.shipped``, about two minutes)
+  passes when named and is left out of CI.
+* ``formal_window`` keeps its own copy of the memory manager's client caps,
+  so a cap changed in ``cor_mem`` must be copied to the wrapper.
+* The scheduler's ``since_r``, which only assertions read, sits outside the
+  assertion section of ``cor_dedisp_sched``, so synthesis removes it as
+  unused logic.
 
 Mutants
 -------
