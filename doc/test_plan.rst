@@ -923,25 +923,30 @@ per row. Module files without any point, which hold only wiring or
 assertions (``cor_top_checks.sv``, for example) or are compiled by no
 coverage build, are named by the report.
 
-``make coverage`` on the Verilator runs of ``make test`` (the 153 that
-simulated in the CI run described under Run time, where ``top_search_mix``
-simulated nothing, and the 149 of them that are in CI now)
-measured 98.5% of lines (3,424 of 3,477) and 97.0% of branches (2,403 of
-2,477), and every cover point of the table below was reached except
-``cover_credit_top`` and ``cover_credit_bottom``, which are listed with their
-reasons in ``dv/coverage_unreached.txt``. The report prints a listed point as
-not reached without failing, and fails on a listed point that is hit, so the
-list cannot outlive its reason. The cover property ``cover_commit_fetch`` is
+``make coverage`` on the 187 Verilator runs of ``make test JOBS=2``, the run
+with the tree tests described under Run time, measured 98.8% of lines (3,937
+of 3,984) and 97.5% of branches (2,815 of 2,886). That run was made before a
+kill closed a leaf copy whose half's load it withdraws, so the executor's new
+lines for it are not in these figures. Every cover point of the
+table below was reached except ``cover_credit_top`` and
+``cover_credit_bottom``, which are listed with their reasons in
+``dv/coverage_unreached.txt``, and ``cover_tree_halved_sat``, which is listed
+there with the arithmetic that rules it out and which the proof
+``formal_halve`` rules out as well. The report prints a listed point as not
+reached without failing, and fails on a listed point that is hit, so the list
+cannot outlive its reason. The cover property ``cover_commit_fetch`` is
 counted by the report but is not a point of the test plan, and no test reaches
 it.
 
-The cover points of the tree mode, and the error responses of the two tree
-memory clients, were added after that run. The Verilator coverage runs of
-``tree_smoke``, ``tree_exec``, ``dedisp_tree``, ``dedisp_tree_late``,
-``mem_fault``, ``top_tree_slow`` and ``top_tree_leaf_shift`` reached each of
-them, as the table below gives, except ``cover_tree_halved_sat``, which no
-test can reach and which is listed with the arithmetic that rules it out. The
-other top-level tree tests were not run with these points.
+Two of those runs failed, ``tree_exec`` seed 10 at the hang that closing such
+a copy removes, and ``dedisp_tree_late`` (see its row), and their coverage is
+merged with the rest. Without them,
+``dv/coverage.py`` on a copy of the run folders gave 98.8% of lines (3,935)
+and 97.5% of branches (2,814), and every cover point again. Only the
+withdrawal of a waiting leaf load in ``cor_dedisp_tree_issue`` (two lines and
+one branch) is reached by ``tree_exec`` seed 10 alone. The only line and
+branch of the tree executor that no run reaches is the default arm of the
+issue stage's state case, whose four states are all named.
 
 Run time
 --------
@@ -1330,6 +1335,11 @@ Measurement                               Result
 Processor time of that run                11,330 s
 ``.ci/run`` on 2 cores (``JOBS=2``)       not measured, about 95 minutes estimated
                                           from the processor time
+``make test JOBS=2`` on 8 cores           7,684 s, with the tree tests, at a load
+                                          average of about 5 to 24 (not idle),
+                                          13,297 s of processor time, 312 runs of
+                                          which 4 failed
+``make coverage`` on those runs           9 s
 ``make release-test`` on 8 cores          not measured
 ========================================  ==========================================
 
@@ -1537,27 +1547,28 @@ Coverage.
        ``cg_plan.cp_rule.row_shift``, ``cg_plan.cp_rule.ring``,
        ``cg_plan.cp_rule.root``, ``cg_plan.cp_rule.time_limit`` (rules 1 to
        6 in this order, rules 1 to 5 by ``tree_exec`` seed 3, rule 1 also by
-       ``tree_smoke``, rule 2 also by ``top_tree_leaf_shift``, rule 6 by
-       ``tree_smoke``, ``tree_exec`` seed 4, ``dedisp_tree`` seed 4 and
-       ``top_tree_slow`` seed 1)
+       ``tree_smoke``, rule 2 also by ``top_tree_leaf_shift``, rule 3 also by
+       ``top_tree_iso`` seed 2, rule 6 by ``tree_smoke``, ``tree_exec`` seeds
+       4 and 10, ``dedisp_tree`` seed 4 and ``top_tree_slow`` seed 1)
    * - A tree job stopped at four times its charge, where the charge is above
        K_block
-     - ``cover_tree_limit_charge`` (``tree_exec`` seed 4, ``dedisp_tree``
-       seed 4, ``top_tree_slow`` seed 1)
+     - ``cover_tree_limit_charge`` (``tree_exec`` seeds 4 and 10,
+       ``dedisp_tree`` seed 4, ``top_tree_slow`` seed 1)
    * - A tree job that ends normally at its 64th root entry, before its
        256th entry and the block's last entry
      - ``cover_tree_job_64_roots`` (``tree_exec`` seed 8, ``dedisp_tree``
-       seeds 1 and 5, ``dedisp_tree_late``)
+       seeds 1 and 5, ``dedisp_tree_late``, ``top_tree_charge``,
+       ``top_tree_pulse``, ``top_tree_rate``, ``top_tree_roots``)
    * - A late payment of a tree job charged to a running instance
      - ``cover_tree_late_payment`` (``dedisp_tree_late``, ``top_tree_slow``
        seed 2)
    * - An entry's source read held by the table of unanswered row writes
      - ``cover_tree_read_held`` (``tree_smoke``, ``tree_exec`` seeds 1 to 6,
-       ``dedisp_tree`` seed 4, ``top_tree_slow``, ``top_tree_leaf_shift``)
+       9 and 10, ``dedisp_tree`` seed 4, ``top_tree_slow``,
+       ``top_tree_leaf_shift``, ``top_tree_iso`` seed 3)
    * - A leaf source B whose samples reach before the stream's first sample
-     - ``cover_tree_leaf_before_start`` (every run of ``tree_smoke``,
-       ``tree_exec``, ``dedisp_tree``, ``dedisp_tree_late``,
-       ``top_tree_slow`` and ``top_tree_leaf_shift``)
+     - ``cover_tree_leaf_before_start`` (every Verilator run of the tree
+       tests)
    * - A halved tree sum that clamps
      - ``cover_tree_halved_sat`` (no test can reach it, as the proof
        ``formal_halve`` shows, see ``dv/coverage_unreached.txt``)
