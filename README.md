@@ -132,7 +132,7 @@ there.
 | Mode change while the engine searches an old-stream block | old blocks searched with the old table or stale as specified, new stream matches the model | 3 of 3 placements (job fetching, computing, draining) | `top_mode_inflight` (seeds 2 and 3 in `make release-test`) |
 | Last old-mode sample at a mode change | written to the search ring | tiles 8 to 19 of the old stream and every new-stream tile match the model, the last one holding the last old-mode sample | `top_mode_search` |
 | Output FIFO at M = 4,096 with single-clock stalls | no drop | no drop | `top_output_drops` |
-| Formal proofs | the five acceptance properties | 8 proofs and 5 cover tasks pass, every proof unbounded | `make formal` |
+| Formal proofs | the five acceptance properties, and the tree mode's write table, wait bound and time limit | 11 proofs and 9 cover tasks pass, every proof unbounded (the tree executor's write table at 4 entries, 16 shipped) | `make formal` |
 | Line and branch coverage | 90% each, every cover point | 98.8% of lines (3,935 of 3,984), 97.4% of branches (2,812 of 2,886) on the Verilator runs of CI; every cover point but two credit bounds, listed with reasons; no cover point of the tree mode is defined yet | `make coverage` |
 | Mutants | every one killed, at most two waived | 40 of 42 killed, 2 waived as equivalent by argument (deliberate test bugs, applied to copies) | `make mutants` |
 | CI on 8 cores | 30 minutes | 1,694 s (28.2 minutes) on a clean clone with an empty HOME, with the tree tests, on a machine at a load average near 10 | `.ci/run` |
