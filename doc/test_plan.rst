@@ -116,7 +116,8 @@ Unit tests
        largest sweep of 8,191 samples, a request with a sweep but the tree bit
        clear takes the grid, and an accepted tree span's headers are checked.
        Every packet's header and bytes are checked against the
-       stream, and no frame may be dropped.
+       stream, no frame may be dropped, and the span must be held at every
+       beat of its packets.
      - review finding 5, triggers, pins, tokens, dumps, tree span
      - 1, 2
    * - ``ring_dump``

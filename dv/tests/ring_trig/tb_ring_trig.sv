@@ -410,6 +410,12 @@ module tb_ring_trig;
     static longint first_frame;
     static int slot_frames;
     if (rst_n && dump_tvalid && dump_tready) begin
+      // Require the span held until its last beat is taken
+      if (!span_busy[int'(dump_tid)]) begin
+        fail($sformatf(
+             "beat %0d of instance %0d sent while its span is not held", beat_index, int'(dump_tid)
+             ));
+      end
       if (beat_index == 0) begin
         header = dump_tdata;
         inst = int'(dump_tid);
