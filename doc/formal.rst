@@ -198,7 +198,9 @@ proof covers any mix of job sizes, stalls and restarts. The tree mode bit of
 each configuration, the tree job ends and the tree row writes in flight are
 free as well, so tree instances, their late payments and their waits after a
 restart are inside the proof. A job is handed on in the first clock in which
-the engine is ready for one.
+the engine is ready for one. The proof also checks that every credit stays
+between minus and plus 2^21 half clocks (one largest job) in every clock after
+reset.
 
 Assumptions: none beyond reset.
 

@@ -144,4 +144,15 @@ module cor_formal_wait
     end
   end
 
+  // Check that every credit stays within one largest job
+  for (genvar i = 0; i < NUM_INST; i++) begin : g_credit
+    always_ff @(posedge clk) begin
+      if (started_r) begin
+        c_credit_range :
+        assert (u_sched.credit_r[i] <= CREDIT_BITS'(CREDIT_LIMIT) &&
+                u_sched.credit_r[i] >= -CREDIT_BITS'(CREDIT_LIMIT));
+      end
+    end
+  end
+
 endmodule
