@@ -273,7 +273,8 @@ Proof              Assertions
                    and written in one clock, taps in distinct banks;
                    ``cor_pfb``: the row and word each tap reads
                    (``g_tap_row_check``)
-``formal_wait``    ``cor_dedisp_sched``: ``a_bounded_wait``, ``a_grant_ready``
+``formal_wait``    ``cor_dedisp_sched``: ``a_bounded_wait``, ``a_grant_ready``,
+                   ``a_credit_range``
 ``formal_window``  ``cor_mem_port``: ``a_issue_in_window``,
                    ``a_no_page_cross``
 ``formal_pins``    ``cor_ring_seq``: ``a_reserved_unpinned``,
