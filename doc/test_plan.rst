@@ -908,6 +908,57 @@ list cannot outlive its reason. The cover property ``cover_commit_fetch`` is
 counted by the report but is not a point of the test plan, and no test reaches
 it.
 
+Mutants
+-------
+
+``make mutants`` (``dv/mutants/run.py``) applies each row of
+``dv/mutants/mutants.tsv`` to a copy of the repository and runs the row's test
+on it. The table holds 56 rows, 28 of them in control logic by the table's
+rule, drawn by ``dv/mutants/draw.py``, which keeps the whole table half
+control. Rows 53 to 67 cover the RTL that changed for the tree mode: the
+scheduler (53 and 67), the engine's accumulator and drain (55 and 56), the
+tree executor's leaf loader (57 and 58), the memory manager's port (59 and
+60), the register block (61 and 62), the boxcar stage's S/N unit (63 and 64),
+the sifter (65) and the trigger unit (66). Row 54 left the table because its
+fault did not build, and row 67 was drawn in its place with a seed of its
+own, because the first seed draws the same line again. Row 55 names
+``dedisp_tree`` and not ``dedisp``, because only tree jobs write the root bank
+that it faults.
+
+``python3 dv/mutants/run.py -j 2`` on the whole table gave the results below
+on a machine at a load average near 16. It took 774 s of wall time and
+1,285 s of processor time. Rows 53 to 67 took 179 s of job time, and the run
+of ``dedisp_tree`` without a fault, which no earlier row needed, 43 s more.
+
+==========  =====  =========================================================
+Result      Rows   Which
+==========  =====  =========================================================
+killed      51     every row but those below
+waived      2      13 and 51, equivalent by argument (see the table)
+survived    3      53, 65 and 67, equivalent as given below, and not waived
+                   because the table allows two waivers
+==========  =====  =========================================================
+
+Row 66 (the trigger unit never reporting its span as held) first survived.
+``ring_trig`` now requires the span to be held at every beat of its packets,
+and it kills the row.
+
+* Row 53 reads bit 22 of a scheduler credit in place of its sign bit 23.
+  Every credit is clamped to plus and minus 2^21 half clocks wherever it is
+  written, so the two bits are always equal. ``formal_wait`` proves that
+  range (``c_credit_range``).
+* Row 65 resets the sifter's closing mask to all ones. Every read of the mask
+  is qualified by the closing state, and the only way into that state loads
+  the mask from the clusters to close in the same clock, so the reset value is
+  never read. This is argued, not proved.
+* Row 67 resets the scheduler's descriptor valid flag to 1. Any restart of an
+  instance clears the flag and reloads the descriptor, and the register block
+  restarts an instance at every start. Before its first restart an instance
+  has no ring sample, so it is never ready, and its oldest-sample report is 0
+  either way. Only an engine that sees an instance running with ring samples
+  before any restart since reset, which the block never does, would act on
+  the reset value. This is argued, not proved.
+
 Run time
 --------
 
