@@ -1,0 +1,266 @@
+#!/usr/bin/env python3
+"""Prove a mutation row equivalent to the original with a SymbiYosys miter."""
+
+import argparse
+import configparser
+import json
+import os
+import re
+import shutil
+import signal
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+EQUIV = ROOT / "dv" / "mutants" / "equiv"
+CONFIG = EQUIV / "proofs.cfg"
+INIT = EQUIV / "cor_equiv_init.v"
+DONE = re.compile(r"DONE \((\w+), rc=(\d+)\)")
+
+
+def names():
+    """Return the proofs that proofs.cfg defines."""
+    parser = configparser.ConfigParser(interpolation=None)
+    parser.read(CONFIG)
+    return parser.sections()
+
+
+def read_config(name):
+    """Return the proof's section of proofs.cfg as a dict."""
+    parser = configparser.ConfigParser(interpolation=None)
+    parser.read(CONFIG)
+    if not parser.has_section(name):
+        raise SystemExit(f"no proof {name} in {CONFIG.relative_to(ROOT)}")
+    section = parser[name]
+    return {
+        "wrapper": section["wrapper"],
+        "top": section["top"],
+        "packages": section["packages"].split(),
+        "files": section["files"].split(),
+        "defines": section.get("defines", "").split(),
+        "free": section.get("free", "").split(),
+        "depth": section.getint("depth", 2),
+        "engine": section.get("engine", "smtbmc bitwuzla"),
+    }
+
+
+def expand(names, root):
+    """Expand file lists, given as -f:LIST, into the files they name."""
+    files = []
+    for name in names:
+        if not name.startswith("-f:"):
+            files.append(name)
+            continue
+        for line in (root / name[3:]).read_text().split("\n"):
+            line = line.strip()
+            if line.startswith("-f "):
+                files += expand([f"-f:{line[3:].strip()}"], root)
+            elif line and not line.startswith(("#", "//")):
+                files.append(line)
+    return files
+
+
+def gold_netlist(config, gold, work):
+    """Elaborate the unit from the original sources and return its JSON netlist."""
+    script = work / "registers.ys"
+    netlist = work / "registers.json"
+    sources = " ".join(str(gold / name) for name in config["packages"] + expand(config["files"], gold))
+    defines = " ".join(f"-D {define}" for define in config["defines"])
+    script.write_text(f"read_slang {defines} {sources} --top {config['top']}\n"
+                      f"hierarchy -top {config['top']}\nproc\nflatten\nopt_clean\n"
+                      f"write_json {netlist}\n")
+    result = subprocess.run(["yosys", "-q", "-s", str(script)], cwd=work,
+                            stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    if result.returncode != 0:
+        raise RuntimeError(f"the unit did not elaborate: {result.stdout.strip()[-400:]}")
+    return json.loads(netlist.read_text())["modules"][config["top"]]
+
+
+def state_names(module):
+    """Return every name that a register drives, and the memories of the unit."""
+    driven = set()
+    for cell in module["cells"].values():
+        if "ff" in cell["type"]:
+            driven.update(bit for bit in cell["connections"].get("Q", []) if isinstance(bit, int))
+    registers = []
+    nets = sorted(module["netnames"].items(), key=lambda item: (item[0].count("."), item[0]))
+    for name, net in nets:
+        bits = frozenset(bit for bit in net["bits"] if isinstance(bit, int))
+        if net.get("hide_name") or "$" in name or not bits:
+            continue
+        if bits <= driven:
+            registers.append((name, bits))
+    memories = sorted(module.get("memories", {}))
+    return registers, memories
+
+
+def matches(name, pattern):
+    """Match a name against a pattern in which only * is a wildcard."""
+    return re.fullmatch(re.escape(pattern).replace(r"\*", ".*"), name) is not None
+
+
+def is_free(name, patterns):
+    return any(matches(name, pattern) for pattern in patterns)
+
+
+def write_correspondence(config, module, path):
+    """Assume equal initial states and assert that the states stay equal."""
+    registers, memories = state_names(module)
+    free_bits = set()
+    for name, bits in registers:
+        if is_free(name, config["free"]):
+            free_bits |= bits
+    unknown = [pattern for pattern in config["free"]
+               if not any(matches(name, pattern) for name, _ in registers)
+               and not any(matches(name, pattern) for name in memories)]
+    if unknown:
+        raise RuntimeError(f"free names match no register: {' '.join(unknown)}")
+    # Compare each set of register bits once, under its shortest name
+    names = []
+    kept = []
+    seen = set()
+    for name, bits in registers:
+        if bits not in seen:
+            seen.add(bits)
+            names.append(name)
+            if not bits & free_bits:
+                kept.append(name)
+    names += memories
+    kept += [name for name in memories if not is_free(name, config["free"])]
+    lines = [f"// Generated by dv/mutants/prove.py from the registers of {config['top']}",
+             "always_comb begin", "  if (init) begin"]
+    lines += [f"    assume (u_gold.{name} == u_gate.{name});" for name in names]
+    lines += ["  end"]
+    lines += [f"  assert (u_gold.{name} == u_gate.{name});" for name in kept]
+    lines += ["end", ""]
+    path.write_text("\n".join(lines))
+    return len(names), len(kept)
+
+
+def write_sby(config, gold, gate, work, timeout):
+    """Write the proof's SymbiYosys file, the two library listings and the sources."""
+    files = expand(config["files"], gold)
+    for side, root in (("gold", gold), ("gate", gate)):
+        listing = [f"--library {side}"] + [f"{side}/{Path(name).name}" for name in files]
+        (work / f"{side}.unit").write_text("\n".join(listing) + "\n")
+    defines = " ".join(f"-D {define}" for define in config["defines"])
+    packages = " ".join(Path(name).name for name in config["packages"])
+    wrapper = EQUIV / config["wrapper"]
+    module = re.search(r"^module\s+(\w+)", wrapper.read_text(), re.MULTILINE).group(1)
+    sources = [f"{Path(name).name} {gold / name}" for name in config["packages"]]
+    sources += [f"gold/{Path(name).name} {gold / name}" for name in files]
+    sources += [f"gate/{Path(name).name} {gate / name}" for name in files]
+    sources += [f"{INIT.name} {INIT}", f"{wrapper.name} {wrapper}"]
+    sources += [f"{name} {work / name}" for name in ("correspondence.svh", "libraries.sv",
+                                                      "gold.unit", "gate.unit")]
+
+    # Take each copy of the unit from its own library
+    (work / "libraries.sv").write_text(
+        f"// Generated by dv/mutants/prove.py\n\nconfig cor_equiv_cfg;\n"
+        f"  design work.{module};\n"
+        f"  instance {module}.u_gold liblist gold;\n"
+        f"  instance {module}.u_gate liblist gate;\nendconfig\n")
+    text = ["[options]", "mode prove", f"depth {config['depth']}", f"timeout {timeout}", "",
+            "[engines]", config["engine"], "",
+            "[script]",
+            f"read_verilog -formal {INIT.name}",
+            f"read_slang {defines} {packages} {wrapper.name} libraries.sv -C gold.unit -C gate.unit "
+            f"--top cor_equiv_cfg",
+            f"prep -top {module}", "",
+            "[files]"] + sources
+    path = work / "proof.sby"
+    path.write_text("\n".join(text) + "\n")
+    return path
+
+
+def descendants(pid):
+    """Return the process ids below a process, read from /proc."""
+    children = {}
+    for entry in Path("/proc").iterdir():
+        if entry.name.isdigit():
+            try:
+                fields = (entry / "stat").read_text().rsplit(")", 1)[1].split()
+            except OSError:
+                continue
+            children.setdefault(int(fields[1]), []).append(int(entry.name))
+    found = []
+    pending = [pid]
+    while pending:
+        for child in children.get(pending.pop(), []):
+            found.append(child)
+            pending.append(child)
+    return found
+
+
+def stop(process):
+    """Stop a proof and every process it started. The solvers run in sessions
+    of their own, so a process group does not reach them."""
+    for pid in [process.pid] + descendants(process.pid):
+        try:
+            os.kill(pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+    process.wait()
+
+
+def prove(name, gold, gate, work, timeout, depth=None, engine=None):
+    """Run one proof, return (result, detail). Only a clean PASS proves."""
+    config = read_config(name)
+    if depth:
+        config["depth"] = depth
+    if engine:
+        config["engine"] = engine
+    if work.exists():
+        shutil.rmtree(work)
+    work.mkdir(parents=True)
+    try:
+        module = gold_netlist(config, gold, work)
+        total, kept = write_correspondence(config, module, work / "correspondence.svh")
+    except RuntimeError as error:
+        return "error", str(error)
+    sby = write_sby(config, gold, gate, work, max(timeout - 60, 60))
+    log_path = work / "proof.log"
+    with open(log_path, "w") as log:
+        process = subprocess.Popen(["sby", "-f", "-d", str(work / "proof"), str(sby)], cwd=work,
+                                   stdout=log, stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            code = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            stop(process)
+            return "timeout", f"proof {name} ran past {timeout} s"
+    text = log_path.read_text(errors="replace")
+    match = DONE.search(text)
+    status = match.group(1) if match else "ERROR"
+    detail = f"proof {name}, {kept} of {total} registers compared, depth {config['depth']}"
+    if code == 0 and status == "PASS" and "successful proof by k-induction" in text:
+        return "proved", detail
+    if status == "FAIL":
+        return "differs", f"{detail}: a trace from reset tells the copies apart (log {log_path})"
+    if status == "UNKNOWN":
+        return "undecided", f"{detail}: the induction step failed (log {log_path})"
+    if status == "TIMEOUT":
+        return "timeout", f"{detail}: sby stopped at its time limit (log {log_path})"
+    return "error", f"{detail}: sby ended {status} with code {code} (log {log_path})"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--proof", required=True, help="section of dv/mutants/equiv/proofs.cfg")
+    parser.add_argument("--gold", default=str(ROOT), help="repository holding the original sources")
+    parser.add_argument("--gate", required=True, help="repository copy holding the mutated sources")
+    parser.add_argument("--work", default="build/equiv", help="work folder")
+    parser.add_argument("--timeout", type=int, default=1200, help="wall-clock seconds")
+    parser.add_argument("--depth", type=int, help="induction depth in place of the configured one")
+    parser.add_argument("--engine", help="engine line in place of the configured one")
+    args = parser.parse_args()
+    work = Path(args.work).resolve() / args.proof
+    print(f"proving {args.proof} in {work}", flush=True)
+    result, detail = prove(args.proof, Path(args.gold).resolve(), Path(args.gate).resolve(), work,
+                           args.timeout, args.depth, args.engine)
+    print(f"{result}: {detail}")
+    return 0 if result == "proved" else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
