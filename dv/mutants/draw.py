@@ -29,8 +29,11 @@ HEADER = """\
 # an if condition or sets a valid, ready, state, counter, pointer, address,
 # flag, mode or enable signal, and data otherwise. The operators are swap
 # comparison, swap logic, drop term, off by one, invert condition and stuck
-# value. Status is "active", or "waived: REASON" for a survivor that is
-# equivalent to the original, at most two in the table.
+# value. Status is "active", "waived: REASON" for a survivor that is
+# equivalent to the original, at most two in the table, or "proved: PROOF"
+# for a survivor that the named proof of dv/mutants/equiv/proofs.cfg shows
+# equivalent to the original. Such a row is proved again on every run, on a
+# copy that holds its fault, and counts only when the proof passes.
 """
 
 # Line classification

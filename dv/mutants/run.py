@@ -15,6 +15,7 @@ from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 import draw  # noqa: E402
+import prove  # noqa: E402
 
 ROOT = draw.ROOT
 IGNORED = {".git", "build", "__pycache__"}
@@ -149,6 +150,28 @@ def run_baseline(test, snapshot, args):
     return result == "survived", detail
 
 
+def proof_name(row):
+    """Return the proof that a row's status names, or None."""
+    match = re.match(r"^proved: (\S+)$", row["status"])
+    return match.group(1) if match else None
+
+
+def prove_row(row, snapshot, args, start):
+    """Apply one fault to a copy and prove the copy equal to the original."""
+    copy = args.work / row["id"]
+    copy_tree(snapshot, copy)
+    applied, note = apply_fault(copy, row)
+    if not applied:
+        return "line-gone", note, time.monotonic() - start
+    result, detail = prove.prove(proof_name(row), snapshot, copy, args.work / f"proof_{row['id']}",
+                                 args.timeout)
+    if note:
+        detail = f"{detail}; {note}"
+    if result == "proved" and not args.keep:
+        shutil.rmtree(copy, ignore_errors=True)
+    return result, detail, time.monotonic() - start
+
+
 def run_row(row, snapshot, args, baseline):
     """Apply one fault to a copy and run its test, return (result, detail, seconds)."""
     start = time.monotonic()
@@ -156,6 +179,8 @@ def run_row(row, snapshot, args, baseline):
         if row["old"] not in (snapshot / row["file"]).read_text():
             return "line-gone", "the waived line is gone", 0.0
         return "waived", row["status"], 0.0
+    if proof_name(row):
+        return prove_row(row, snapshot, args, start)
     passed, detail = baseline[row["test"]]
     if not passed:
         return "error", f"test {row['test']} fails without the fault: {detail}", 0.0
@@ -197,12 +222,16 @@ def check_waivers(rows):
     """Return the table's faults in status: unknown words, bare waivers, too many."""
     errors = []
     waived = 0
+    proofs = prove.names()
     for row in rows:
         status = row["status"]
         if status.startswith("waived"):
             waived += 1
             if not re.match(r"^waived: \S", status):
                 errors.append(f"row {row['id']} is waived without a reason")
+        elif status.startswith("proved"):
+            if proof_name(row) not in proofs:
+                errors.append(f"row {row['id']} names no proof of dv/mutants/equiv/proofs.cfg")
         elif status != "active":
             errors.append(f"row {row['id']} has unknown status '{status}'")
     if waived > MAX_WAIVED:
@@ -250,7 +279,7 @@ def main():
     copy_tree(ROOT, snapshot)
 
     # Run each test once without a fault
-    tests = sorted({row["test"] for row in rows if not row["status"].startswith("waived")})
+    tests = sorted({row["test"] for row in rows if row["status"] == "active"})
     baseline = {}
     with ThreadPoolExecutor(max_workers=max(args.jobs, 1)) as pool:
         futures = {test: pool.submit(run_baseline, test, snapshot, args) for test in tests}
@@ -283,7 +312,7 @@ def main():
         counts[result] = counts.get(result, 0) + 1
     print("results: " + ", ".join(f"{count} {name}" for name, count in sorted(counts.items())))
     print(f"finished in {time.monotonic() - start:.0f} s")
-    passed = counts.get("killed", 0) + counts.get("waived", 0)
+    passed = counts.get("killed", 0) + counts.get("waived", 0) + counts.get("proved", 0)
     failed = len(rows) - passed + len(table_errors)
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
