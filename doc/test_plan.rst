@@ -925,39 +925,90 @@ own, because the first seed draws the same line again. Row 55 names
 ``dedisp_tree`` and not ``dedisp``, because only tree jobs write the root bank
 that it faults.
 
-``python3 dv/mutants/run.py -j 2`` on the whole table gave the results below
-on a machine at a load average near 16. It took 774 s of wall time and
-1,285 s of processor time. Rows 53 to 67 took 179 s of job time, and the run
-of ``dedisp_tree`` without a fault, which no earlier row needed, 43 s more.
+Of the 14 rows over the new and changed RTL (53 and 55 to 67), 7 are in
+control logic. A row whose fault no test can catch, because the fault never
+shows at the unit's ports, is proved equivalent to the original (see
+Equivalence proofs). Its test column still names the test that the fault
+survived.
+
+``make mutants JOBS=2`` on the whole table gave the results below on a
+machine at a load average near 12. It took 827 s of wall time, and the rows
+took 931 s of job time, of which rows 53 to 67 took 467 s and their three
+proofs 364 s.
 
 ==========  =====  =========================================================
 Result      Rows   Which
 ==========  =====  =========================================================
 killed      51     every row but those below
+proved      3      53, 65 and 67, proved equivalent to the original
 waived      2      13 and 51, equivalent by argument (see the table)
-survived    3      53, 65 and 67, equivalent as given below, and not waived
-                   because the table allows two waivers
 ==========  =====  =========================================================
 
 Row 66 (the trigger unit never reporting its span as held) first survived.
 ``ring_trig`` now requires the span to be held at every beat of its packets,
 and it kills the row.
 
+Equivalence proofs
+~~~~~~~~~~~~~~~~~~
+
+A row whose status is ``proved: PROOF`` names a proof of
+``dv/mutants/equiv/proofs.cfg``. ``dv/mutants/prove.py`` runs that proof on
+every ``make mutants``, against the copy that holds the row's fault, in place
+of the row's test. The row counts only when the proof passes, and a proof
+that fails, stays undecided or runs out of time fails the row. You can run
+one row alone with ``python3 dv/mutants/run.py --id N``.
+
+A proof instantiates the unit twice in a wrapper of its own, from the
+original sources and from the faulty copy, with the same inputs, and holds
+reset in the first clock. Each copy is elaborated from a library of its own,
+so both keep their module names. The runner lists the unit's registers and
+memories, assumes that both copies start from the same state, whatever it
+is, and asserts that every register stays equal, except the free registers
+of the proof. For those the wrapper states when they agree. SymbiYosys then
+proves every assertion by k-induction with Bitwuzla, so a pass holds for
+every start state and every input sequence from reset on. The wrappers'
+other assumptions are given below.
+
+======  ==================  ========================================  =====  ========
+Row     Proof               Unit and size                             Depth  Time
+======  ==================  ========================================  =====  ========
+53      ``sched_credit``    scheduler, shipped size                   2      65 s
+65      ``sifter_close``    sifter, candidate queue depth 4           2      79 s
+67      ``sched_desc``      scheduler, shipped size                   1      220 s
+======  ==================  ========================================  =====  ========
+
+The times are those of the ``make mutants`` run above.
+
 * Row 53 reads bit 22 of a scheduler credit in place of its sign bit 23.
-  Every credit is clamped to plus and minus 2^21 half clocks wherever it is
-  written, so the two bits are always equal. ``formal_wait`` proves that
-  range (``c_credit_range``).
-* Row 65 resets the sifter's closing mask to all ones. Every read of the mask
-  is qualified by the closing state, and the only way into that state loads
-  the mask from the clusters to close in the same clock, so the reset value is
-  never read. This is argued, not proved.
-* Row 67 resets the scheduler's descriptor valid flag to 1. Any restart of an
-  instance clears the flag and reloads the descriptor, and the register block
-  restarts an instance at every start. Before its first restart an instance
-  has no ring sample, so it is never ready, and its oldest-sample report is 0
-  either way. Only an engine that sees an instance running with ring samples
-  before any restart since reset, which the block never does, would act on
-  the reset value. This is argued, not proved.
+  From the second clock on, every credit lies within plus and minus 2^21
+  half clocks, so the two bits agree, and the wrapper asserts that range. In
+  the first clock of reset a credit may hold any value, so the two copies
+  may grant differently and leave different values in the registers that a
+  grant or a block load writes without a reset: the job, the tree job, the
+  block configuration, the next job's delay and the start, total and root
+  start of the tree job split. The wrapper shows that each of them is
+  written again before it is read. It compares a job only while one is
+  offered and an instance's block configuration once the instance has
+  started a block.
+* Row 65 resets the sifter's closing mask to all ones. The mask is read only
+  in the closing state, which is entered only from the evaluation step that
+  loads it, and the wrapper asserts that the two masks agree in that state.
+  The proof sets ``COR_QUEUE_DEPTH`` to 4, which leaves the clusters and the
+  mask at their shipped sizes.
+* Row 67 resets the scheduler's descriptor valid flag to 1. After reset the
+  faulty copy may keep an unprepared descriptor marked valid until the
+  instance's first restart, which clears it. The proof takes two facts of
+  the rest of the engine as given: no whole block is in an instance's ring
+  before its first restart since reset, because the normalizer starts the
+  ring only after that restart, and the fetcher and the tree executor report
+  work of an instance only for a job granted to it since reset. Under them
+  the wrapper shows that the instance is never ready before the restart,
+  that its oldest-sample report is 0 in both copies, and that each
+  preparation step after the restart writes the same values in both. The
+  wrapper also states that equal operands give equal products for the
+  descriptor's multiplications. That holds for any function, and it spares
+  the solver from comparing two multipliers bit by bit. Without it the
+  induction step had not finished after 15 minutes.
 
 Run time
 --------
