@@ -116,7 +116,8 @@ Unit tests
        largest sweep of 8,191 samples, a request with a sweep but the tree bit
        clear takes the grid, and an accepted tree span's headers are checked.
        Every packet's header and bytes are checked against the
-       stream, and no frame may be dropped.
+       stream, no frame may be dropped, and the span must be held at every
+       beat of its packets.
      - review finding 5, triggers, pins, tokens, dumps, tree span
      - 1, 2
    * - ``ring_dump``
@@ -974,6 +975,108 @@ withdrawal of a waiting leaf load in ``cor_dedisp_tree_issue`` (two lines and
 one branch) is reached by ``tree_exec`` seed 10 alone. The only line and
 branch of the tree executor that no run reaches is the default arm of the
 issue stage's state case, whose four states are all named.
+
+Mutants
+-------
+
+``make mutants`` (``dv/mutants/run.py``) applies each row of
+``dv/mutants/mutants.tsv`` to a copy of the repository and runs the row's test
+on it. The table holds 56 rows, 28 of them in control logic by the table's
+rule, drawn by ``dv/mutants/draw.py``, which keeps the whole table half
+control. Rows 53 to 67 cover the RTL that changed for the tree mode: the
+scheduler (53 and 67), the engine's accumulator and drain (55 and 56), the
+tree executor's leaf loader (57 and 58), the memory manager's port (59 and
+60), the register block (61 and 62), the boxcar stage's S/N unit (63 and 64),
+the sifter (65) and the trigger unit (66). Row 54 left the table because its
+fault did not build, and row 67 was drawn in its place with a seed of its
+own, because the first seed draws the same line again. Row 55 names
+``dedisp_tree`` and not ``dedisp``, because only tree jobs write the root bank
+that it faults.
+
+Of the 14 rows over the new and changed RTL (53 and 55 to 67), 7 are in
+control logic. A row whose fault no test can catch, because the fault never
+shows at the unit's ports, is proved equivalent to the original (see
+Equivalence proofs). Its test column still names the test that the fault
+survived.
+
+``make mutants JOBS=2`` on the whole table gave the results below on a
+machine at a load average near 12. It took 827 s of wall time, and the rows
+took 931 s of job time, of which rows 53 to 67 took 467 s and their three
+proofs 364 s.
+
+==========  =====  =========================================================
+Result      Rows   Which
+==========  =====  =========================================================
+killed      51     every row but those below
+proved      3      53, 65 and 67, proved equivalent to the original
+waived      2      13 and 51, equivalent by argument (see the table)
+==========  =====  =========================================================
+
+Row 66 (the trigger unit never reporting its span as held) first survived.
+``ring_trig`` now requires the span to be held at every beat of its packets,
+and it kills the row.
+
+Equivalence proofs
+~~~~~~~~~~~~~~~~~~
+
+A row whose status is ``proved: PROOF`` names a proof of
+``dv/mutants/equiv/proofs.cfg``. ``dv/mutants/prove.py`` runs that proof on
+every ``make mutants``, against the copy that holds the row's fault, in place
+of the row's test. The row counts only when the proof passes, and a proof
+that fails, stays undecided or runs out of time fails the row. You can run
+one row alone with ``python3 dv/mutants/run.py --id N``.
+
+A proof instantiates the unit twice in a wrapper of its own, from the
+original sources and from the faulty copy, with the same inputs, and holds
+reset in the first clock. Each copy is elaborated from a library of its own,
+so both keep their module names. The runner lists the unit's registers and
+memories, assumes that both copies start from the same state, whatever it
+is, and asserts that every register stays equal, except the free registers
+of the proof. For those the wrapper states when they agree. SymbiYosys then
+proves every assertion by k-induction with Bitwuzla, so a pass holds for
+every start state and every input sequence from reset on. The wrappers'
+other assumptions are given below.
+
+======  ==================  ========================================  =====  ========
+Row     Proof               Unit and size                             Depth  Time
+======  ==================  ========================================  =====  ========
+53      ``sched_credit``    scheduler, shipped size                   2      65 s
+65      ``sifter_close``    sifter, candidate queue depth 4           2      79 s
+67      ``sched_desc``      scheduler, shipped size                   1      220 s
+======  ==================  ========================================  =====  ========
+
+The times are those of the ``make mutants`` run above.
+
+* Row 53 reads bit 22 of a scheduler credit in place of its sign bit 23.
+  From the second clock on, every credit lies within plus and minus 2^21
+  half clocks, so the two bits agree, and the wrapper asserts that range. In
+  the first clock of reset a credit may hold any value, so the two copies
+  may grant differently and leave different values in the registers that a
+  grant or a block load writes without a reset: the job, the tree job, the
+  block configuration, the next job's delay and the start, total and root
+  start of the tree job split. The wrapper shows that each of them is
+  written again before it is read. It compares a job only while one is
+  offered and an instance's block configuration once the instance has
+  started a block.
+* Row 65 resets the sifter's closing mask to all ones. The mask is read only
+  in the closing state, which is entered only from the evaluation step that
+  loads it, and the wrapper asserts that the two masks agree in that state.
+  The proof sets ``COR_QUEUE_DEPTH`` to 4, which leaves the clusters and the
+  mask at their shipped sizes.
+* Row 67 resets the scheduler's descriptor valid flag to 1. After reset the
+  faulty copy may keep an unprepared descriptor marked valid until the
+  instance's first restart, which clears it. The proof takes two facts of
+  the rest of the engine as given: no whole block is in an instance's ring
+  before its first restart since reset, because the normalizer starts the
+  ring only after that restart, and the fetcher and the tree executor report
+  work of an instance only for a job granted to it since reset. Under them
+  the wrapper shows that the instance is never ready before the restart,
+  that its oldest-sample report is 0 in both copies, and that each
+  preparation step after the restart writes the same values in both. The
+  wrapper also states that equal operands give equal products for the
+  descriptor's multiplications. That holds for any function, and it spares
+  the solver from comparing two multipliers bit by bit. Without it the
+  induction step had not finished after 15 minutes.
 
 Run time
 --------
