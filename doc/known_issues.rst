@@ -349,12 +349,13 @@ Formal proofs
 Mutants
 -------
 
-The mutation table ``dv/mutants/mutants.tsv`` holds 42 rows. Rows 8, 11,
-21, 22, 24 and 25 left the table because their lines are gone, and rows 42
-to 44, 51 and 52 were drawn to make up the shares of the normalizer, the
-boxcar stage and the engine's scheduler. Rows 45 to 50 were drawn over the
-tree executor, 3 of them in control logic. Two rows are waived as
-equivalent, each by an argument and not a proof.
+The mutation table ``dv/mutants/mutants.tsv`` holds 56 rows. Rows 8, 11,
+21, 22, 24 and 25 left the table because their lines are gone, and rows 23,
+31 and 54 because their faults do not build. Rows 45 to 50 and 53 to 67 were
+drawn over the RTL of the tree mode. Rows 53, 65 and 67 survive their tests
+and are proved equivalent to the original by ``dv/mutants/prove.py``, which
+``make mutants`` runs for them. Two rows are waived, each by an argument and
+not a proof.
 
 * Mutant 13, because the requantizer's frame flag reset value is overwritten by
   the first beat after reset, which always starts a frame.
@@ -362,7 +363,15 @@ equivalent, each by an argument and not a proof.
   -1 half clock instead of 0 is held at 0 before the instance's first block is
   ready, except after a late payment of a tree job that the restart ended,
   when the difference of one half clock matters only if the credit is exactly
-  0 at the first grant decision.
+  0 at the first grant decision. In that case the fault can change a grant,
+  so this waiver is not an equivalence.
+* The proof of row 67 takes as given that no whole block is in an
+  instance's ring before its first restart since reset, and that the fetcher
+  and the tree executor report work only for jobs granted since reset. The
+  proof of row 65 runs at a candidate queue depth of 4 (at the shipped 256 it
+  passed once in about 14 minutes, outside CI). No automated check shows that
+  the proofs' assumptions still allow real traces, and one cover run of row
+  67's wrapper reached a granted tree job after a restart.
 * Mutant 15 was waived as equivalent until a ring stop was found that is taken
   one clock before the next slot's reservation, which happens when the ring is
   disabled a few clocks after a frame that crossed a segment end. With the

@@ -95,7 +95,8 @@ the other simulator's runs of the nineteen longest top-level tests
 whose seeds repeat a case that CI already runs (`release_seeds=`). Every unit
 test keeps every seed in CI. The runs of each test are listed in
 `doc/test_plan.rst` under Run time. `make formal` runs the SymbiYosys proofs,
-and `make mutants` runs the mutation table in `dv/mutants/mutants.tsv`.
+and `make mutants` runs the mutation table in `dv/mutants/mutants.tsv` and
+proves the rows marked proved equal to the original.
 
 A release also runs `make release-test`, `make synth` (the whole design at
 full size, timed at the slow corner) and `make pnr` (each unit placed, routed,
@@ -134,7 +135,7 @@ there.
 | Output FIFO at M = 4,096 with single-clock stalls | no drop | no drop | `top_output_drops` |
 | Formal proofs | the five acceptance properties, and the tree mode's write table, wait bound and time limit | 11 proofs and 9 cover tasks pass, every proof unbounded (the tree executor's write table at 4 entries, 16 shipped) | `make formal` |
 | Line and branch coverage | 90% each, every cover point | 98.8% of lines (3,935 of 3,984), 97.4% of branches (2,812 of 2,886) on the Verilator runs of CI; every cover point but two credit bounds, listed with reasons; no cover point of the tree mode is defined yet | `make coverage` |
-| Mutants | every one killed, at most two waived | 40 of 42 killed, 2 waived as equivalent by argument (deliberate test bugs, applied to copies) | `make mutants` |
+| Mutants | every one killed or proved equivalent, at most two waived | 51 of 56 killed, 3 proved equivalent by induction (rows 53, 65, 67), 2 waived by argument (deliberate test bugs, applied to copies) | `make mutants` |
 | CI on 8 cores | 30 minutes | 1,694 s (28.2 minutes) on a clean clone with an empty HOME, with the tree tests, on a machine at a load average near 10 | `.ci/run` |
 | CI on 2 cores | 120 minutes | not measured; about 95 minutes estimated from the 11,330 s of processor time of the 8-core run | `.ci/run` |
 | Full-design synthesis at the slow corner | one 450 MHz clock (2,222 ps) | 1,203,508 cells, 245,447 registers, 2,912 macros, 1,020,256 um2 with the tree mode; worst slack +22 ps by the layout estimate, -1,020.5 ps before buffering, and the worst path of each unit in its summary (see `doc/known_issues.rst`) | `make synth` |
