@@ -294,8 +294,9 @@ Search targets
   ring makes the same misses, and the design's S/N stays within 0.34% of the
   floating-point tree, so these are target misses of the tree mode, whose
   per-channel timing error is larger than direct mode's. The test prints
-  them as target misses and does not fail on them. Seeds 2, 3, 5, 6 and 8
-  were not run yet.
+  them as target misses and does not fail on them. Seeds 2 to 8 find every
+  pulse within one trial, with seeds 2, 3 and 5 to 8 run by ``make
+  release-test``.
 * The boxcar S/N assumes white noise, while the 4/3-oversampled frames are
   correlated, so noise reaches the threshold more often than Gaussian
   statistics predict.

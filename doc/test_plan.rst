@@ -1138,12 +1138,12 @@ run, which the mutation runner relies on. The runner fails a test whose keys
 would leave it no simulator or no seed in CI, and one whose
 ``release_seeds=`` names a seed that ``seeds=`` lacks. ``make test`` prints a
 note for every test and simulator with runs in the release target and the
-number of such runs at its end (81 today, against 257 runs in CI).
+number of such runs at its end.
 
 The runs that stay in CI were chosen by these rules:
 
 * Every unit test and every check-only test keeps every seed in CI.
-* The other simulator's runs of the 19 top-level tests that stream about
+* The other simulator's runs of the 31 top-level tests that stream about
   100,000 ADC beats or more run in the release target.
 * A top-level test with several seeds keeps its first seed in CI, and its
   later seeds run in the release target, unless a seed is a case of its own
@@ -1151,8 +1151,8 @@ The runs that stay in CI were chosen by these rules:
   Those seeds stay in CI:
   every channel count of ``top_chan_accuracy`` (the -60 dBc target at each
   size), M = 768 and 4,096 of ``top_reconstruct``, both mixes of
-  ``top_search_rate`` (review findings 3 and 4), both dump cases and both
-  seven-trial seeds of ``top_search_mix``, the pulse widths 1 to 16 (seeds 1 to 5) and 32 to 128
+  ``top_search_rate`` (review findings 3 and 4), both dump cases and the
+  seven-trial seed 8 of ``top_search_mix``, the pulse widths 1 to 16 (seeds 1 to 5) and 32 to 128
   (seed 11) of ``top_search_pulse``, and the fault kinds of
   ``top_iso_fault`` that only it reaches (seed 3, the only error response on
   a record write, and seed 5, the only stale row at a fault).
@@ -1162,7 +1162,11 @@ The runs that stay in CI were chosen by these rules:
   (``dv/coverage.py`` on a copy of the run folders without them): the
   totals and the list of lines and branches not hit stayed the same, and so
   did every cover point. With ``top_iso_fault`` seed 3 or seed 5 taken out,
-  a cover point drops to 0, so both stay.
+  a cover point drops to 0, so both stay. The Verilator runs of
+  ``top_search_mix`` seed 3 and ``top_tree_pulse`` seed 7 moved later, after
+  a check of the same kind on the last CI run: without them the coverage
+  stayed at 3,966 of 4,013 lines and 2,828 of 2,899 branches, with the same
+  list of lines and branches not hit, and every cover point still hit.
 
 ``top_mode_inflight`` keeps seed 1 (the mode change while the job still
 fetches) in CI. Seed 2 (while it computes its last channel blocks) and seed
@@ -1218,21 +1222,20 @@ where they are given (the Verilator seeds of ``top_iso_fault`` and
      - Verilator seed 2, other simulator
    * - ``top_chan_accuracy``
      - 1 to 8
-     - both simulators (Verilator 4 to 54 s, 174 s in all; other simulator
-       16 to 44 s, 233 s in all)
-     - none
+     - Verilator (4 to 54 s, 174 s in all)
+     - other simulator (16 to 44 s, 233 s in all)
    * - ``top_reconstruct``
      - 1, 2
-     - both simulators (Verilator 13 and 56 s, other simulator 24 and 44 s)
-     - none
+     - Verilator (13 and 56 s)
+     - other simulator (24 and 44 s)
    * - ``top_search_mix``
      - 1 to 3, 8
-     - both simulators
-     - none
+     - Verilator seeds 1, 2 and 8
+     - Verilator seed 3, other simulator
    * - ``top_tree_pulse``
      - 1 to 8
-     - Verilator seeds 1, 4 and 7 (widths 1, 8 and 64 frames)
-     - Verilator seeds 2, 3, 5, 6 and 8, other simulator
+     - Verilator seeds 1 and 4 (widths 1 and 8 frames)
+     - Verilator seeds 2, 3 and 5 to 8, other simulator
    * - ``top_tree_roots``, ``top_tree_rate``, ``top_tree_charge``
      - 1, 2 (1 to 3 for ``top_tree_charge``)
      - Verilator, every seed but seed 2

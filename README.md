@@ -90,7 +90,7 @@ ends with one line `N passed, N failed`. `make test` runs every unit and
 top-level test on fixed seeds, with line and branch coverage counted in the
 Verilator runs, and `make coverage` merges and checks that coverage. Every
 test runs in both simulators, except the runs kept for `make release-test`:
-the other simulator's runs of the nineteen longest top-level tests
+the other simulator's runs of the 31 longest top-level tests
 (`release=` in their `test.cfg`) and the later seeds of the top-level tests
 whose seeds repeat a case that CI already runs (`release_seeds=`). Every unit
 test keeps every seed in CI. The runs of each test are listed in
@@ -119,7 +119,7 @@ there.
 | Full input rate at admitted load with ring writes | zero dropped samples | no frame, ring or sample drop, 1,808 of 1,808 frames | `top_search_rate` |
 | Full input rate at M = 4,096, four instances at 99.9% of the load limit, ring writes and dumps on | zero dropped samples | no frame or ring drop, 1,808 of 1,808 frames, every block searched | `top_search_rate_4096` |
 | One instance flooded at 100 times its candidate quota | others' candidate latency grows by at most one block, nothing lost | latency of the other three grows by at most 10 clocks against a block period of 16,384 clocks or more, nothing lost | `top_iso_flood` |
-| Tree mode: dispersed pulses at S/N 10, widths 1 to 128 frames on the grid rule, reference plans of C = 64 to 256 and N_DM = 32 to 192 | within one DM trial, integer S/N loss at most 5% against the floating-point tree | 26 of 28 pulses within one trial (worst of those 0.88 trials); two 1-frame pulses miss (one at 1.31 trials, one below the threshold), the same in the integer model; integer S/N within 0.3% of the floating-point tree; tree over direct S/N 0.88 to 1.12 | `top_tree_pulse` (seeds 2, 3, 5, 6 and 8 in `make release-test`) |
+| Tree mode: dispersed pulses at S/N 10, widths 1 to 128 frames on the grid rule, reference plans of C = 64 to 256 and N_DM = 32 to 192 | within one DM trial, integer S/N loss at most 5% against the floating-point tree | 26 of 28 pulses within one trial (worst of those 0.88 trials); two 1-frame pulses miss (one at 1.31 trials, one below the threshold), the same in the integer model; integer S/N within 0.3% of the floating-point tree; tree over direct S/N 0.88 to 1.12 | `top_tree_pulse` (seeds 2, 3 and 5 to 8 in `make release-test`) |
 | Tree and direct instances at full input rate, ring writes and dumps on | zero dropped samples | no frame or ring drop, no fault, every block searched, at 99.73% of the load limit at M = 256 and 99.82% at M = 4,096 | `top_tree_rate` (seed 2 in `make release-test`) |
 | Tree jobs against their nominal charge at 100 clocks of memory latency, four filterbank writers and dumps running | each block within the sum of its jobs' charges | 0.50 to 0.79 of the charge per block | `top_tree_charge` |
 | Tree executor alone, reference plans of C = 64 and 256 | within the nominal charge | 20.7 to 23.8 clocks per entry, each block at 0.50 to 0.63 of its charge | `tree_exec` seeds 7 and 8 |
