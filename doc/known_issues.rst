@@ -385,16 +385,23 @@ not a proof.
 Verification
 ------------
 
-* ``.ci/run`` on a clean clone with an empty ``HOME`` passed in 1,694 s
-  (28.2 minutes) on the 8-core machine, with the tree mode's tests, of which
-  ``make test`` took 1,409 s. The machine was not idle: other work ran at its
-  start, and its load average stayed near 10 during the run. The run's
-  processes took 11,330 s of processor time. No run on 2 cores was made, so
-  the 120 minutes at which CI stops are not shown to hold there. From that
-  processor time, 2 jobs would take about 95 minutes, an estimate and not a
-  measurement (``doc/test_plan.rst``, Run time). The two mutation rows drawn
-  after that run and the known-failure list were checked with ``make
-  mutants`` and the tests they name, not with a second whole run.
+* ``.ci/run`` on a clean clone with an empty ``HOME`` passed in 2,046 s
+  (34.1 minutes) with 8 jobs on the otherwise idle 8-core machine, over the
+  30 minutes that CI aims at. ``make test`` took 1,450 s of it and ``make
+  mutants`` 388 s, and the whole run took 12,691 s of processor time. A run
+  before the last runs moved to the release target took 2,423 s. No run on 2
+  cores was made. From the processor time, 2 jobs would take about 106
+  minutes, an estimate and not a measurement, close to the 120 minutes at
+  which CI stops.
+* ``make release-test`` was run in parts. Its runs of ``top_mode_inflight``,
+  ``top_search_pulse``, ``top_tree_pulse`` (all but the Verilator runs of
+  seeds 7 and 8), ``top_tree_rate``, ``top_iso_mode``, ``top_search_rate``
+  and the ``top_search`` tests of admission, four instances, history, pins,
+  queue, reset and SK passed on 5019c64, or failed only as
+  ``dv/known_failures.txt`` lists. The runs of
+  ``top_search_mix``, ``top_chan_accuracy`` and ``top_reconstruct`` that
+  moved to it passed in the CI run before the move, and the Verilator run of
+  ``top_tree_pulse`` seed 7 too. RELEASE_REST
 * CI checks the search target of ``top_search_pulse`` on seeds 1 to 5 and 11
   only, the mode change while the engine computes or drains
   (``top_mode_inflight`` seeds 2 and 3) and the record read and window fetch

@@ -951,28 +951,21 @@ per row. Module files without any point, which hold only wiring or
 assertions (``cor_top_checks.sv``, for example) or are compiled by no
 coverage build, are named by the report.
 
-``make coverage`` on the 187 Verilator runs of ``make test JOBS=2``, the run
-with the tree tests described under Run time, measured 98.8% of lines (3,937
-of 3,984) and 97.5% of branches (2,815 of 2,886). That run was made before a
-kill closed a leaf copy whose half's load it withdraws, so the executor's new
-lines for it are not in these figures. Every cover point of the
-table below was reached except ``cover_credit_top`` and
-``cover_credit_bottom``, which are listed with their reasons in
-``dv/coverage_unreached.txt``, and ``cover_tree_halved_sat``, which is listed
-there with the arithmetic that rules it out and which the proof
-``formal_halve`` rules out as well. The report prints a listed point as not
-reached without failing, and fails on a listed point that is hit, so the list
-cannot outlive its reason. The cover property ``cover_commit_fetch`` is
-counted by the report but is not a point of the test plan, and no test reaches
-it.
+``make coverage`` in the last ``.ci/run`` (see Run time), on the Verilator
+runs of ``make test`` with the tree tests and the close of a waiting leaf
+copy at a kill, measured 98.8% of lines (3,966 of 4,013) and 97.6% of
+branches (2,828 of 2,899). Every cover point of the table below was reached
+except ``cover_credit_top`` and ``cover_credit_bottom``, which are listed
+with their reasons in ``dv/coverage_unreached.txt``, and
+``cover_tree_halved_sat``, which is listed there with the arithmetic that
+rules it out and which the proof ``formal_halve`` rules out as well. The
+report prints a listed point as not reached without failing, and fails on a
+listed point that is hit, so the list cannot outlive its reason. The cover
+property ``cover_commit_fetch`` is counted by the report but is not a point
+of the test plan, and no test reaches it.
 
-Two of those runs failed, ``tree_exec`` seed 10 at the hang that closing such
-a copy removes, and ``dedisp_tree_late`` (see its row), and their coverage is
-merged with the rest. Without them,
-``dv/coverage.py`` on a copy of the run folders gave 98.8% of lines (3,935)
-and 97.5% of branches (2,814), and every cover point again. Only the
-withdrawal of a waiting leaf load in ``cor_dedisp_tree_issue`` (two lines and
-one branch) is reached by ``tree_exec`` seed 10 alone. The only line and
+The withdrawal of a waiting leaf load in ``cor_dedisp_tree_issue`` (two lines
+and one branch) is reached by ``tree_exec`` seed 10 alone. The only line and
 branch of the tree executor that no run reaches is the default arm of the
 issue stage's state case, whose four states are all named.
 
@@ -1462,18 +1455,19 @@ test runner's part of the log, per test and simulator.
 ========================================  ==========================================
 Measurement                               Result
 ========================================  ==========================================
-``.ci/run`` on 8 cores                    1,694 s, with the tree tests, at a load
-                                          average near 10 (not idle)
-``make test`` on 8 cores                  1,409 s in that run
-Processor time of that run                11,330 s
-``.ci/run`` on 2 cores (``JOBS=2``)       not measured, about 95 minutes estimated
-                                          from the processor time
+``.ci/run`` on 8 cores                    2,046 s on an idle machine, over the
+                                          30 minutes aimed at
+``make test`` on 8 cores                  1,450 s in that run, 10,738 s of
+                                          processor time
+Processor time of that run                12,691 s
+``.ci/run`` on 2 cores (``JOBS=2``)       not measured, about 106 minutes
+                                          estimated from the processor time
 ``make test JOBS=2`` on 8 cores           7,684 s, with the tree tests, at a load
                                           average of about 5 to 24 (not idle),
                                           13,297 s of processor time, 312 runs of
                                           which 4 failed
 ``make coverage`` on those runs           9 s
-``make release-test`` on 8 cores          not measured
+``make release-test`` on 8 cores          run in parts, not timed as a whole
 ========================================  ==========================================
 
 A test can run on some simulators only, through the key ``sims=`` of its
