@@ -401,7 +401,9 @@ Verification
   ``dv/known_failures.txt`` lists. The runs of
   ``top_search_mix``, ``top_chan_accuracy`` and ``top_reconstruct`` that
   moved to it passed in the CI run before the move, and the Verilator run of
-  ``top_tree_pulse`` seed 7 too. RELEASE_REST
+  ``top_tree_pulse`` seed 7 too. The 61 release runs of the other 21
+  top-level tests passed on 01947e3 in 874 s with 8 jobs. The Verilator run
+  of ``top_tree_pulse`` seed 8 was not run for release 1.1.
 * CI checks the search target of ``top_search_pulse`` on seeds 1 to 5 and 11
   only, the mode change while the engine computes or drains
   (``top_mode_inflight`` seeds 2 and 3) and the record read and window fetch
