@@ -28,6 +28,9 @@ IRQ_RING_DROP = 1 << 7
 RECORD_BEATS = search.RECORD_BYTES // search.BEAT_BYTES
 RECORD_VALUES = 128
 
+# Window fetch beats a clock above which a packet counts as sent beside a busy fetch
+BUSY_FETCH = 0.2
+
 
 def read_pairs(path):
     """Lines 'name value' of a harness file, as a dict of ints."""
@@ -59,9 +62,17 @@ def check_globals(verdict, regs, outdir, model, frames):
     iso.check_channel_stream(verdict, outdir, model)
 
 
-def check_block_rate(verdict, regs, insts, frames):
-    """BLOCK_COUNT at every checkpoint and at the end of the input against the blocks ready."""
+def check_block_rate(verdict, regs, insts, frames, seed):
+    """BLOCK_COUNT at every checkpoint and at the end of the input against the blocks ready.
+
+    Where the memory latency lies beyond the port's design point, only the final count
+    and the order of counts and readiness are checked, and the waits are printed.
+    """
     allowed, waits, _ = gen.allowed_clocks(insts, frames)
+    if not gen.rate_bounded(seed):
+        verdict.info(f"memory latency {gen.memory_latency(seed)} clocks: block waits measured, "
+                     f"not held to the scheduler bound")
+        allowed = [regs.get("final_clock", 0)] * len(insts)
     points = [f"point{point}" for point in range(len(gen.CHECKPOINTS))] + ["end"]
     ss.check_block_rate(verdict, regs, insts, frames, gen.M, points, allowed, waits, gen.READ_CLOCKS)
 
@@ -190,7 +201,7 @@ def check_ring_search(verdict, regs, outdir, insts, table):
         ss.match_sets(verdict, label, found, result.queued, threshold)
 
 
-def check_dumps(verdict, regs, outdir, insts, model):
+def check_dumps(verdict, regs, outdir, insts, model, seed):
     """Every span of the dumping instance against the model's walk and the channel stream."""
     inst = insts[gen.DUMP_INDEX]
     cfg = inst.cfg
@@ -198,10 +209,10 @@ def check_dumps(verdict, regs, outdir, insts, model):
     start = regs.get(prefix + "START_FRAME", 0)
     packets = ds.read_packets(verdict, outdir)
     groups = ds.group_packets(packets)
-    model_slots = trigger.slot_stream(ds.model_ring_frames(model), gen.SEG_LOG2)
+    model_slots = trigger.slot_stream(ds.model_ring_frames(model), gen.seg_log2(seed))
     stream, problems = ds.stream_ring_frames(outdir)
     verdict.extend(problems)
-    exact_slots = trigger.slot_stream(stream, gen.SEG_LOG2)
+    exact_slots = trigger.slot_stream(stream, gen.seg_log2(seed))
 
     found, _ = ss.parse_candidates(regs, gen.DUMP_INDEX, search.QUEUE_DEPTH)
     over = [item for item in found if any(item.words)
@@ -209,7 +220,7 @@ def check_dumps(verdict, regs, outdir, insts, model):
     spans = {}
     for item in over:
         first, end, count = search.trigger_span(item, cfg, start, inst.dump_pre, inst.dump_post,
-                                                gen.M, gen.SEG_LOG2)
+                                                gen.M, gen.seg_log2(seed))
         spans[(first, end)] = (item, count)
     verdict.check(len(groups) >= 1, f"{len(groups)} spans dumped from {len(over)} candidates at "
                   f"the dump threshold")
@@ -277,6 +288,31 @@ def report_dumps(verdict, outdir):
                  f"({total / busy:.3f} a clock)")
     verdict.check(peak is not None and peak <= 2, f"dump reads outstanding peak {peak}, cap 2")
 
+    # Packets beside a busy window fetch, where the engine holds its reads
+    busy_packets = [item for item in packets if item[4] >= BUSY_FETCH * (item[2] - item[1] + 1)]
+    if busy_packets:
+        clocks = sum(item[2] - item[1] + 1 for item in busy_packets)
+        beside = sum(item[3] for item in busy_packets)
+        fetched = sum(item[4] for item in busy_packets)
+        verdict.info(f"packets beside a window fetch of {BUSY_FETCH} beats a clock or more: "
+                     f"{len(busy_packets)} of {len(packets)}, {64.0 * beside / clocks:.1f} bytes a "
+                     f"clock ({beside / clocks:.3f} beats) in {clocks} clocks, fetch "
+                     f"{fetched / clocks:.3f} beats a clock")
+    else:
+        verdict.info(f"no packet beside a window fetch of {BUSY_FETCH} beats a clock or more")
+
+    # Spacing of dump reads inside packets, which shows the reads given by the 1,024-clock bound
+    inside = []
+    for item in packets:
+        clocks = [clock for clock, _ in reads if item[1] <= clock <= item[2]]
+        inside += [later - earlier for earlier, later in zip(clocks, clocks[1:])]
+    if inside:
+        inside.sort()
+        long_gaps = sum(1 for gap in inside if gap >= 1000)
+        verdict.info(f"dump read spacing inside packets: median {inside[len(inside) // 2]} clocks, "
+                     f"longest {inside[-1]}, {long_gaps} of {len(inside)} gaps of 1,000 clocks or "
+                     f"more")
+
 
 def main():
     outdir, seed = sys.argv[1], int(sys.argv[2])
@@ -291,10 +327,10 @@ def main():
     verdict.info(f"run of {regs.get('final_clock')} clocks")
 
     check_globals(verdict, regs, outdir, model, frames)
-    check_block_rate(verdict, regs, insts, frames)
+    check_block_rate(verdict, regs, insts, frames, seed)
     check_instances(verdict, regs, insts, table, model, chosen)
     check_ring_search(verdict, regs, outdir, insts, table)
-    check_dumps(verdict, regs, outdir, insts, model)
+    check_dumps(verdict, regs, outdir, insts, model, seed)
     report_dumps(verdict, outdir)
 
     level = read_pairs(os.path.join(outdir, "sifter_event_peak.txt"))

@@ -14,8 +14,14 @@ from cor_model import search_sched  # noqa: E402
 M = ss.M
 FRAMES = 7300
 NSEG = 64
-SEG_LOG2 = 16
 SNR = 16.0
+STRONG_SNR = 30.0
+
+# Seed 4 dumps long spans back to back, seed 5 runs at a high memory latency
+LONG_DUMP_SEED = 4
+SLOW_MEMORY_SEED = 5
+MEMORY_LATENCY = 100
+SLOW_MEMORY_LATENCY = 250
 
 # Pulses of the fetch-heavy instances are smeared over tens of samples inside each summed
 # channel at delays near 4,096, so they are wider and stronger
@@ -58,6 +64,31 @@ def load_of(cfg):
     return -(-((work << 13) + ((cfg.nf * first) << 10)) // (cfg.nf * cfg.nt))
 
 
+def seg_log2(seed):
+    """Ring segments of 256 KB for the long dumps of seed 4, 64 KB otherwise.
+
+    At the token bucket's highest rate a 256 KB segment refills in 4,096 clocks, 64 bytes
+    a clock, so the tokens never hold back a dump, and the 16 MB ring keeps the whole stream.
+    """
+    return 18 if seed == LONG_DUMP_SEED else 16
+
+
+def memory_latency(seed):
+    return SLOW_MEMORY_LATENCY if seed == SLOW_MEMORY_SEED else MEMORY_LATENCY
+
+
+def rate_bounded(seed):
+    """Whether the block rate is held to the scheduler bound.
+
+    The memory port's caps are set for 100 clocks of latency. At 250 clocks the window
+    fetch of 14 reads of 8 beats gives at most 0.43 beats a clock, so the fetch-bound jobs
+    run longer than their charge, and seed 5 only measures. Any fetch faster than one read
+    in 65 clocks then holds 4 or more reads. Its blocks must still all be searched, and its
+    rings must not drop.
+    """
+    return seed != SLOW_MEMORY_SEED
+
+
 def mix(seed):
     """Instance 0 searches one trial, the others fetch windows of 273 row tiles.
 
@@ -71,13 +102,16 @@ def mix(seed):
     up the load. In seed 8 instance 1 sees a pulse at trials 0 and 2 with S/N 0.06% apart.
     Trial 2 is the higher in the model's integer S/N and trial 0 in floating point, so either
     may be the best peak of the candidate.
+
+    Seed 4 is the mix of seeds 1 and 2. Seed 5 leaves out instance 1, so that at 49% of
+    the engine its fetch-bound jobs still fit when the memory latency stretches them.
     """
     common = dict(nsk=256, norm_log2=5, dump_thresh=0xFFFF, box_shift=0, warmup=2, time_tol=8)
     dump_thresh = (20 << 8) if seed == 2 else (12 << 8)
     short = seed in (3, 8)
     one_delay = 240 if short else 64
     trials = 7 if short else 14
-    return [
+    configs = [
         search.SearchConfig(ndm=1, dm0=one_delay << 8, dm_step=0, nt=1, nf=1, snr_thresh=8 << 8,
                             dm_tol=1, width_tol=1, block_quota=8,
                             **dict(common, dump_thresh=dump_thresh)),
@@ -88,6 +122,9 @@ def mix(seed):
         search.SearchConfig(ndm=9, dm0=B_TOP - 13 * 1024, dm_step=1024, nt=1, nf=8,
                             snr_thresh=7 << 8, dm_tol=3, width_tol=1, block_quota=16, **common),
     ]
+    if seed == SLOW_MEMORY_SEED:
+        del configs[1]
+    return configs
 
 
 def trial_delay(cfg, position):
@@ -103,14 +140,22 @@ def pulses(seed):
 
     Seed 2 has one strong pulse of the one-trial instance with a long pre-trigger span, timed
     so that it is dumped while the fetch-heavy instances search.
+
+    Seed 4 has a strong pulse of the one-trial instance every 250 frames from frame 4,264,
+    each asking for 2,600 frames before it, so that a new span is accepted soon after the
+    last one is sent. The dump reader then asks for reads from about frame 4,300 to the end,
+    while the fetch-heavy instances search from frame 4,352 on. Seed 5 dumps spans of 600
+    frames before its strong pulses from frame 4,380 on in the same way.
     """
     cfgs = mix(seed)
     shift = 16 * seed
+    heavy = ((1, 600, 5.4), (2, 1200, -30.7), (3, 1800, 7.5), (2, 2400, -5.4))
+    if seed == SLOW_MEMORY_SEED:
+        heavy = ((1, 1200, -30.7), (2, 1800, 7.5), (1, 2400, -5.4))
     chosen = [
         (index, ss.Pulse(frame=frame + shift, delay=trial_delay(cfgs[index], position),
                          width=HEAVY_WIDTH, snr=HEAVY_SNR))
-        for index, frame, position in ((1, 600, 5.4), (2, 1200, -30.7), (3, 1800, 7.5),
-                                       (2, 2400, -5.4))
+        for index, frame, position in heavy
     ]
     delay = trial_delay(cfgs[0], 0)
     if seed == 2:
@@ -120,7 +165,14 @@ def pulses(seed):
         chosen.append((0, ss.Pulse(frame=4150, delay=delay, width=8, snr=30.0)))
     else:
         frames = (1040, 1740, 2440, 3140, 3840, 4540, 5240)
-        chosen += [(0, ss.Pulse(frame=frame + shift, delay=delay, width=8, snr=SNR))
+        snr = SNR
+        if seed == LONG_DUMP_SEED:
+            frames = tuple(range(4200, 6951, 250))
+            snr = STRONG_SNR
+        elif seed == SLOW_MEMORY_SEED:
+            frames = tuple(range(4300, 6701, 400))
+            snr = STRONG_SNR
+        chosen += [(0, ss.Pulse(frame=frame + shift, delay=delay, width=8, snr=snr))
                    for frame in frames]
     return chosen
 
@@ -129,10 +181,16 @@ def dump_settings(seed):
     """Pre and post frames, pin quota and token depth of the dumping instance."""
     if seed == 2:
         pre, post = 2000, 0
+    elif seed == LONG_DUMP_SEED:
+        pre, post = 2600, 0
+    elif seed == SLOW_MEMORY_SEED:
+        pre, post = 600, 0
     else:
         pre, post = 16, 16
     span = 8 + trial_delay(mix(seed)[0], 0) + 1 + pre + post
-    segments = -(-int(span) * 4 * M // (1 << SEG_LOG2)) + 2
+    segments = -(-int(span) * 4 * M // (1 << seg_log2(seed))) + 2
+    if seed == LONG_DUMP_SEED:
+        return pre, post, segments, 4 * segments
     return pre, post, segments, segments if seed == 2 else 2 * segments
 
 
@@ -220,7 +278,10 @@ def main():
             raise SystemExit(f"gen: instance {index} load {loads[index]} differs from the "
                              f"model's {search.load(inst.cfg)}")
     total = sum(loads)
-    if not 0.99 * search.LOAD_LIMIT <= total <= search.LOAD_LIMIT:
+    if seed == SLOW_MEMORY_SEED:
+        if total > search.LOAD_LIMIT:
+            raise SystemExit(f"gen: load sum {total} above {search.LOAD_LIMIT}")
+    elif not 0.99 * search.LOAD_LIMIT <= total <= search.LOAD_LIMIT:
         raise SystemExit(f"gen: load sum {total} not within 1% below {search.LOAD_LIMIT}")
     print(f"gen: {len(beats)} beats, {frames} frames, load {total} of {search.LOAD_LIMIT} "
           f"({100.0 * total / search.LOAD_LIMIT:.2f}% of the limit, "
@@ -234,14 +295,15 @@ def main():
               f"{ss.expected_blocks(frames, cfg, 0)} blocks, model wait {waits[index]:.0f}, "
               f"longest job {jobs[index]:.0f}, allowed {allowed[index]} clocks", flush=True)
     pre, post, quota, depth = dump_settings(seed)
-    print(f"gen: dump span {pre} frames before and {post} after, quota {quota}, depth {depth}",
-          flush=True)
+    print(f"gen: dump span {pre} frames before and {post} after, quota {quota}, depth {depth}, "
+          f"segments of {1 << (seg_log2(seed) - 10)} KB, memory latency {memory_latency(seed)} "
+          f"clocks", flush=True)
 
     script = ss.channel_setup(config, table)
-    script.add("mem_latency", 100, 100, 0)
+    script.add("mem_latency", memory_latency(seed), memory_latency(seed), 0)
     script.add("chan_ready", 100, 0)
     script.add("dump_ready", 100, 0)
-    ss.ring_setup(script, NSEG, SEG_LOG2)
+    ss.ring_setup(script, NSEG, seg_log2(seed))
     script.add("wait_clocks", 1200)
     for index, inst in enumerate(insts):
         ss.write_instance(script, index, inst)
