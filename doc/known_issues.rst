@@ -135,14 +135,45 @@ Design shortfalls
   fetch of 0.379 beats a clock, and the read data channel runs at 0.84 beats
   a clock. Seed 1, whose packets meet no window fetch, streams 47.1 bytes a
   clock (0.736 beats).
+  Seed 4 keeps a dump in flight for about 200,000 clocks beside the
+  fetch-heavy search and streams 0.475 beats a clock inside its packets
+  beside a window fetch of 0.342, and 24.8 bytes a clock (0.387 beats) in
+  the 13 of its 22 packets that meet a fetch of 0.2 beats a clock or more
+  (0.455 on average there).
   While the engine holds 4 or more reads for long, a dump gets one 4 KB read
-  in about every 1,024 clocks, 4 bytes a clock, and no run has measured that
-  case.
+  in about every 1,024 clocks, 4 bytes a clock. Seed 5 measures that case
+  at 250 clocks of memory latency, where a fetch of one read in 65 clocks
+  already holds 4 reads. In the 8 of its 46 packets that meet a fetch of 0.2
+  beats a clock or more (0.484 on average there) the dump streams 7.8 bytes
+  a clock (0.121 beats), and over all its packets 18.2 bytes a clock beside a
+  fetch of 0.199. Of its 654 gaps between dump reads inside packets, 36 are
+  1,000 clocks or longer, the longest 1,280 clocks, which is the 1,024-clock
+  bound plus about one read's latency. Seed 4 has 39 such gaps of 1,369, the
+  longest 1,130 clocks. The test prints these figures but checks only the
+  cap of 2 dump reads, since the specification gives no dump rate. Seed 5
+  runs in ``make release-test`` only. A dump in a longer stretch of engine
+  reads (a tree instance's flooding reads, or a fetch that never pauses) has
+  not been measured.
 * The mix of ``top_search_mix`` was lightened to fit the first-window term
   of the job charge, and on that mix seed 2 also passes on the memory manager
   without the dump reader's lower priority (in a side run the worst block
-  waited 13,373 clocks against 16,992 allowed). The test therefore shows the
-  priority at work in its figures, but it would not catch a loss of it.
+  waited 13,373 clocks against 16,992 allowed), because its one span of about
+  75,500 clocks builds too small a backlog and the engine's 10% of spare time
+  works it off afterwards. Seed 4 guards the priority instead. It keeps a
+  dump in flight from about frame 4,500 to past the end of the input, while
+  the fetch-heavy instances search, and with the priority no ready block of
+  a fetch-heavy instance is left uncounted at a checkpoint (instance 0 waits
+  4,352 clocks against 20,831 allowed). The seed's generator prints the
+  scheduler model's longest waits with every job lengthened by one factor.
+  At 10% each instance stays within its allowed clocks (at most 13,574 clocks
+  against 13,840 to 23,634 allowed), and at 20% and 30% every instance exceeds
+  them (27,393 to 34,939 and 48,854 to 55,579 clocks). With the priority
+  the dump reader takes a read ahead of the fetch only by the 1,024-clock
+  bound, at most 1/16 of the read data channel. The side run on seed 2 points to jobs about 25 to 30% longer while
+  a dump reader served level with the fetch dumps, which in seed 4 would
+  last for the whole search of the fetch-heavy instances, so seed 4 is built
+  to fail without the priority with about twice the allowed wait. No run of
+  seed 4 on a memory manager without the priority is recorded here.
 * The S/N is not bit-exact, so when two peaks of one cluster lie within a
   fraction of a percent of each other, the design may report either one as
   the candidate's best peak. In ``top_search_mix`` seed 8 the design reports

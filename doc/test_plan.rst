@@ -594,11 +594,34 @@ peak of its cluster within the tolerance of its S/N.
        (0.447 to 0.448 beats) over about 75,500 clocks, 528 dump reads of 4 KB
        with at most 2 outstanding, the fetch at 0.379 beats a clock and the
        read data channel at 0.84. The oldest ready block waits at most 4,352
-       clocks at a checkpoint in seeds 1 and 2, and 8,448 in seeds 3 and 8. The
-       sifter's event buffer peaks at 1 of 32 entries in every seed.
+       clocks at a checkpoint in seeds 1, 2 and 4, and 8,448 in seeds 3 and 8.
+       The sifter's event buffer peaks at 1 of 32 entries in every seed.
+       Seed 4 guards the dump reader's lower priority. On the mix of seeds 1
+       and 2, with ring segments of 256 KB, the one-trial instance has a strong
+       pulse every 250 frames from frame 4,264, each asking for 2,600 frames
+       before it, so a dump is in flight from about frame 4,500 (clock 298,000)
+       to past the end of the input, while the fetch-heavy instances search
+       (two spans of 11 segments, 90,134 beats, 10 requests refused as busy).
+       With the priority the dump streams 0.475 beats a clock inside its
+       packets beside a window fetch of 0.342, and no ready block of a
+       fetch-heavy instance is left uncounted at a checkpoint. The seed's
+       generator prints the scheduler model's longest waits with every job
+       lengthened by one factor: at 10% every wait stays within its allowed
+       clocks, and at 20% the waits are 27,393 to 34,939 clocks against
+       13,840 to 23,634 allowed. A dump reader served level with the
+       window fetch would take about half of the read data channel and
+       lengthen the fetch-bound jobs beyond 10%, so the seed is built to fail
+       on such a memory manager (see the known issues for what was run).
+       Seed 5 measures a dump while the engine holds 4 or more reads:
+       three instances (seed 1's without the
+       N_DM = 14, C = 64 one, 49% of the engine) at 250 clocks of memory
+       latency, and spans of 600 frames before strong pulses from frame 4,380
+       on. Its block waits are printed and not held to the scheduler bound,
+       because the port's caps are set for 100 clocks, but every block must be
+       searched and no frame dropped.
      - throughput target, dump bandwidth, sifter event buffer, boxcar
        records
-     - 1 to 3, 8
+     - 1 to 5, 8
    * - ``top_search_admission``
      - Every refusal reason, commits in mid-traffic and window overlaps, and
        tree mode commits refused with ``COMMIT_RANGE`` (R below N_DM) and
@@ -1144,8 +1167,9 @@ The runs that stay in CI were chosen by these rules:
   Those seeds stay in CI:
   every channel count of ``top_chan_accuracy`` (the -60 dBc target at each
   size), M = 768 and 4,096 of ``top_reconstruct``, both mixes of
-  ``top_search_rate`` (review findings 3 and 4), both dump cases and the
-  seven-trial seed 8 of ``top_search_mix``, the pulse widths 1 to 16 (seeds 1 to 5) and 32 to 128
+  ``top_search_rate`` (review findings 3 and 4), both dump cases, the
+  seven-trial seed 8 and the dump reader's priority (seed 4) of
+  ``top_search_mix``, the pulse widths 1 to 16 (seeds 1 to 5) and 32 to 128
   (seed 11) of ``top_search_pulse``, and the fault kinds of
   ``top_iso_fault`` that only it reaches (seed 3, the only error response on
   a record write, and seed 5, the only stale row at a fault).
@@ -1222,9 +1246,11 @@ where they are given (the Verilator seeds of ``top_iso_fault`` and
      - Verilator (13 and 56 s)
      - other simulator (24 and 44 s)
    * - ``top_search_mix``
-     - 1 to 3, 8
-     - Verilator seeds 1, 2 and 8
-     - Verilator seed 3, other simulator
+     - 1 to 5, 8
+     - Verilator seeds 1, 2, 4 and 8 (seed 4 took 142 s, measured apart
+       from that run)
+     - Verilator seeds 3 and 5 (seed 5 took 134 s, measured apart from that
+       run), other simulator
    * - ``top_tree_pulse``
      - 1 to 8
      - Verilator seeds 1 and 4 (widths 1 and 8 frames)

@@ -23,6 +23,9 @@ SLOW_MEMORY_SEED = 5
 MEMORY_LATENCY = 100
 SLOW_MEMORY_LATENCY = 250
 
+# Job lengthenings for which seed 4's generator prints the scheduler model's waits
+STRETCH_FACTORS = (1.1, 1.2, 1.3)
+
 # Pulses of the fetch-heavy instances are smeared over tens of samples inside each summed
 # channel at delays near 4,096, so they are wider and stronger
 HEAVY_SNR = 40.0
@@ -143,8 +146,8 @@ def pulses(seed):
 
     Seed 4 has a strong pulse of the one-trial instance every 250 frames from frame 4,264,
     each asking for 2,600 frames before it, so that a new span is accepted soon after the
-    last one is sent. The dump reader then asks for reads from about frame 4,300 to the end,
-    while the fetch-heavy instances search from frame 4,352 on. Seed 5 dumps spans of 600
+    last one is sent. The dump reader then asks for reads from about frame 4,500 to past the
+    end of the input, while the fetch-heavy instances search from frame 4,352 on. Seed 5 dumps spans of 600
     frames before its strong pulses from frame 4,380 on in the same way.
     """
     cfgs = mix(seed)
@@ -243,6 +246,28 @@ def schedule_waits(insts, frames):
     return waits, result
 
 
+def stretched_waits(insts, frames, factor):
+    """Longest wait of each instance in the scheduler model with every job factor times longer.
+
+    This is the model's view of a window fetch that loses read bandwidth, as it would beside
+    a dump reader served level with it. The model's instance class is swapped for the run
+    only, since the model has no setting for it.
+    """
+    class Stretched(search_sched._Instance):
+        def granted(self):
+            block, last, ticks, tail = super().granted()
+            return block, last, int(ticks * factor), int(tail * factor)
+
+    plain = search_sched._Instance
+    search_sched._Instance = Stretched
+    try:
+        _, result = schedule_waits(insts, frames)
+    finally:
+        search_sched._Instance = plain
+    return [max((record.finish - record.ready for record in result.blocks
+                 if record.inst == index), default=0.0) for index in range(len(insts))]
+
+
 def allowed_clocks(insts, frames):
     """Clocks from a block's readiness by which it must be counted, for each instance.
 
@@ -294,6 +319,13 @@ def main():
               f"jobs {search.job_sizes(cfg.ndm)}, "
               f"{ss.expected_blocks(frames, cfg, 0)} blocks, model wait {waits[index]:.0f}, "
               f"longest job {jobs[index]:.0f}, allowed {allowed[index]} clocks", flush=True)
+    if seed == LONG_DUMP_SEED:
+        for factor in STRETCH_FACTORS:
+            waits = stretched_waits(insts, frames, factor)
+            over = [index for index in range(len(insts)) if waits[index] > allowed[index]]
+            print(f"gen: scheduler model with every job {factor} times its charge: longest waits "
+                  f"{[round(wait) for wait in waits]} clocks, over the allowed clocks for "
+                  f"instances {over}", flush=True)
     pre, post, quota, depth = dump_settings(seed)
     print(f"gen: dump span {pre} frames before and {post} after, quota {quota}, depth {depth}, "
           f"segments of {1 << (seg_log2(seed) - 10)} KB, memory latency {memory_latency(seed)} "
