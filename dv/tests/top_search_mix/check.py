@@ -31,6 +31,10 @@ RECORD_VALUES = 128
 # Window fetch beats a clock above which a packet counts as sent beside a busy fetch
 BUSY_FETCH = 0.2
 
+# Longest pause between dump packets of seed 4 while the fetch-heavy instances search, the
+# 16,000 clocks between its pulses and room for the candidate to close
+DUMP_PAUSE_CLOCKS = 25000
+
 
 def read_pairs(path):
     """Lines 'name value' of a harness file, as a dict of ints."""
@@ -253,7 +257,7 @@ def report_dumps(verdict, outdir):
     path = os.path.join(outdir, "dump_watch.txt")
     if not os.path.exists(path):
         verdict.check(False, "dump_watch.txt is missing")
-        return
+        return []
     packets = []
     reads = []
     peak = None
@@ -268,7 +272,7 @@ def report_dumps(verdict, outdir):
                 peak = int(fields[1])
     if not packets:
         verdict.check(False, "no dump packet logged")
-        return
+        return packets
     beats = sum(item[3] for item in packets)
     busy = sum(item[2] - item[1] + 1 for item in packets)
     fetch = sum(item[4] for item in packets)
@@ -312,6 +316,34 @@ def report_dumps(verdict, outdir):
         verdict.info(f"dump read spacing inside packets: median {inside[len(inside) // 2]} clocks, "
                      f"longest {inside[-1]}, {long_gaps} of {len(inside)} gaps of 1,000 clocks or "
                      f"more")
+    return packets
+
+
+def check_dump_cover(verdict, regs, packets):
+    """Dump packets from checkpoint 3 to checkpoint 7 with no long pause between spans.
+
+    Seed 4 guards the dump reader's priority only while a dump is in flight beside the
+    fetch-heavy search, whose blocks are counted at those checkpoints.
+    """
+    first = regs.get("point3_clock")
+    last = regs.get(f"point{len(gen.CHECKPOINTS) - 1}_clock")
+    if None in (first, last) or not packets:
+        verdict.check(False, "dump cover: checkpoint clocks or packets missing")
+        return
+    covered = first
+    longest = 0
+    for item in sorted(packets, key=lambda entry: entry[1]):
+        if item[2] < covered:
+            continue
+        longest = max(longest, item[1] - covered)
+        covered = item[2]
+        if covered >= last:
+            break
+    if covered < last:
+        longest = max(longest, last - covered)
+    verdict.check(longest <= DUMP_PAUSE_CLOCKS,
+                  f"dump in flight from clock {first} to {last} with pauses of at most "
+                  f"{longest} clocks, {DUMP_PAUSE_CLOCKS} allowed")
 
 
 def main():
@@ -331,7 +363,9 @@ def main():
     check_instances(verdict, regs, insts, table, model, chosen)
     check_ring_search(verdict, regs, outdir, insts, table)
     check_dumps(verdict, regs, outdir, insts, model, seed)
-    report_dumps(verdict, outdir)
+    packets = report_dumps(verdict, outdir)
+    if seed == gen.LONG_DUMP_SEED:
+        check_dump_cover(verdict, regs, packets)
 
     level = read_pairs(os.path.join(outdir, "sifter_event_peak.txt"))
     verdict.info(f"sifter event buffer peak level {level.get('sifter_event_peak')} of "
