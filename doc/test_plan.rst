@@ -602,6 +602,8 @@ peak of its cluster within the tolerance of its S/N.
        before it, so a dump is in flight from about frame 4,500 (clock 298,000)
        to past the end of the input, while the fetch-heavy instances search
        (two spans of 11 segments, 90,134 beats, 10 requests refused as busy).
+       The check requires dump packets from the fourth to the eighth
+       checkpoint with no pause longer than 25,000 clocks (12,948 measured).
        With the priority the dump streams 0.475 beats a clock inside its
        packets beside a window fetch of 0.342, and no ready block of a
        fetch-heavy instance is left uncounted at a checkpoint. The seed's
