@@ -134,12 +134,13 @@ Design shortfalls
   0.448 beats) inside its packets in 528 reads of 4 KB, beside a window
   fetch of 0.379 beats a clock, and the read data channel runs at 0.84 beats
   a clock. Seed 1, whose packets meet no window fetch, streams 47.1 bytes a
-  clock (0.736 beats).
+  clock (0.736 beats). In the 13 of seed 2's 33 packets that meet a fetch of
+  0.2 beats a clock or more (0.591 on average there) the dump streams 17.8
+  bytes a clock (0.278 beats).
   Seed 4 keeps a dump in flight for about 200,000 clocks beside the
   fetch-heavy search and streams 0.475 beats a clock inside its packets
   beside a window fetch of 0.342, and 24.8 bytes a clock (0.387 beats) in
-  the 13 of its 22 packets that meet a fetch of 0.2 beats a clock or more
-  (0.455 on average there).
+  the 13 of its 22 packets that meet such a fetch (0.455 on average there).
   While the engine holds 4 or more reads for long, a dump gets one 4 KB read
   in about every 1,024 clocks, 4 bytes a clock. Seed 5 measures that case
   at 250 clocks of memory latency, where a fetch of one read in 65 clocks
