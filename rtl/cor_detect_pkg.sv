@@ -31,4 +31,28 @@ package cor_detect_pkg;
   localparam int POS_W = $clog2(FFT_LANES * MAX_NF);
   localparam int GROUP_BEAT_W = $clog2(MAX_NF);
 
+  // Cross products for full Stokes. The Baugh-Wooley array of a signed
+  // 18 x 18 product keeps columns 7 to 35, counts column 6 twice and adds
+  // -32, which centres the error of every product in -167 to +167. The
+  // constant reaches down to column 5, so products are in units of 2^5 and
+  // their two low bits are always set.
+  localparam int CROSS_FULL_W = 2 * FFT_W;
+  localparam int CROSS_KEEP_COL = 7;
+  localparam int CROSS_CORRECTION = -32;
+  localparam int CROSS_LSB = 5;
+  localparam int CROSS_PRODUCT_W = CROSS_FULL_W - CROSS_LSB;
+  localparam int CROSS_ERROR_MIN = -167;
+  localparam int CROSS_ERROR_MAX = 167;
+  localparam int CROSS_STAGES = 2;
+
+  // Stokes terms of one channel at the power LSB. U and V are twice a sum of
+  // two products, so they shift by one place less than the power.
+  localparam int STOKES_W = POWER_W + 1;
+  localparam int STOKES_SUM_W = CROSS_PRODUCT_W + 1;
+  localparam int STOKES_CROSS_SHIFT = DETECT_SHIFT - 1 - CROSS_LSB;
+  localparam int STOKES_Q_SUM_W = SQUARE_W + 2;
+  localparam int STOKES_STAGES = CROSS_STAGES + 1;
+
+  typedef logic [CROSS_PRODUCT_W-1:0] cross_row_t;
+
 endpackage
