@@ -57,7 +57,7 @@ lint: lists
 # Read the whole design in synthesis and refuse latches, loops and bad drivers.
 # The checks on built logic cover one top per run, so each unit top is read as
 # well, which also covers a unit that the top does not yet instantiate.
-ELAB_UNITS := cor_ingest cor_pfb cor_fft cor_requant cor_ring cor_mem cor_regs cor_detect cor_normalize cor_dedisp cor_dedisp_tree cor_boxcar cor_sifter
+ELAB_UNITS := cor_ingest cor_pfb cor_fft cor_requant cor_ring cor_mem cor_regs cor_detect cor_detect_stokes_term cor_normalize cor_dedisp cor_dedisp_tree cor_boxcar cor_sifter
 
 elab: lists
 	@status=0; \

@@ -1,6 +1,8 @@
 rtl/cor_detect_pkg.sv
 rtl/cor_detect_square.sv
 rtl/cor_detect_power.sv
+rtl/cor_detect_cross.sv
+rtl/cor_detect_stokes_term.sv
 rtl/cor_detect_context.sv
 rtl/cor_detect.sv
 rtl/cor_normalize_pkg.sv
