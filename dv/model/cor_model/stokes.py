@@ -160,6 +160,10 @@ def terms(xr, xi, yr, yi):
     ax = |X|^2 and ay = |Y|^2 of the truncated squarers (product units), and
     the power-LSB terms i (the detector's power P), q, u and v.
     """
+    for part in (xr, xi, yr, yi):
+        part = np.asarray(part)
+        if part.size and (part.min() < -(1 << (OPERAND_W - 1)) or part.max() >= 1 << (OPERAND_W - 1)):
+            raise ValueError("operand outside 18 bits")
     rr, ii, ri, ir = cross_products(xr, xi, yr, yi)
     ax = square(xr) + square(xi)
     ay = square(yr) + square(yi)

@@ -20,6 +20,7 @@ TESTS = (
     "test_search_pulse",
     "test_kurtosis",
     "test_tree",
+    "test_stokes",
 )
 
 
