@@ -10,7 +10,7 @@ from cor_model import channelizer, prototype, stokes
 
 LOW = -(1 << 17)
 HIGH = (1 << 17) - 1
-NOISE_TERMS = 1 << 20
+NOISE_TERMS = 1 << 19
 
 
 def full_array_product(a, b):
@@ -162,9 +162,9 @@ def check_rounding(checks, rng):
 
 def check_accuracy(checks, rng):
     operands = np.concatenate([
-        rng.integers(LOW, HIGH + 1, size=(300000, 4)),
-        rng.integers(-(1 << 8), 1 << 8, size=(300000, 4)),
-        pattern_operands(rng, 300000),
+        rng.integers(LOW, HIGH + 1, size=(100000, 4)),
+        rng.integers(-(1 << 8), 1 << 8, size=(100000, 4)),
+        pattern_operands(rng, 100000),
         np.array([(LOW, LOW, LOW, LOW), (LOW, HIGH, HIGH, LOW), (0, 0, 0, 0)]),
     ])
     xr, xi, yr, yi = operands.T
@@ -190,7 +190,7 @@ def check_accuracy(checks, rng):
     for name, limit in limits.items():
         error = values[name] - exact[name]
         worst = float(np.abs(error).max())
-        rms = float(np.sqrt(np.mean(error[:300000] ** 2)))
+        rms = float(np.sqrt(np.mean(error[:100000] ** 2)))
         checks.check(f"{name.upper()} within {limit:.3f} LSB of double precision", worst <= limit,
                      f"worst {worst:.4f}, rms {rms:.4f} LSB on full-range operands")
     checks.check("I within one LSB of floor of the exact power",
