@@ -741,6 +741,101 @@ change also restarts every running instance. The detector holds that restart
 until the last whole old-mode sample has gone out in full, so the restart does
 not cut it (see Restart).
 
+Cross products for full Stokes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The detector also forms the polarization terms of channel k of frame f from
+the same 18-bit X and Y. These terms feed full-Stokes detection, whose output
+port is not yet part of the block, so nothing here is seen at the ports. The
+exact values, in the IEEE/IAU form for linear feeds, are::
+
+   Q = |X|^2 - |Y|^2
+
+   U = 2 Re(X* Y) = 2 (X.I Y.I + X.Q Y.Q)
+
+   V = 2 Im(X* Y) = 2 (X.I Y.Q - X.Q Y.I).
+
+Each of the four products comes from a truncated signed 18 x 18 array of the
+Baugh-Wooley form, with no Booth recoding. For operands a and b with bits a_i
+and b_j, the full array holds a_i b_j at column i + j for i, j < 17, the
+complements of a_17 b_j and a_i b_17 at columns 17 + j and 17 + i, a_17 b_17
+at column 34, and the constant 2^18 + 2^35, all taken modulo 2^36. The
+truncated array keeps columns 7 to 35, adds every bit of column 6 into column
+7 (column 6 counts twice), drops columns 0 to 5, and adds the correction
+constant -32, which centres the error. This is variable-correction
+truncation, as in the thesis chapter "Opérateurs matériels pour l'évaluation
+de fonctions multiples", section 1.5.2. Columns 0 to 6 hold only a_i b_j with
+i and j below 7, so the truncated product is
+
+   T(a, b) = a b + e(a mod 2^7, b mod 2^7)
+
+   e(a, b) = 2^6 (sum over i + j = 6 of a_i b_j) - (sum over i + j < 6 of a_i b_j 2^(i+j)) - 32,
+
+read as a 36-bit two's complement value, which it never overflows. Note that
+T(a, b) = T(b, a) and that T(0, b) = -32.
+
+=========================  ==========================================
+Quantity                   Value
+=========================  ==========================================
+error e, every operand     -167 to +167, both reached
+mean of e                  -1/4 when the low 7 bits are uniform
+range of T                 -2^34 + 2^17 - 32 to 2^34 - 32
+T(-2^17, -2^17)            2^34 - 32
+T(-2^17, 2^17 - 1)         -2^34 + 2^17 - 32
+=========================  ==========================================
+
+The terms are scaled to the power LSB (2^12 product units) with
+
+   r_n(s) = sign(s) x floor((abs(s) + 2^(n-1)) / 2^n),
+
+which rounds to nearest with ties away from zero. It equals
+floor((s + 2^(n-1) - b) / 2^n), where b is 1 for negative s and 0 otherwise,
+so a carry-in and an arithmetic shift implement it. With A_X the sum of the
+truncated squares of X.I and X.Q, and A_Y that of Y.I and Y.Q, so that
+Q_k(f) = A_X + A_Y, the terms are
+
+   Pq_k(f) = r_12(A_X - A_Y)
+
+   Pu_k(f) = r_11(T(X.I, Y.I) + T(X.Q, Y.Q))
+
+   Pv_k(f) = r_11(T(X.I, Y.Q) - T(X.Q, Y.I)).
+
+The sum in Pu is 64 modulo 128, so it never lies half way. Pv and Pq do, and
+because of the rounding away from zero both change sign exactly when X and Y
+are exchanged. Unpolarized noise therefore gives them zero mean. Pu's mean
+for Gaussian noise stays below 2^-10 LSB (checked exactly at 16 and 64 LSBs
+rms), where truncation instead of rounding would bias each term by half an
+LSB.
+
+The errors below are taken before the scaling, against the exact 2U, 2V and
+Q in product units. The budget is a quarter of the power LSB (1,024 product
+units). The two products of a term share no operand, so each error range is
+reached. The last column gives the largest difference, in LSBs, between a
+term and the exact value divided by 2^12.
+
+======  =====================  ==========================  =================
+Term    Error before scaling   Range (power LSBs)          From exact / 2^12
+======  =====================  ==========================  =================
+Pu      -668 to +668           -2^24 + 128 to 2^24         2,588 / 4,096
+Pv      -668 to +668           -2^24 + 64 to 2^24 - 64     2,716 / 4,096
+Pq      -864 to +864           -2^23 to 2^23               2,912 / 4,096
+======  =====================  ==========================  =================
+
+Keeping one column fewer (columns 8 to 35, column 7 counted twice) would make
+a product's error span 754 whatever the constant, and that of Pv twice as
+much, past the budget. The model test ``test_stokes`` reproduces the error
+ranges from all 2^14 pairs of low operand bits and the term ranges from the
+product extremes.
+
+With the channelizer's forward transform, a tone in channel k below M/2
+whose y input lags its x input by a quarter period gives Pv = -P, and the
+same in channel M - k gives Pv = +P. In every channel, y = -j x gives
+negative V. A receiver whose mixing keeps the spectrum upright turns a field
+that is right-handed in the IEEE sense (x north, y east, turning from x
+toward y) into y = -j x, so positive V follows the IEEE/IAU convention only
+when the mixing inverts the spectrum. Otherwise you must negate V in
+software.
+
 Normalizer
 ~~~~~~~~~~
 

@@ -45,8 +45,14 @@ Unit tests
        area sizes printed, halving, a dispersed pulse found in the float and
        integer runs), the job split of the C = 1,024, N_DM = 2,048 case, the
        tree load, and the late payment and the time limit of tree jobs in
-       the scheduler.
-     - reference model, review finding 3
+       the scheduler. ``dv/model/tests/test_stokes.py`` reproduces the cross
+       products' kept columns against their budget from every pair of low
+       operand bits, checks the truncated array against the full one, the
+       product and term extremes, the rounding of U and V, the sign of V for
+       a quarter-period lag through the channelizer, the zero mean of U, V
+       and Q for unpolarized noise, the error against double precision, and
+       the 38-bit sums with their scaling.
+     - reference model, review finding 3, full-Stokes arithmetic
      - 1
    * - ``sched_mix``
      - The scheduler model over 4,000 random admitted mixes of one to four
