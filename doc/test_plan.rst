@@ -215,6 +215,15 @@ Unit tests
        complete and dropped when a mode change cuts them.
      - detector and integrator
      - 1, 2
+   * - ``cross``
+     - The four truncated cross products and the Q, U and V terms of one
+       channel against the model, on the corner cases of
+       ``dv/tests/cases/cross_corner.txt`` (product and term extremes, the
+       products' error extremes under several high parts, half-way V and Q
+       values of both signs) and 12,000 random cases per seed, driven with
+       random gaps and resets, every case checked once and in order.
+     - full-Stokes cross products
+     - 1, 2
    * - ``normalize``
      - Running statistics against the model and the ring tile layout in
        memory, with SK on and off over windows of 256, 512 and 1,024 samples,
