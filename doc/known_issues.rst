@@ -23,6 +23,17 @@ Tree dedispersion mode
 * The late payment of a tree job that a restart ends is charged at the job's
   end, two clocks after the restart, so the new stream's credit pays it.
 
+Full-Stokes detection
+---------------------
+
+* Only the cross products and the Q, U and V terms of one channel are built
+  (see Cross products for full Stokes in the interface). Their sums, the
+  Stokes output stream, its registers and its rate rule are not, so no
+  Stokes value reaches the ports.
+* V follows the IEEE/IAU sign only when the receiver's mixing inverts the
+  spectrum. With an upright spectrum a right-handed field gives negative V,
+  and software must negate it.
+
 Layout
 ------
 
