@@ -51,7 +51,7 @@ package cor_detect_pkg;
   localparam int STOKES_SUM_W = CROSS_PRODUCT_W + 1;
   localparam int STOKES_CROSS_SHIFT = DETECT_SHIFT - 1 - CROSS_LSB;
   localparam int STOKES_Q_SUM_W = SQUARE_W + 2;
-  localparam int STOKES_STAGES = CROSS_STAGES + 1;
+  localparam int STOKES_STAGES = CROSS_STAGES + 3;
 
   typedef logic [CROSS_PRODUCT_W-1:0] cross_row_t;
 

@@ -29,31 +29,36 @@ module cor_detect_stokes_term
   localparam int XR_YI = 2;
   localparam int XI_YR = 3;
 
-  localparam logic signed [STOKES_SUM_W-1:0] CROSS_HALF = STOKES_SUM_W'(1) <<< (STOKES_CROSS_SHIFT - 1);
-  localparam logic signed [STOKES_Q_SUM_W-1:0] Q_HALF = STOKES_Q_SUM_W'(1) <<< (POWER_SHIFT - 1);
-
   logic [PRODUCTS-1:0][FFT_W-1:0] multiplicand;
   logic [PRODUCTS-1:0][FFT_W-1:0] multiplier;
   logic [PRODUCTS-1:0] product_valid;
   logic [PRODUCTS-1:0][CROSS_PRODUCT_W-1:0] product;
   logic signed [STOKES_SUM_W-1:0] wide[PRODUCTS];
-  logic signed [STOKES_SUM_W-1:0] u_sum;
-  logic signed [STOKES_SUM_W-1:0] v_up;
-  logic signed [STOKES_SUM_W-1:0] v_down;
-  logic v_negative;
-  logic signed [STOKES_Q_SUM_W-1:0] x_square[2];
-  logic signed [STOKES_Q_SUM_W-1:0] y_square[2];
-  logic signed [STOKES_Q_SUM_W-1:0] q_difference;
-  logic signed [STOKES_Q_SUM_W-1:0] q_up;
-  logic signed [STOKES_Q_SUM_W-1:0] q_down;
-  logic q_negative;
-  logic signed [STOKES_SUM_W-1:0] u_scaled;
-  logic signed [STOKES_SUM_W-1:0] v_scaled;
-  logic signed [STOKES_Q_SUM_W-1:0] q_scaled;
+  logic signed [STOKES_Q_SUM_W-1:0] x_square_r[2];
+  logic signed [STOKES_Q_SUM_W-1:0] y_square_r[2];
+  logic signed [STOKES_SUM_W-1:0] u_sum_r;
+  logic signed [STOKES_SUM_W-1:0] v_sum_r;
+  logic signed [STOKES_Q_SUM_W-1:0] q_sum_r;
+  logic signed [STOKES_W-1:0] u_round_r;
+  logic signed [STOKES_W-1:0] v_round_r;
   logic signed [STOKES_W-1:0] q_r;
   logic signed [STOKES_W-1:0] u_r;
   logic signed [STOKES_W-1:0] v_r;
-  logic valid_r;
+  logic [2:0] valid_r;
+
+  // Divide by 2^shift and round to nearest, ties away from zero. The kept
+  // bits take a carry decided by the dropped bits and the sign, so only an
+  // incrementer follows the register of the sum.
+  function automatic logic signed [STOKES_W-1:0] round_away(logic signed [STOKES_SUM_W-1:0] value,
+                                                           int shift);
+    logic [STOKES_SUM_W-1:0] dropped;
+    logic [STOKES_SUM_W-1:0] half;
+    logic up;
+    dropped = value & ((STOKES_SUM_W'(1) << shift) - 1);
+    half = STOKES_SUM_W'(1) << (shift - 1);
+    up = (dropped > half) || (dropped == half && !value[STOKES_SUM_W-1]);
+    return STOKES_W'(value >>> shift) + STOKES_W'(up);
+  endfunction
 
   // Pair the operands of XrYr, XiYi, XrYi and XiYr
   assign multiplicand[XR_YR] = i_x.i;
@@ -78,51 +83,49 @@ module cor_detect_stokes_term
     );
   end
 
+  // Add the products
   for (genvar index = 0; index < PRODUCTS; index++) begin : g_wide
     assign wide[index] = STOKES_SUM_W'(signed'(product[index]));
   end
 
-  // Round U by adding the half. Each product carries the correction's
-  // -2^5, so the sum is an odd multiple of 2^6 and never lands half way, and
-  // this already gives ties away from zero.
-  assign u_sum = wide[XR_YR] + wide[XI_YI] + CROSS_HALF;
-  assign u_scaled = u_sum >>> STOKES_CROSS_SHIFT;
-
-  // Round V and Q half away from zero. The sums for either sign and the
-  // sign itself are formed side by side, so that no carry chain waits for
-  // another.
-  assign v_up = CROSS_HALF + wide[XR_YI] - wide[XI_YR];
-  assign v_down = (CROSS_HALF - 1) + wide[XR_YI] - wide[XI_YR];
-  assign v_negative = wide[XR_YI] < wide[XI_YR];
-  assign v_scaled = (v_negative ? v_down : v_up) >>> STOKES_CROSS_SHIFT;
-
-  for (genvar part = 0; part < 2; part++) begin : g_square
-    assign x_square[part] = STOKES_Q_SUM_W'(i_square_x[part]);
-    assign y_square[part] = STOKES_Q_SUM_W'(i_square_y[part]);
+  always_ff @(posedge clk) begin
+    u_sum_r <= wide[XR_YR] + wide[XI_YI];
+    v_sum_r <= wide[XR_YI] - wide[XI_YR];
   end
 
-  assign q_up = Q_HALF + x_square[0] + x_square[1] - y_square[0] - y_square[1];
-  assign q_down = (Q_HALF - 1) + x_square[0] + x_square[1] - y_square[0] - y_square[1];
-  assign q_difference = x_square[0] + x_square[1] - y_square[0] - y_square[1];
-  assign q_negative = q_difference[STOKES_Q_SUM_W-1];
-  assign q_scaled = (q_negative ? q_down : q_up) >>> POWER_SHIFT;
-
+  // Scale U and V to the power LSB, then wait for Q
   always_ff @(posedge clk) begin
-    q_r <= STOKES_W'(q_scaled);
-    u_r <= STOKES_W'(u_scaled);
-    v_r <= STOKES_W'(v_scaled);
+    u_round_r <= round_away(u_sum_r, STOKES_CROSS_SHIFT);
+    v_round_r <= round_away(v_sum_r, STOKES_CROSS_SHIFT);
+    u_r <= u_round_r;
+    v_r <= v_round_r;
+  end
+
+  // Register the squares first, because a sum of four does not fit the
+  // clock behind the port's input delay
+  always_ff @(posedge clk) begin
+    for (int part = 0; part < 2; part++) begin
+      x_square_r[part] <= STOKES_Q_SUM_W'(i_square_x[part]);
+      y_square_r[part] <= STOKES_Q_SUM_W'(i_square_y[part]);
+    end
+  end
+
+  // Take the difference of the square sums and scale it
+  always_ff @(posedge clk) begin
+    q_sum_r <= x_square_r[0] + x_square_r[1] - y_square_r[0] - y_square_r[1];
+    q_r <= round_away(STOKES_SUM_W'(q_sum_r), POWER_SHIFT);
   end
 
   // Track valid beats
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      valid_r <= 1'b0;
+      valid_r <= '0;
     end else begin
-      valid_r <= product_valid[XR_YR];
+      valid_r <= {valid_r[1:0], product_valid[XR_YR]};
     end
   end
 
-  assign o_valid = valid_r;
+  assign o_valid = valid_r[2];
   assign o_q = q_r;
   assign o_u = u_r;
   assign o_v = v_r;
@@ -140,23 +143,22 @@ module cor_detect_stokes_term
   a_gap_latency :
   assert property (@(posedge clk) disable iff (!rst_n) !i_valid |-> ##STOKES_STAGES !o_valid);
 
-  // U never lands half way
-  a_u_no_tie :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      product_valid[XR_YR] |-> u_sum[STOKES_CROSS_SHIFT-1:0] != '0);
-
   // Scaled terms fit the output without wrapping
-  a_q_fits :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      product_valid[XR_YR] |-> q_scaled == STOKES_Q_SUM_W'(signed'(STOKES_W'(q_scaled))));
+  function automatic bit fits(logic signed [STOKES_SUM_W-1:0] value, int shift);
+    longint scaled;
+    scaled = longint'(value) >>> shift;
+    return scaled >= -(longint'(1) <<< (STOKES_W - 1)) && scaled < (longint'(1) <<< (STOKES_W - 1)) - 1;
+  endfunction
 
   a_u_fits :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      product_valid[XR_YR] |-> u_scaled == STOKES_SUM_W'(signed'(STOKES_W'(u_scaled))));
+  assert property (@(posedge clk) disable iff (!rst_n) valid_r[0] |-> fits(u_sum_r, STOKES_CROSS_SHIFT));
 
   a_v_fits :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_r[0] |-> fits(v_sum_r, STOKES_CROSS_SHIFT));
+
+  a_q_fits :
   assert property (@(posedge clk) disable iff (!rst_n)
-      product_valid[XR_YR] |-> v_scaled == STOKES_SUM_W'(signed'(STOKES_W'(v_scaled))));
+      valid_r[1] |-> fits(STOKES_SUM_W'(q_sum_r), POWER_SHIFT));
 `endif
 
 endmodule
