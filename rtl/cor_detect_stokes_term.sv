@@ -28,6 +28,7 @@ module cor_detect_stokes_term
   localparam int XI_YI = 1;
   localparam int XR_YI = 2;
   localparam int XI_YR = 3;
+  localparam int TERM_STAGES = STOKES_STAGES - CROSS_STAGES;
 
   logic [PRODUCTS-1:0][FFT_W-1:0] multiplicand;
   logic [PRODUCTS-1:0][FFT_W-1:0] multiplier;
@@ -44,7 +45,7 @@ module cor_detect_stokes_term
   logic signed [STOKES_W-1:0] q_r;
   logic signed [STOKES_W-1:0] u_r;
   logic signed [STOKES_W-1:0] v_r;
-  logic [2:0] valid_r;
+  logic [TERM_STAGES-1:0] valid_r;
 
   // Divide by 2^shift and round to nearest, ties away from zero. The kept
   // bits take a carry decided by the dropped bits and the sign, so only an
@@ -121,11 +122,11 @@ module cor_detect_stokes_term
     if (!rst_n) begin
       valid_r <= '0;
     end else begin
-      valid_r <= {valid_r[1:0], product_valid[XR_YR]};
+      valid_r <= {valid_r[TERM_STAGES-2:0], product_valid[XR_YR]};
     end
   end
 
-  assign o_valid = valid_r[2];
+  assign o_valid = valid_r[TERM_STAGES-1];
   assign o_q = q_r;
   assign o_u = u_r;
   assign o_v = v_r;
