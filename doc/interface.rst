@@ -1690,6 +1690,188 @@ reads and writes its trial's 5-beat boxcar record. While tree jobs run, the
 dump reader gets less read bandwidth. The tree clients and their caps are in
 the memory port tables (see Memory port).
 
+Full-Stokes detection
+---------------------
+
+This section specifies full-Stokes detection, which is being added to the
+block. The cross products (see Cross products for full Stokes) and the
+output unit ``cor_stokes`` are built and tested on their own, but the
+detector's Q, U and V sums, the port on ``cor_top``, the registers and the
+rate rule are not yet, so none of this is seen at the ports of this release.
+
+Each instance runs Stokes I only, as described under Search arithmetic, or
+full Stokes. With full Stokes its detector context also sums Q, U and V over
+the same N_f channels and N_t frames as I, and sends each finished instance
+sample of I, Q, U and V as one packet on the Stokes output stream. The search
+always runs on I, and the I samples, F0 and everything after the detector are
+the same with full Stokes on or off.
+
+Stokes sums
+~~~~~~~~~~~
+
+Instance sample t of instance channel c has the I sum I_c(t) given under
+Detector and integrator, 32 bits and clamped, and the sums
+
+   S_c(t) = sum over j = 0..N_t - 1 and i = 0..N_f - 1 of PS_(c N_f + i)(F0 + t N_t + j)
+
+for S = Q, U and V, of the terms Pq, Pu and Pv given under Cross products for
+full Stokes. Q, U and V are summed in 38-bit two's complement. Every term lies
+within plus or minus 2^24 and a sum has at most 4,096 terms, so the sums are
+exact in any order and never wrap.
+
+The Stokes shift s (0 to 31) scales each value to 16 bits with rounding to
+nearest, ties away from zero, as the U and V terms are scaled, so that
+unpolarized Q, U and V keep a zero mean:
+
+   r(x) = x                                        for s = 0
+   r(x) = sign(x) floor((|x| + 2^(s-1)) / 2^s)     for s > 0
+
+For x of 0 or more this is floor((x + 2^(s-1)) / 2^s), and for negative x
+it is floor((x + 2^(s-1) - 1) / 2^s).
+
+   I_out = min(r(I), 65,535)
+   S_out = max(-32,768, min(r(S), 32,767))   for S = Q, U and V
+
+A value is saturated when the min or max takes effect, and an I sum that is
+held at its own clamp of 2^32 - 1 counts as saturated too, whatever s is.
+``STOKES_SAT_COUNT`` counts the saturated values of every sample that is
+scaled, up to 4 C per sample, whether its beats are sent or dropped. Samples
+whose frames are flagged invalid or gap are not excised on this stream: their
+sums are formed from every frame and sent with the flags set.
+
+Stokes output stream
+~~~~~~~~~~~~~~~~~~~~
+
+======================  =========  =====  ==============================================
+Signal                  Direction  Width  Meaning
+======================  =========  =====  ==============================================
+``o_stokes_tvalid``     output     1      AXI4-Stream valid
+``i_stokes_tready``     input      1      AXI4-Stream ready
+``o_stokes_tdata``      output     512    8 instance channels, see below
+``o_stokes_tlast``      output     1      last beat of a packet
+``o_stokes_tid``        output     2      instance, on every beat of its packet
+``o_stokes_tuser``      output     48     see below
+======================  =========  =====  ==============================================
+
+A packet is one instance sample of C channels in C/8 beats. Beat j carries
+instance channels 8j to 8j + 7, channel 8j + l in bits [64l+63:64l] as
+{V, U, Q, I}, I lowest. I is unsigned and Q, U and V are two's complement,
+each 16 bits.
+
+=========  =========================================================
+tuser      Meaning
+=========  =========================================================
+[31:0]     instance sample number t, on the first beat only
+[39:32]    stream count, on the first beat only
+[40]       first beat of a packet
+[41]       invalid, on the last beat only
+[42]       gap, on the last beat only
+[43]       filter saturation, on the last beat only
+[44]       FFT saturation, on the last beat only
+[45]       Stokes saturation, on the last beat only
+[46]       truncated, on the last beat only
+[47]       zero
+=========  =========================================================
+
+Fields that the table gives for one beat only read 0 on the other beats.
+Invalid, gap, filter saturation and FFT saturation are set when any frame of
+the sample's N_t frames carries that flag. Stokes saturation is set when any
+value of the packet is saturated. Truncated is set when the packet is shorter
+than C/8 beats or ends with a closing beat (see Flow control).
+
+Packets of different instances may interleave beat by beat, and a consumer
+separates them by ``o_stokes_tid``. Each instance's packets leave in sample
+order, with no gap in t other than the samples that were dropped whole. While
+a beat is stalled, ``o_stokes_tvalid`` stays high and ``o_stokes_tdata``,
+``o_stokes_tlast``, ``o_stokes_tid`` and ``o_stokes_tuser`` hold their
+values. Every output of the port is low in reset and in the first clock after
+it.
+
+The stream count of an instance is 0 after reset and steps by one, modulo
+256, at every restart of its stream (see Restart), a start from idle
+included. ``STREAM`` reads it. The sample number t of a packet counts from the
+F0 of the stream that its stream count names, so a consumer can time-tag
+every packet after drops across a restart: read ``STREAM``, ``START_FRAME``
+and ``STREAM`` again, and repeat if the two counts differ. Instance sample t
+then starts at frame F0 + t N_t.
+
+Flow control
+~~~~~~~~~~~~
+
+The detector never waits for the stream, so a stalled consumer costs Stokes
+packets and never the search. A beat is formed once its 8 channels have been
+summed, and it waits in its instance's merge buffer of two beats. The merge
+moves at most one beat per clock into a FIFO of 32 beats, taking the
+instances in round-robin order from the one after the instance it moved
+last, and the port sends the FIFO's beats in order. The rate rule below
+keeps every merge buffer from overflowing. The last 8 places of the FIFO are
+reserved, two for each instance. A packet holds one of its instance's
+reserved places from its first beat on, its last beat takes that place, and
+the place is free again once that beat has been accepted. Two places let a
+packet start while the last beat of the instance's previous packet still
+waits at the port.
+A beat is tested for room when the merge moves it, against the FIFO's
+occupancy at the start of that clock, so a place that a beat leaves is free
+from the next clock.
+
+* A packet starts only if its first beat finds room outside the reserved
+  places and one of its instance's reserved places is free. Otherwise the
+  sample is dropped whole, nothing of it is sent, and ``STOKES_DROP_COUNT``
+  increments.
+* A later beat that finds no room outside the reserved places is dropped, and
+  so is every following beat of the packet except its last, which takes the
+  reserved place with the truncated flag set. ``STOKES_TRUNC_COUNT``
+  increments once for the packet.
+* With ``i_stokes_tready`` high and the rate rule below met, no packet is
+  ever truncated or dropped.
+
+A stop or a fault of the instance ends a packet that has started and whose
+last beat has not been formed. Its remaining beats are not sent, and a
+closing beat with zero data, ``o_stokes_tlast``, the truncated flag and the
+sample's flags known so far takes the reserved place, and
+``STOKES_TRUNC_COUNT`` increments. A sample whose sums were still being
+accumulated is discarded with the I sums and sends nothing. A commit restart
+and a channelizer mode change never cut a packet, because the old stream's
+last whole sample leaves the detector in full before the restart.
+
+Configuration and rate rule
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The instance register ``STOKES`` holds the Stokes mode and shift. Both are
+captured by the commit like the other shadow registers and take effect at the
+context's next instance-sample boundary, without a restart and without any
+change to the search. The first packet after full Stokes is switched on is
+that of the first sample that starts under full Stokes, whose Q, U and V sums
+start from zero, and the last packet after it is switched off is that of the
+last sample that started under full Stokes. A new shift applies to the
+samples that start after it takes effect. A commit that also changes N_f
+restarts the stream at the block boundary, and the new mode and shift then
+apply from the new stream's first sample.
+
+A full-Stokes instance sends 4/N_f channels per clock during its sample's
+last frame, and every instance can send in the same frame. A commit is
+refused with ``COMMIT_STOKES`` if the sum of 48/N_f over the instances in full
+Stokes exceeds 96, one beat per clock. Until an instance's new Stokes mode
+or N_f has taken effect, it counts in that sum at the larger of its old and
+new rates, where an instance in Stokes I only counts 0. N_f does not depend
+on M, so a channelizer mode change cannot break the rule.
+
+Registers
+~~~~~~~~~
+
+======  ===================  ====  ============================================
+Offset  Name                 Type  Fields
+======  ===================  ====  ============================================
+0xC4    STOKES               RW    [0] full Stokes, [12:8] Stokes shift
+0xC8    STREAM               RO    [7:0] stream count
+0xCC    STOKES_SAT_COUNT     RO    Stokes values saturated
+0xD0    STOKES_TRUNC_COUNT   RO    Stokes packets truncated
+0xD4    STOKES_DROP_COUNT    RO    Stokes samples dropped whole
+======  ===================  ====  ============================================
+
+The counters saturate like the other instance counters. ``COMMIT_STOKES`` is
+refusal code 12, checked after ``COMMIT_PLAN``.
+
 Triggers, pins and dumps
 ------------------------
 
