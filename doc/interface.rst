@@ -1803,16 +1803,17 @@ packets and never the search. A beat is formed once its 8 channels have been
 summed, and it waits in its instance's merge buffer of two beats. The merge
 moves at most one beat per clock into a FIFO of 32 beats, taking the
 instances in round-robin order from the one after the instance it moved
-last, and the port sends the FIFO's beats in order. The rate rule below
-keeps every merge buffer from overflowing. The last 8 places of the FIFO are
+last, and the port offers the FIFO's beats in order, each from the clock
+after it was moved at the earliest. The rate rule below keeps every merge
+buffer from overflowing. The last 8 places of the FIFO are
 reserved, two for each instance. A packet holds one of its instance's
 reserved places from its first beat on, its last beat takes that place, and
 the place is free again once that beat has been accepted. Two places let a
 packet start while the last beat of the instance's previous packet still
 waits at the port.
-A beat is tested for room when the merge moves it, against the FIFO's
-occupancy at the start of that clock, so a place that a beat leaves is free
-from the next clock.
+A beat finds room outside the reserved places when the FIFO holds fewer
+than 24 beats at the start of the clock in which the merge moves it, so a
+place that a beat leaves is free from the next clock.
 
 * A packet starts only if its first beat finds room outside the reserved
   places and one of its instance's reserved places is free. Otherwise the
@@ -1825,11 +1826,13 @@ from the next clock.
 * With ``i_stokes_tready`` high and the rate rule below met, no packet is
   ever truncated or dropped.
 
-A stop or a fault of the instance ends a packet that has started and whose
-last beat has not been formed. Its remaining beats are not sent, and a
+A stop or a fault of the instance ends a packet whose first beat has been
+formed and whose last beat has not. The beats formed before the cut are
+moved and tested as usual, the beats not yet formed are not sent, and a
 closing beat with zero data, ``o_stokes_tlast``, the truncated flag and the
-sample's flags known so far takes the reserved place, and
-``STOKES_TRUNC_COUNT`` increments. A sample whose sums were still being
+sample's flags known so far follows them into the reserved place.
+``STOKES_TRUNC_COUNT`` increments once for the packet. If the sample was
+dropped whole, its closing beat is discarded too. A sample whose sums were still being
 accumulated is discarded with the I sums and sends nothing. A commit restart
 and a channelizer mode change never cut a packet, because the old stream's
 last whole sample leaves the detector in full before the restart.
