@@ -166,26 +166,6 @@ Design shortfalls
   runs in ``make release-test`` only. A dump in a longer stretch of engine
   reads (a tree instance's flooding reads, or a fetch that never pauses) has
   not been measured.
-* The mix of ``top_search_mix`` was lightened to fit the first-window term
-  of the job charge, and on that mix seed 2 also passes on the memory manager
-  without the dump reader's lower priority (in a side run the worst block
-  waited 13,373 clocks against 16,992 allowed), because its one span of about
-  75,500 clocks builds too small a backlog and the engine's 10% of spare time
-  works it off afterwards. Seed 4 guards the priority instead. It keeps a
-  dump in flight from about frame 4,500 to past the end of the input, while
-  the fetch-heavy instances search, and with the priority no ready block of
-  a fetch-heavy instance is left uncounted at a checkpoint (instance 0 waits
-  4,352 clocks against 20,831 allowed). The seed's generator prints the
-  scheduler model's longest waits with every job lengthened by one factor.
-  At 10% each instance stays within its allowed clocks (at most 13,574 clocks
-  against 13,840 to 23,634 allowed), and at 20% and 30% every instance exceeds
-  them (27,393 to 34,939 and 48,854 to 55,579 clocks). With the priority
-  the dump reader takes a read ahead of the fetch only by the 1,024-clock
-  bound, at most 1/16 of the read data channel. The side run on seed 2 points to jobs about 25 to 30% longer while
-  a dump reader served level with the fetch dumps, which in seed 4 would
-  last for the whole search of the fetch-heavy instances, so seed 4 is built
-  to fail without the priority with about twice the allowed wait. No run of
-  seed 4 on a memory manager without the priority is recorded here.
 * The S/N is not bit-exact, so when two peaks of one cluster lie within a
   fraction of a percent of each other, the design may report either one as
   the candidate's best peak. In ``top_search_mix`` seed 8 the design reports

@@ -628,7 +628,12 @@ peak of its cluster within the tolerance of its S/N.
        13,840 to 23,634 allowed. A dump reader served level with the
        window fetch would take about half of the read data channel and
        lengthen the fetch-bound jobs beyond 10%, so the seed is built to fail
-       on such a memory manager (see the known issues for what was run).
+       on such a memory manager. It does: on a copy of the design whose read
+       port serves the dump reader level with the engine's reads (its low
+       client mask cleared), the dump streams 0.666 beats a clock beside a
+       fetch of 0.299, instances 2 and 3 fall behind (their oldest ready
+       blocks wait 24,832 and 25,856 clocks against 23,634 and 13,840
+       allowed) and six block-count checks fail.
        Seed 5 measures a dump while the engine holds 4 or more reads:
        three instances (seed 1's without the
        N_DM = 14, C = 64 one, 49% of the engine) at 250 clocks of memory
