@@ -320,25 +320,29 @@ in every clock after reset.
 
 For the tree mode the wrapper checks the late payment. When a tree job ends
 after E clocks against its charge N with E above N, exactly its own instance
-pays 2 (E - N) half clocks, in the clock after the end reaches the
-scheduler, and no instance pays late at any other time. The overrun is also
-checked against 41,472 clocks, the bound stated in the interface
-specification, which holds only if the scheduler's charge of a tree job
-stays within that of the longest job. With the four-times limit below, this
-bounds an overrun to 4 max(N, K_block) - N engine clocks.
+pays 2 (E - N) half clocks, in the clock after the job's end, which is the
+first clock in which a job can be decided, and no instance pays late at any
+other time. A job stopped at the time limit pays nothing, because its fault
+returns the credit to zero. No instance is granted in the clock of its own
+payment (``c_grant_paid``), so every grant sees a credit that holds every
+payment due. The overrun is also checked against 41,472 clocks, the bound
+stated in the interface specification, which holds only if the scheduler's
+charge of a tree job stays within that of the longest job. With the four-times
+limit below, this bounds an overrun to 4 max(N, K_block) - N engine clocks.
 
 Assumptions: the executor's contract. A tree job that the engine takes holds
-the executor until the executor reports the job's end, and meanwhile the
-engine is not ready for a job, so no job is decided. The end names the job's
-instance and comes at the latest when the job has run 4 max(N, K_block)
-clocks, with N the charge of the taken job (rule 6). ``cor_dedisp`` gives
-the scheduler the executor's job ready, which is low while a job is active,
-and ``formal_wait.limit`` proves the rest of the contract on the executor's
-job control. Configurations, loads, ring fill levels, instance states,
-restarts, faults, tree mode bits, tree job lengths and fetcher stalls are
-free, so the proof covers any mix of direct and tree jobs, overruns and
-restarts. A job is handed on in the first clock in which the engine is ready
-for one.
+the executor up to and including the clock in which the job ends, and
+meanwhile the engine is not ready for a job, so no job is decided. The
+executor hands the scheduler the end in that clock and reports it a clock
+later. The end names the job's instance and comes at the latest when the job
+has run 4 max(N, K_block) clocks, with N the charge of the taken job (rule 6).
+``cor_dedisp`` gives the scheduler the executor's job ready, which is low
+while a job is active, and ``formal_wait.limit`` proves the rest of the
+contract on the executor's job control. Configurations, loads, ring fill
+levels, instance states, restarts, faults, tree mode bits, tree job lengths
+and fetcher stalls are free, so the proof covers any mix of direct and tree
+jobs, overruns and restarts. A job is handed on in the first clock in which
+the engine is ready for one.
 
 Tree job time limit (``formal_wait.limit``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -503,7 +507,8 @@ Proof              Assertions
                    (``g_tap_row_check``)
 ``formal_wait``    ``cor_dedisp_sched``: ``a_bounded_wait``, ``a_wait_grants``,
                    ``a_grant_ready``, ``a_credit_range``, ``a_late_after_end``,
-                   ``a_late_own``, ``a_late_amount``, ``a_late_bound``;
+                   ``a_late_own``, ``a_late_amount``, ``a_late_bound``,
+                   ``a_grant_paid``;
                    ``cor_dedisp_tree_plan``: ``a_limit_bound``,
                    ``a_limit_value``, ``a_limit_fault``; ``cor_dedisp``:
                    ``a_tree_taken_at_once`` for the scheduler's contract

@@ -12,16 +12,8 @@ Tree dedispersion mode
   at the top level, see the test plan), because a block at the reference size
   (C = 1,024, N_DM = 2,048, about 19,500 entries) takes about 600,000 engine
   clocks and a test would need several million clocks of simulation.
-* The interface has a tree job's late payment reach the credit in the clock
-  of the job's end. The scheduler applies it when the end reaches it, after
-  it has granted and charged the next block's first job in the clock of the
-  end. ``dedisp_tree_late`` checks the interface's order and fails, and the
-  bounded-wait proof checks the scheduler's own order. The credit reaches the
-  same value after both steps in either order (in ``dedisp_tree_late`` a
-  late payment of 388 half clocks lands after a charge of 24,576), and only
-  a grant decided between the two sees the credit without the debt.
 * The late payment of a tree job that a restart ends is charged at the job's
-  end, two clocks after the restart, so the new stream's credit pays it.
+  end, one clock after the restart, so the new stream's credit pays it.
 
 Layout
 ------

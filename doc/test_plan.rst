@@ -361,11 +361,9 @@ Unit tests
        clocks of memory latency, whose blocks end with a job of one root
        entry charged K_root = 56 clocks that runs about 250. Every charge and
        late payment is checked against the credit as in seed 1 of
-       ``dedisp_tree``, and every root row against the model's executor. It
-       fails today, because the late payment lands in the credit after the
-       charge of the next block's first job, which the scheduler grants in
-       the clock in which the executor reports the end, where the interface
-       has the credit pay at the end.
+       ``dedisp_tree``, and every root row against the model's executor, so
+       the late payment must reach the credit before the charge of the next
+       block's first job.
      - late payment
      - 6
    * - ``boxcar``
@@ -1511,7 +1509,9 @@ Proof                    Property
                          that its branch implies, never the bank being filled,
                          across mode changes
 ``formal_wait``          an instance with a ready job and a credit that is not
-                         negative is granted before any other is granted twice
+                         negative is granted before any other is granted
+                         twice, and no instance is granted while a late
+                         payment it owes is not yet in its credit
 ``formal_window.write``  no write burst leaves its owner's window or a 4 KB
                          page
 ``formal_window.read``   no read burst leaves its owner's window or a 4 KB page

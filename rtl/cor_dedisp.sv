@@ -106,8 +106,13 @@ module cor_dedisp
   logic tree_job_valid;
   logic tree_job_ready;
   logic tree_idle;
+  logic tree_ending_valid;
+  cor_tree_job_end_t tree_ending;
+  // The end report serves the testbenches' event logs only
+  /* verilator lint_off UNUSEDSIGNAL */
   logic tree_end_valid;
   cor_tree_job_end_t tree_end;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_INST-1:0] write_busy;
   logic tree_busy_valid;
   logic [INST_W-1:0] tree_busy_inst;
@@ -250,8 +255,8 @@ module cor_dedisp
       .o_job_tree(job_tree),
       .o_job(job),
       .o_tree_job(tree_job),
-      .i_tree_end_valid(tree_end_valid),
-      .i_tree_end(tree_end),
+      .i_tree_ending_valid(tree_ending_valid),
+      .i_tree_ending(tree_ending),
       .i_tree_busy_valid(tree_busy_valid),
       .i_tree_busy_inst(tree_busy_inst),
       .i_tree_busy_block(tree_busy_block),
@@ -317,6 +322,8 @@ module cor_dedisp
       .o_job_ready(tree_job_ready),
       .i_prior_busy(!direct_idle),
       .i_job(tree_job),
+      .o_job_ending_valid(tree_ending_valid),
+      .o_job_ending(tree_ending),
       .o_job_end_valid(tree_end_valid),
       .o_job_end(tree_end),
       .i_kill(kill),

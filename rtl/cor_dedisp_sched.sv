@@ -29,12 +29,10 @@ module cor_dedisp_sched
     output cor_dedisp_job_t o_job,
     output cor_tree_job_t o_tree_job,
 
-    // Tree job ends, the executor's job and its unanswered row writes
-    input logic i_tree_end_valid,
-    // The limit flag serves the executor's fault report only
-    /* verilator lint_off UNUSEDSIGNAL */
-    input cor_tree_job_end_t i_tree_end,
-    /* verilator lint_on UNUSEDSIGNAL */
+    // Tree job ends in the executor's clock of the end, a clock ahead of its
+    // report, the executor's job and its unanswered row writes
+    input logic i_tree_ending_valid,
+    input cor_tree_job_end_t i_tree_ending,
     input logic i_tree_busy_valid,
     input logic [INST_W-1:0] i_tree_busy_inst,
     input logic [BLOCK_W-1:0] i_tree_busy_block,
@@ -95,6 +93,7 @@ module cor_dedisp_sched
 
   // Late payments of tree jobs
   logic [CHARGE_W-1:0] flight_charge_r;
+  logic [NUM_INST-1:0] late_due;
   logic [NUM_INST-1:0] late_pend_r;
   logic [COST_W-1:0] late_r[NUM_INST];
 
@@ -413,25 +412,33 @@ module cor_dedisp_sched
   endfunction
 
   // A tree job that took E clocks from its start against its nominal charge N
-  // pays E - N more when E exceeds N, in half clocks
+  // pays E - N more when E exceeds N, in half clocks. The end is taken from
+  // the executor a clock ahead of its report and registered, so the payment
+  // enters the credit in the report clock, in which its instance is not
+  // granted, and the credit add keeps a clock of its own. A job stopped at the
+  // time limit pays nothing, because its fault returns the credit to zero.
+  always_comb begin
+    for (int i = 0; i < NUM_INST; i++) begin
+      late_due[i] = i_tree_ending_valid && !i_tree_ending.limit && (i_tree_ending.inst == INST_W'(i)) &&
+          (i_tree_ending.clocks > (CHARGE_W + 2)'(flight_charge_r));
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       late_pend_r <= '0;
       flight_charge_r <= '0;
     end else begin
-      late_pend_r <= '0;
+      late_pend_r <= late_due;
       if (grant && tree_r[grant_inst]) begin
         flight_charge_r <= tree_charge[grant_inst];
-      end
-      if (i_tree_end_valid && i_tree_end.clocks > (CHARGE_W + 2)'(flight_charge_r)) begin
-        late_pend_r[i_tree_end.inst] <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < NUM_INST; i++) begin
-      late_r[i] <= COST_W'(i_tree_end.clocks - (CHARGE_W + 2)'(flight_charge_r)) << 1;
+      late_r[i] <= COST_W'(i_tree_ending.clocks - (CHARGE_W + 2)'(flight_charge_r)) << 1;
     end
   end
 
@@ -740,11 +747,11 @@ module cor_dedisp_sched
   // A late payment follows only a tree job's end
   a_late_after_end :
   assert property (@(posedge clk) disable iff (!rst_n) late_pend_r != '0 |-> $past(
-      i_tree_end_valid
+      i_tree_ending_valid
   ));
 
   // Charge of the tree job that the executor took, and the overrun of the
-  // job whose end was reported last
+  // job that ended last
   localparam int CHARGE_MAX = JOB_ROOTS_MAX * K_ROOT + (JOB_ENTRIES_MAX - JOB_ROOTS_MAX) * K_ROW + K_BLOCK;
   localparam int LATE_MAX = (TIME_LIMIT_FACTOR - 1) * CHARGE_MAX;
 
@@ -763,9 +770,10 @@ module cor_dedisp_sched
     if (!rst_n) begin
       late_due_r <= 1'b0;
     end else begin
-      late_due_r <= i_tree_end_valid && (i_tree_end.clocks > WAIT_W'(taken_charge_r));
-      late_inst_r <= i_tree_end.inst;
-      late_clocks_r <= i_tree_end.clocks - WAIT_W'(taken_charge_r);
+      late_due_r <= i_tree_ending_valid && !i_tree_ending.limit &&
+          (i_tree_ending.clocks > WAIT_W'(taken_charge_r));
+      late_inst_r <= i_tree_ending.inst;
+      late_clocks_r <= i_tree_ending.clocks - WAIT_W'(taken_charge_r);
     end
   end
 
@@ -781,6 +789,14 @@ module cor_dedisp_sched
         late_pend_r[i] |-> late_r[i] == COST_W'(late_clocks_r) << 1);
     a_late_bound :
     assert property (@(posedge clk) disable iff (!rst_n) late_pend_r[i] |-> 32'(late_clocks_r) <= LATE_MAX);
+
+    // No grant to an instance whose due late payment is not yet in its
+    // credit, from the clock of the job's end to the clock of the payment
+    a_grant_paid :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        grant_onehot[i] |-> !(late_due_r && late_inst_r == INST_W'(i)) &&
+        !(i_tree_ending_valid && !i_tree_ending.limit && i_tree_ending.inst == INST_W'(i) &&
+        i_tree_ending.clocks > WAIT_W'(taken_charge_r)));
   end
 `endif
 

@@ -16,7 +16,9 @@ module cor_dedisp_tree
     // A direct job before the tree job still holds the window buffer
     input logic i_prior_busy,
 
-    // Job ends
+    // Job ends, in their own clock and reported a clock later
+    output logic o_job_ending_valid,
+    output cor_tree_job_end_t o_job_ending,
     output logic o_job_end_valid,
     output cor_tree_job_end_t o_job_end,
 
@@ -196,6 +198,8 @@ module cor_dedisp_tree
       .o_job_ready(o_job_ready),
       .i_job(i_job),
       .i_prior_busy(i_prior_busy),
+      .o_job_ending_valid(o_job_ending_valid),
+      .o_job_ending(o_job_ending),
       .o_job_end_valid(o_job_end_valid),
       .o_job_end(o_job_end),
       .i_last_done(last_done),

@@ -15,7 +15,9 @@ module cor_dedisp_tree_plan
     // A direct job before the tree job still holds the window buffer
     input logic i_prior_busy,
 
-    // Job ends
+    // Job ends, in their own clock and reported a clock later
+    output logic o_job_ending_valid,
+    output cor_tree_job_end_t o_job_ending,
     output logic o_job_end_valid,
     output cor_tree_job_end_t o_job_end,
     input logic i_last_done,
@@ -132,6 +134,10 @@ module cor_dedisp_tree_plan
   assign job_limit = job_active_r && !job_stale_r && (clocks_r == limit_r);
   assign job_done = i_last_done && (i_last_seq == seq_r);
   assign job_end = job_active_r && (job_done || job_killed || job_limit);
+
+  // Hand the end to the scheduler in its own clock for the late payment
+  assign o_job_ending_valid = job_end;
+  assign o_job_ending = '{inst: job_r.inst, clocks: clocks_r, limit: job_limit && !job_done};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -457,6 +463,11 @@ module cor_dedisp_tree_plan
   a_read_withdrawn :
   assert property (@(posedge clk) disable iff (!rst_n)
       o_ent_req_valid && !i_ent_req_ready && !job_active_r |=> !o_ent_req_valid);
+
+  // Every end is reported unchanged in the clock after it
+  a_end_reported :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      o_job_end_valid == $past(o_job_ending_valid) && (!o_job_end_valid || o_job_end == $past(o_job_ending)));
 `endif
 
 endmodule

@@ -30,6 +30,8 @@ module cor_formal_limit
   localparam int CLOCKS_W = CHARGE_W + 2;
 
   logic job_ready;
+  logic job_ending_valid;
+  cor_tree_job_end_t job_ending;
   logic job_end_valid;
   cor_tree_job_end_t job_end;
   logic plan_fault_valid;
@@ -42,6 +44,8 @@ module cor_formal_limit
       .o_job_ready(job_ready),
       .i_job(i_job),
       .i_prior_busy(i_prior_busy),
+      .o_job_ending_valid(job_ending_valid),
+      .o_job_ending(job_ending),
       .o_job_end_valid(job_end_valid),
       .o_job_end(job_end),
       .i_last_done(i_last_done),
@@ -136,8 +140,24 @@ module cor_formal_limit
     end
   end
 
+  // End that the scheduler takes, a clock ahead of the report
+  logic ending_valid_r;
+  cor_tree_job_end_t ending_r;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ending_valid_r <= 1'b0;
+    end else begin
+      ending_valid_r <= job_ending_valid;
+    end
+    ending_r <= job_ending;
+  end
+
   always_ff @(posedge clk) begin
     if (rst_n && live_r) begin
+      // The scheduler's end is the reported end a clock earlier
+      c_end_ending : assert (job_end_valid == ending_valid_r && (!job_end_valid || job_end == ending_r));
+
       // A job holds the executor until its end is reported, and the end
       // names its instance and the clocks it ran
       if (run_r && !job_end_valid) begin

@@ -16,8 +16,8 @@ module cor_formal_wait
     input logic [TIME_W-1:0] i_ring_samples[NUM_INST],
     input logic [NUM_INST-1:0] i_fault,
     input logic i_job_ready,
-    input logic i_tree_end_valid,
-    input cor_tree_job_end_t i_tree_end,
+    input logic i_tree_ending_valid,
+    input cor_tree_job_end_t i_tree_ending,
     input logic [NUM_INST-1:0] i_write_busy,
     input logic [NUM_INST-1:0] i_reading_valid,
     input logic [BLOCK_W-1:0] i_reading_block[NUM_INST]
@@ -54,8 +54,8 @@ module cor_formal_wait
       .o_job_tree(job_tree),
       .o_job(job),
       .o_tree_job(tree_job),
-      .i_tree_end_valid(i_tree_end_valid),
-      .i_tree_end(i_tree_end),
+      .i_tree_ending_valid(i_tree_ending_valid),
+      .i_tree_ending(i_tree_ending),
       .i_tree_busy_valid(1'b0),
       .i_tree_busy_inst('0),
       .i_tree_busy_block('0),
@@ -103,9 +103,9 @@ module cor_formal_wait
   end
 
   // Executor contract. A taken tree job holds the executor, which takes no
-  // job and lets no job be decided until it reports the job's end. The end
-  // names the job's instance and comes at the latest when the job has run
-  // four times the larger of its charge and K_block.
+  // job and lets no job be decided up to and including the clock in which
+  // the job ends. The end names the job's instance and comes at the latest
+  // when the job has run four times the larger of its charge and K_block.
   logic job_taken;
   logic tree_run_r;
   logic [INST_W-1:0] run_inst_r;
@@ -123,33 +123,43 @@ module cor_formal_wait
       tree_run_r   <= 1'b1;
       run_inst_r   <= tree_job.inst;
       run_charge_r <= tree_job.charge;
-    end else if (i_tree_end_valid) begin
+    end else if (i_tree_ending_valid) begin
       tree_run_r <= 1'b0;
     end
   end
 
   always_comb begin
-    if (i_tree_end_valid) begin
-      assume (tree_run_r && i_tree_end.inst == run_inst_r && i_tree_end.clocks <= run_limit);
+    if (i_tree_ending_valid) begin
+      assume (tree_run_r && i_tree_ending.inst == run_inst_r && i_tree_ending.clocks <= run_limit);
     end
-    if (tree_run_r && !i_tree_end_valid) begin
+    if (tree_run_r) begin
       assume (!i_job_ready);
     end
   end
 
-  // Overrun of the tree job whose end was reported, paid in the next clock
+  // Overrun of the tree job that ended, due in the next clock, the first in
+  // which a job can be decided, and in the credit a clock after that
   logic late_due_r;
   logic [INST_W-1:0] late_inst_r;
   logic [CHARGE_W+1:0] late_clocks_r;
+  logic [NUM_INST-1:0] late_unpaid;
+  logic [NUM_INST-1:0] late_unpaid_r;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       late_due_r <= 1'b0;
+      late_unpaid_r <= '0;
     end else begin
-      late_due_r <= i_tree_end_valid && (i_tree_end.clocks > (CHARGE_W + 2)'(run_charge_r));
-      late_inst_r <= i_tree_end.inst;
-      late_clocks_r <= i_tree_end.clocks - (CHARGE_W + 2)'(run_charge_r);
+      late_due_r <= i_tree_ending_valid && !i_tree_ending.limit &&
+          (i_tree_ending.clocks > (CHARGE_W + 2)'(run_charge_r));
+      late_inst_r <= i_tree_ending.inst;
+      late_clocks_r <= i_tree_ending.clocks - (CHARGE_W + 2)'(run_charge_r);
+      late_unpaid_r <= late_unpaid;
     end
+  end
+
+  for (genvar i = 0; i < NUM_INST; i++) begin : g_unpaid
+    assign late_unpaid[i] = late_due_r && late_inst_r == INST_W'(i);
   end
 
   // A grant shows as a new job on the fetcher port in the next clock
@@ -202,8 +212,9 @@ module cor_formal_wait
     end
   end
 
-  // Check the bound, that a free fetcher is never left idle, and that a
-  // tree job's overrun is paid by its own instance in full
+  // Check the bound, that a free fetcher is never left idle, that a tree
+  // job's overrun is paid by its own instance in full, and that no grant
+  // sees a credit without a payment that is due
   for (genvar i = 0; i < NUM_INST; i++) begin : g_wait
     for (genvar j = 0; j < NUM_INST; j++) begin : g_other
       always_ff @(posedge clk) begin
@@ -225,6 +236,9 @@ module cor_formal_wait
       if (rst_n && live_r && late_due_r && late_inst_r == INST_W'(i)) begin
         c_late_amount : assert (u_sched.late_r[i] == COST_W'(late_clocks_r) << 1);
         c_late_bound : assert (32'(late_clocks_r) <= LATE_MAX);
+      end
+      if (rst_n && live_r && granted[i]) begin
+        c_grant_paid : assert (!late_unpaid_r[i]);
       end
     end
   end
