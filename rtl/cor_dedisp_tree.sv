@@ -168,7 +168,7 @@ module cor_dedisp_tree
   cor_tree_root_t root_out;
   // The count serves the assertions only
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [TABLE_IDX_W-1:0] table_count;
+  logic [TABLE_COUNT_W-1:0] table_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Row writes

@@ -61,7 +61,7 @@ module cor_dedisp_tree_issue
 
     // Write table
     input logic [TABLE_DEPTH-1:0] i_table_release,
-    output logic [TABLE_IDX_W-1:0] o_table_count,
+    output logic [TABLE_COUNT_W-1:0] o_table_count,
     output logic [TABLE_DEPTH-1:0] o_table_dead,
     output logic [NUM_INST-1:0] o_write_busy,
 
@@ -521,7 +521,10 @@ module cor_dedisp_tree_issue
         end
         o_write_busy[i] <= busy;
       end
-      o_table_count <= TABLE_IDX_W'($countones(tab_busy_r));
+      // Count writes entered and left rather than busy entries, so that a
+      // write entered into a busy entry shows as more writes than entries
+      o_table_count <= o_table_count + TABLE_COUNT_W'(go && !entry_r.entry.root) -
+          TABLE_COUNT_W'($countones(i_table_release & tab_busy_r));
     end
   end
 

@@ -147,6 +147,7 @@ package cor_tree_pkg;
   localparam int SRC_PARTS_W = 3;
   localparam int TABLE_DEPTH = `COR_TREE_TABLE_DEPTH;
   localparam int TABLE_IDX_W = $clog2(TABLE_DEPTH);
+  localparam int TABLE_COUNT_W = $clog2(TABLE_DEPTH + 1);
   localparam int SLOT_IDX_W = ROW_OFFSET_W + 1;
   localparam int ZERO_LIMIT_W = $clog2(TREE_ROW_SAMPLES + 1);
   localparam int WORD_SAMPLES = AXI_DATA_W / TREE_SAMPLE_W;
