@@ -211,6 +211,9 @@ trace.
      - every tree entry is charged K_root
      - ``c_late_bound``, 28 clocks
    * - ``formal_wait``
+     - an instance is granted in the clock of its own late payment
+     - ``c_grant_paid``, 30 clocks
+   * - ``formal_wait``
      - the round robin starts at the last granted instance
      - ``c_bounded_wait``, 23 clocks
    * - ``formal_wait``
