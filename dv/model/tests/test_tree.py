@@ -15,6 +15,16 @@ REFERENCE = ((256, 1024, 8439), (1024, 2048, 21493), (4096, 2048, 28659))
 TARGET_SNR = 10.0
 MAX_LOSS = 0.05
 
+# Worst and RMS error in samples of a reference plan's channel delays against round(sweep u(c)), by split rule
+MAX_DELAY_ERROR = {"level": 3, "path": 2}
+MAX_DELAY_RMS = {"level": 0.7, "path": 0.6}
+
+# Plans of the testbenches as (M, N_f, N_DM, sweep step), on the channelizer's delay table
+TEST_PLANS = ((1024, 8, 192, 1), (1024, 8, 128, 2), (1024, 16, 96, 4), (1024, 8, 48, 8), (512, 4, 48, 8),
+              (256, 2, 48, 8), (256, 1, 32, 8), (256, 4, 256, 1), (256, 8, 320, 1), (256, 8, 56, 5),
+              (256, 4, 1024, 1), (256, 16, 256, 1), (256, 2, 256, 1), (256, 8, 128, 1), (256, 16, 64, 1),
+              (4096, 16, 256, 1), (4096, 16, 512, 1), (1024, 16, 64, 4), (1024, 16, 64, 1))
+
 
 def test_encoding(checks, rng):
     # Pack a row entry and a root entry by hand from the bit tables
@@ -363,6 +373,68 @@ def test_builder(checks):
         sweeps = plan.root_sweeps()
         bottom = (np.arange(ndm) * int(search.table_entries(tree_plan.band_table(channels), 1)[-1]) + (1 << 15)) >> 16
         checks.check(f"{label}: sweeps are the bottom channel's delays", np.array_equal(sweeps, bottom))
+        units = search.table_entries(tree_plan.band_table(channels), 1)
+        worst, rms = tree_plan.delay_error(plan, units)
+        checks.check(f"{label}: channel delays within {MAX_DELAY_ERROR['level']} samples of round(sweep u), "
+                     f"RMS within {MAX_DELAY_RMS['level']}",
+                     worst <= MAX_DELAY_ERROR["level"] and rms <= MAX_DELAY_RMS["level"],
+                     f"worst {worst}, RMS {rms:.3f}")
+
+        # Build the same trials with splits picked on whole paths
+        started = time.time()
+        path = tree_plan.build_plan(units, list(range(ndm)), method="path")
+        path_worst, path_rms = tree_plan.delay_error(path, units)
+        print(f"[tree] C {channels} N_DM {ndm} on whole paths: {path.count} entries, rows by level "
+              f"{path.level_entries}, state area {path.state_bytes} bytes ({path.state_bytes / 2 ** 20:.1f} MB), "
+              f"h = {path.halvings}, built in {time.time() - started:.1f} s", flush=True)
+        checks.check(f"{label} on whole paths: no plan fault, rows written once and read after their write",
+                     tree.check_plan(path.entries, ndm, channels) is None and not ancestry(path))
+        checks.check(f"{label} on whole paths: fewer entries than a full table", ndm < path.count <= plan_count)
+        checks.check(f"{label} on whole paths: channel delays within {MAX_DELAY_ERROR['path']} samples, RMS "
+                     f"within {MAX_DELAY_RMS['path']} and below the level rule's {rms:.3f}",
+                     path_worst <= MAX_DELAY_ERROR["path"] and path_rms <= MAX_DELAY_RMS["path"] and path_rms < rms,
+                     f"worst {path_worst}, RMS {path_rms:.3f}")
+
+
+def test_delay_error(checks):
+    # Measure the testbenches' plans by both split rules
+    for M, nf, ndm, step in TEST_PLANS:
+        units = search.table_entries(search.unit_table(M), nf)
+        sweeps = [step * d for d in range(ndm)]
+        found = {}
+        for method in ("level", "path"):
+            plan = tree_plan.build_plan(units, sweeps, method=method)
+            found[method] = (plan.count,) + tree_plan.delay_error(plan, units)
+        detail = ", ".join(f"{method} R {count} worst {worst} RMS {rms:.3f}"
+                           for method, (count, worst, rms) in found.items())
+        checks.check(f"M {M} N_f {nf} N_DM {ndm} step {step}: channel delays within the bounds of each rule, "
+                     f"lower RMS on whole paths",
+                     all(found[method][1] <= MAX_DELAY_ERROR[method] and found[method][2] <= MAX_DELAY_RMS[method]
+                         for method in found) and found["path"][2] < found["level"][2], detail)
+
+    # Check the measurement against the paths summed by the executor
+    units = search.table_entries(search.unit_table(256), 4)
+    plan = tree_plan.build_plan(units, list(range(24)), method="path")
+    paths = tree_plan.root_paths(plan)
+    agree = True
+    for channel in (0, plan.channels // 3, 2 * plan.channels // 3, plan.channels - 1):
+        leaves = np.zeros((4 * 256, plan.channels), dtype=np.int64)
+        leaves[600, channel] = 1
+        run = tree_exec.execute(plan.entries, plan.channels, plan.ndm, leaves, 4, strict=False)
+        stream = np.concatenate(list(run.roots), axis=1)
+        arrivals = [np.nonzero(stream[d])[0] for d in range(plan.ndm)]
+        agree &= all(list(found) == [600 + paths[d, channel]] for d, found in enumerate(arrivals))
+    checks.check("path delays read from the entries match impulses through the executor", agree)
+
+    # Exact delays at tolerance 0, and an error that a wrong shift shows
+    exact = tree_plan.build_plan(units, list(range(24)), method="path", tolerance=0)
+    checks.check("tolerance 0 gives every channel round(sweep u) exactly, each sum once",
+                 tree_plan.delay_error(exact, units) == (0, 0.0) and not ancestry(exact),
+                 f"{tree_plan.delay_error(exact, units)}, R {exact.count} against {plan.count}")
+    root = plan.entries[-1]
+    moved = tree.Entry(**{**vars(root), "shift": root.shift + 3})
+    broken = tree.Plan(plan.entries[:-1] + [moved], plan.channels, plan.sweeps, plan.state_slots, plan.halvings)
+    checks.check("a shift moved by 3 shows as an error of 3 samples", tree_plan.delay_error(broken, units)[0] >= 3)
 
 
 def test_halving(checks):
@@ -608,6 +680,8 @@ def main():
     test_executor(checks, rng)
     print("[tree] reference builder", flush=True)
     test_builder(checks)
+    print("[tree] channel delay error", flush=True)
+    test_delay_error(checks)
     print("[tree] halving", flush=True)
     test_halving(checks)
     print("[tree] dispersed pulse", flush=True)
