@@ -1247,6 +1247,45 @@ an entry cannot hold. It halves the sums of the levels at which a sum of
 leaves could outgrow 16 bits, so the roots carry the scale 2^-h, where h is
 ``plan.halvings``, and the S/N does not depend on it except for rounding.
 
+The builder has two rules for splitting a row into its halves, and both write
+the same entry format under the same plan rules. By default
+(``method="level"``) it rounds each node's split from the node's own delay,
+so a channel's delay drifts from round(sweep u(c)), the delay that direct
+mode uses, by up to about half a sample per level. With ``method="path"``
+each root asks for its trial's delays round(sweep u(c)), and each node picks
+the rows of its halves and the shift among the neighbouring rows of each
+half by the channels that the whole path misses. A node then holds one row
+for each delay of its top channel that a path needs. A channel that is a
+sample off loses its share of a pulse one sample wide, so such a pulse
+reads a lower S/N in tree mode than in direct mode.
+``tree_plan.delay_error(plan, units)`` gives the worst and RMS error of a
+plan's channel delays against round(sweep u(c)) over all trials, read from
+its entries. The ``tolerance`` argument of the path rule trades entries for
+accuracy. Below its default of 1 it gives a half its own row for the exact
+delays where every neighbouring row misses more than that share of the
+half's channels, and at 0 every delay is exact, which for C = 64 and 24
+trials takes 386 entries against 179.
+
+======  =======  ======  ======  ============  ====  ===========  =========
+C       N_DM     Rule    R       State area    h     Worst error  RMS error
+======  =======  ======  ======  ============  ====  ===========  =========
+256     1,024    level   7,421   4.7 MB        0     3            0.66
+256     1,024    path    7,368   4.7 MB        0     2            0.53
+1,024   2,048    level   19,477  14.0 MB       2     3            0.65
+1,024   2,048    path    19,445  14.0 MB       2     2            0.56
+4,096   2,048    level   26,088  18.7 MB       4     3            0.65
+4,096   2,048    path    26,175  18.8 MB       4     2            0.59
+======  =======  ======  ======  ============  ====  ===========  =========
+
+The table gives the builder's plans for a band with f_hi / f_lo = 2.35 and
+sweeps of 0 to N_DM - 1 samples, with the errors in samples, as
+``dv/model/tests/test_tree.py`` builds and measures them. Over the plans of
+the testbenches (C = 16 to 256, N_DM = 32 to 1,024) the level rule's worst
+error is 2 samples with an RMS of at most 0.66, and the path rule's is 1 or 2
+samples with an RMS of at most 0.53. The path rule takes 1 to 10 s per plan
+there and up to about 2 minutes at C = 4,096, against a few seconds for the
+level rule.
+
 For example, an instance at M = 256 with N_f = 8 (C = 32), N_t = 2 and 64
 trials with sweeps of 0 to 63 samples, on the delay table of a band whose
 frequency falls by half from channel 0 to channel 255, is built with

@@ -43,9 +43,11 @@ Unit tests
        hand-packed bytes, each plan fault rule, the executor against a
        per-sample loop, the reference builder's plans (entry counts and state
        area sizes printed, halving, a dispersed pulse found in the float and
-       integer runs), the job split of the C = 1,024, N_DM = 2,048 case, the
-       tree load, and the late payment and the time limit of tree jobs in
-       the scheduler.
+       integer runs), the channel delay error of the builder's plans against
+       round(sweep u(c)) at the reference sizes and at every testbench's plan
+       size, checked against impulses through the executor, the job split of
+       the C = 1,024, N_DM = 2,048 case, the tree load, and the late payment
+       and the time limit of tree jobs in the scheduler.
      - reference model, review finding 3
      - 1
    * - ``sched_mix``
