@@ -297,6 +297,21 @@ Search targets
   them as target misses and does not fail on them. Seeds 2 to 8 find every
   pulse within one trial, with seeds 2, 3 and 5 to 8 run by ``make
   release-test``.
+
+  The plan's channel delays lie up to 2 samples from round(sweep u(c)),
+  with an RMS error of 0.60 samples (``tree_plan.delay_error``), because
+  the builder rounds each level's split on its own. The builder's path
+  rule (``method="path"``) lowers that to 0.49 samples with 14 more
+  entries. In the floating-point model it finds the pulse that was below
+  the threshold at S/N 6.45 (direct 7.35) at its trial, but it reads the
+  pulses at trials 151.92 and 127.69 at DM 154 and 129, and the direct
+  search on the same samples reads the first at DM 150, 1.92 trials away.
+  With the path rule seed 2 reads its pulse at trial 114.80 at DM 116, as
+  the direct search does, where the level rule's plan reads DM 114. At one
+  frame and S/N 10 the S/N stays within about 1 of its peak over 3 to 5
+  trials, so which trial peaks follows the noise in both modes, and a more
+  accurate plan moves the misses rather than removing them. The level rule
+  therefore stays the builder's default.
 * The boxcar S/N assumes white noise, while the 4/3-oversampled frames are
   correlated, so noise reaches the threshold more often than Gaussian
   statistics predict.
