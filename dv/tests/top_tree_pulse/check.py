@@ -104,6 +104,10 @@ def main():
                      f"w {1 << best_float[3]} S/N {best_float[0]:.2f}, integer tree S/N {best_int[0]:.2f} DM "
                      f"{best_int[1]}, direct integer S/N {best_direct[0]:.2f} DM {best_direct[1]} t "
                      f"{best_direct[2]}")
+        # Print the table line, the design's best candidate or else the integer model's best row
+        tree_snr = max(item.snr for item in inside) if inside else best_int[0]
+        verdict.info(f"pulse {number} table: tree S/N {tree_snr:.2f}, direct S/N {best_direct[0]:.2f}, ratio "
+                     f"{tree_snr / best_direct[0]:.3f}{'' if inside else ' (integer model, no design candidate)'}")
         if not inside and not model_inside:
             misses += 1
             verdict.info(f"pulse {number}: TARGET MISS, no candidate within {span} samples of t {end} in the "
