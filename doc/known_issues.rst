@@ -302,12 +302,14 @@ Search targets
   with an RMS error of 0.60 samples (``tree_plan.delay_error``), because
   the builder rounds each level's split on its own. The builder's path
   rule (``method="path"``) lowers that to 0.49 samples with 14 more
-  entries. In the floating-point model it finds the pulse that was below
-  the threshold at S/N 6.45 (direct 7.35) at its trial, but it reads the
-  pulses at trials 151.92 and 127.69 at DM 154 and 129, and the direct
-  search on the same samples reads the first at DM 150, 1.92 trials away.
-  With the path rule seed 2 reads its pulse at trial 114.80 at DM 116, as
-  the direct search does, where the level rule's plan reads DM 114. At one
+  entries. With it the design finds the pulse that was below the threshold
+  at S/N 6.48 (direct 7.36) at its trial, but it reads the pulses at trials
+  151.92 and 127.69 at DM 154 and 129, and the direct search on the same
+  samples reads the first at DM 150, 1.92 trials away. With the path rule
+  seed 2 reads its pulse at trial 114.80 at DM 116, as the direct search
+  does, where the level rule's plan reads DM 114. These runs of the path
+  rule were made on Verilator with the test's generator and check given the
+  path rule's plan, and the integer model on the same ring agrees. At one
   frame and S/N 10 the S/N stays within about 1 of its peak over 3 to 5
   trials, so which trial peaks follows the noise in both modes, and a more
   accurate plan moves the misses rather than removing them. The level rule
