@@ -294,7 +294,8 @@ Search targets
   ring makes the same misses, and the design's S/N stays within 0.34% of the
   floating-point tree, so these are target misses of the tree mode, whose
   per-channel timing error is larger than direct mode's. The test prints
-  them as target misses and does not fail on them. Seeds 2 to 8 find every
+  them as target misses and fails on them, so it is listed in
+  ``dv/known_failures.txt``. Seeds 2 to 8 find every
   pulse within one trial, with seeds 2, 3 and 5 to 8 run by ``make
   release-test``.
 
