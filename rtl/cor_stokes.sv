@@ -1,0 +1,176 @@
+// Stokes output unit
+
+module cor_stokes
+  import cor_pkg::*;
+  import cor_stokes_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Finished channel sums of each detector context
+    input cor_stokes_in_t i_sums[NUM_INST],
+
+    // Stokes output stream
+    output logic o_stokes_tvalid,
+    input logic i_stokes_tready,
+    output logic [STOKES_TDATA_W-1:0] o_stokes_tdata,
+    output logic o_stokes_tlast,
+    output logic [STOKES_TID_W-1:0] o_stokes_tid,
+    output logic [STOKES_TUSER_W-1:0] o_stokes_tuser,
+
+    // Counter events of each instance
+    output logic [SAT_COUNT_W-1:0] o_sat_count[NUM_INST],
+    output logic [NUM_INST-1:0] o_trunc_event,
+    output logic [NUM_INST-1:0] o_drop_event
+);
+
+  logic [NUM_INST-1:0] beat_valid;
+  cor_stokes_beat_t beat[NUM_INST];
+
+  // Scale and pack each context
+  for (genvar inst = 0; inst < NUM_INST; inst++) begin : g_pack
+    cor_stokes_pack u_pack (
+        .clk(clk),
+        .rst_n(rst_n),
+        .i_sums(i_sums[inst]),
+        .o_beat_valid(beat_valid[inst]),
+        .o_beat(beat[inst]),
+        .o_sat_count(o_sat_count[inst])
+    );
+  end
+
+  // Merge the contexts onto the stream
+  cor_stokes_merge u_merge (
+      .clk(clk),
+      .rst_n(rst_n),
+      .i_beat_valid(beat_valid),
+      .i_beat(beat),
+      .o_stokes_tvalid(o_stokes_tvalid),
+      .i_stokes_tready(i_stokes_tready),
+      .o_stokes_tdata(o_stokes_tdata),
+      .o_stokes_tlast(o_stokes_tlast),
+      .o_stokes_tid(o_stokes_tid),
+      .o_stokes_tuser(o_stokes_tuser),
+      .o_trunc_event(o_trunc_event),
+      .o_drop_event(o_drop_event)
+  );
+
+`ifndef SYNTHESIS
+  localparam int STREAMS = 2 ** STREAM_W;
+
+  cor_stokes_tuser_t user;
+  logic accept;
+  logic [NUM_INST-1:0] packet_open_r;
+  logic [NUM_INST-1:0] sent_any_r;
+  logic [STREAM_W-1:0] sent_stream_r[NUM_INST];
+  logic [TIME_W-1:0] sent_sample_r[NUM_INST];
+  logic [CHAN_CNT_W-1:0] packet_beats_r[NUM_INST];
+  logic [CHAN_CNT_W-1:0] expected_beats;
+
+  // Channels of the last whole sample of each stream. The channel count of an
+  // instance changes only at a restart, which steps its stream count.
+  logic [NUM_INST-1:0] input_open_r;
+  logic [STREAM_W-1:0] input_stream_r[NUM_INST];
+  logic [CHAN_CNT_W-1:0] input_channels_r[NUM_INST];
+  logic [CHAN_CNT_W-1:0] stream_channels_r[NUM_INST][STREAMS];
+
+  assign user = o_stokes_tuser;
+  assign accept = o_stokes_tvalid && i_stokes_tready;
+  assign expected_beats = stream_channels_r[o_stokes_tid][sent_stream_r[o_stokes_tid]] >> BEAT_SLOT_W;
+
+  // Count the channels presented per sample
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      input_open_r <= '0;
+      for (int inst = 0; inst < NUM_INST; inst++) begin
+        input_channels_r[inst] <= '0;
+        for (int stream = 0; stream < STREAMS; stream++) begin
+          stream_channels_r[inst][stream] <= '0;
+        end
+      end
+    end else begin
+      for (int inst = 0; inst < NUM_INST; inst++) begin
+        if (i_sums[inst].first) begin
+          input_open_r[inst] <= 1'b1;
+          input_stream_r[inst] <= i_sums[inst].stream;
+          input_channels_r[inst] <= CHAN_CNT_W'(i_sums[inst].count);
+        end else if (input_open_r[inst]) begin
+          input_channels_r[inst] <= input_channels_r[inst] + CHAN_CNT_W'(i_sums[inst].count);
+          if (i_sums[inst].last) begin
+            stream_channels_r[inst][input_stream_r[inst]] <=
+                input_channels_r[inst] + CHAN_CNT_W'(i_sums[inst].count);
+          end
+        end
+        if (i_sums[inst].last || i_sums[inst].cut) begin
+          input_open_r[inst] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Track open packets, their length and the last sample sent of each instance
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      packet_open_r <= '0;
+      sent_any_r <= '0;
+      for (int inst = 0; inst < NUM_INST; inst++) begin
+        packet_beats_r[inst] <= '0;
+      end
+    end else if (accept) begin
+      packet_beats_r[o_stokes_tid] <= user.first ? CHAN_CNT_W'(1) : packet_beats_r[o_stokes_tid] + 1'b1;
+      if (user.first) begin
+        packet_open_r[o_stokes_tid] <= 1'b1;
+        sent_any_r[o_stokes_tid] <= 1'b1;
+        sent_stream_r[o_stokes_tid] <= user.stream;
+        sent_sample_r[o_stokes_tid] <= user.sample;
+      end
+      if (o_stokes_tlast) begin
+        packet_open_r[o_stokes_tid] <= 1'b0;
+      end
+    end
+  end
+
+  // One tlast per packet
+  a_first_opens :
+  assert property (@(posedge clk) disable iff (!rst_n) accept && user.first |-> !packet_open_r[o_stokes_tid]);
+  a_beat_in_packet :
+  assert property (@(posedge clk) disable iff (!rst_n) accept && !user.first |-> packet_open_r[o_stokes_tid]);
+
+  // Packet length C/8 unless truncated, and never longer
+  a_packet_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept && o_stokes_tlast && !user.truncated |-> packet_beats_r[o_stokes_tid] + 1'b1 == expected_beats);
+  a_truncated_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept && o_stokes_tlast && user.truncated |-> packet_beats_r[o_stokes_tid] + 1'b1 <= expected_beats);
+
+  // Each instance's packets in sample order
+  a_sample_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept && user.first && sent_any_r[o_stokes_tid] && user.stream == sent_stream_r[o_stokes_tid]
+      |-> user.sample > sent_sample_r[o_stokes_tid]);
+
+  // Fields that belong to one beat only
+  a_user_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) o_stokes_tvalid |-> !user.zero);
+  a_user_first_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      o_stokes_tvalid && !user.first |-> user.sample == '0 && user.stream == '0);
+  a_user_last_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      o_stokes_tvalid && !o_stokes_tlast |-> !user.invalid && !user.gap && !user.pfb_sat &&
+      !user.fft_sat && !user.stokes_sat && !user.truncated);
+
+  // Nothing sent or counted in reset or in the first clock after it
+  a_quiet_after_reset :
+  assert property (@(posedge clk) !rst_n |=> !o_stokes_tvalid && o_stokes_tdata == '0 &&
+      !o_stokes_tlast && o_stokes_tid == '0 && o_stokes_tuser == '0 && o_trunc_event == '0 &&
+      o_drop_event == '0);
+
+  for (genvar inst = 0; inst < NUM_INST; inst++) begin : g_sat_checks
+    a_sat_quiet_after_reset :
+    assert property (@(posedge clk) !rst_n |=> o_sat_count[inst] == '0);
+  end
+`endif
+
+endmodule

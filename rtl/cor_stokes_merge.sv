@@ -1,0 +1,264 @@
+// Stokes beat merge, room test and output stream
+
+module cor_stokes_merge
+  import cor_pkg::*;
+  import cor_stokes_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Formed beats of each context
+    input logic [NUM_INST-1:0] i_beat_valid,
+    input cor_stokes_beat_t i_beat[NUM_INST],
+
+    // Stokes output stream
+    output logic o_stokes_tvalid,
+    input logic i_stokes_tready,
+    output logic [STOKES_TDATA_W-1:0] o_stokes_tdata,
+    output logic o_stokes_tlast,
+    output logic [STOKES_TID_W-1:0] o_stokes_tid,
+    output logic [STOKES_TUSER_W-1:0] o_stokes_tuser,
+
+    // Counter events
+    output logic [NUM_INST-1:0] o_trunc_event,
+    output logic [NUM_INST-1:0] o_drop_event
+);
+
+  // Packet state of an instance at the merge
+  typedef enum logic [1:0] {
+    PACKET_IDLE = 2'd0,
+    PACKET_SEND = 2'd1,
+    PACKET_TRUNCATE = 2'd2,
+    PACKET_DROP = 2'd3
+  } packet_state_e;
+
+  cor_stokes_beat_t buffer_r[NUM_INST][MERGE_BEATS];
+  logic [MERGE_COUNT_W-1:0] buffer_count_r[NUM_INST];
+  logic [NUM_INST-1:0] buffer_head_r;
+  logic [NUM_INST-1:0] request;
+  logic [NUM_INST-1:0] grant;
+  logic [INST_W-1:0] grant_inst;
+  logic [INST_W-1:0] last_inst_r;
+  logic move;
+  cor_stokes_beat_t moved;
+
+  packet_state_e state_r[NUM_INST];
+  packet_state_e state_nxt;
+  logic [RESERVED_W-1:0] reserved_r[NUM_INST];
+  logic general_room;
+  logic reserved_free;
+  logic push;
+  logic push_last;
+  logic drop_start;
+  logic close_truncated;
+  cor_stokes_word_t push_word;
+
+  logic fifo_valid;
+  logic pop;
+  cor_stokes_word_t head_word;
+  logic [FIFO_LEVEL_W-1:0] level;
+  logic [STOKES_WORD_W-1:0] head_bits;
+
+  // Keep formed beats in two-beat buffers
+  for (genvar inst = 0; inst < NUM_INST; inst++) begin : g_buffer
+    logic taken;
+    logic tail;
+
+    assign request[inst] = buffer_count_r[inst] != '0;
+    assign taken = move && grant[inst];
+    assign tail = buffer_head_r[inst] ^ (buffer_count_r[inst] == MERGE_COUNT_W'(1));
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        buffer_count_r[inst] <= '0;
+        buffer_head_r[inst]  <= 1'b0;
+      end else begin
+        buffer_count_r[inst] <= buffer_count_r[inst] + MERGE_COUNT_W'(i_beat_valid[inst]) -
+            MERGE_COUNT_W'(taken);
+        if (taken) begin
+          buffer_head_r[inst] <= !buffer_head_r[inst];
+        end
+      end
+    end
+
+    // With the buffer full and its head taken, the tail is the head's slot
+    always_ff @(posedge clk) begin
+      if (i_beat_valid[inst]) begin
+        buffer_r[inst][tail] <= i_beat[inst];
+      end
+    end
+  end
+
+  // Take the instances in round-robin order from the one after the last moved
+  always_comb begin
+    grant = '0;
+    grant_inst = last_inst_r;
+    for (int step = NUM_INST; step >= 1; step--) begin
+      logic [INST_W-1:0] candidate;
+      candidate = last_inst_r + INST_W'(step);
+      if (request[candidate]) begin
+        grant = '0;
+        grant[candidate] = 1'b1;
+        grant_inst = candidate;
+      end
+    end
+  end
+
+  assign move = request != '0;
+  assign moved = buffer_r[grant_inst][buffer_head_r[grant_inst]];
+
+  // Test the moved beat for room against the occupancy at the start of the clock
+  assign general_room = level < FIFO_LEVEL_W'(GENERAL_BEATS);
+  assign reserved_free = reserved_r[grant_inst] < RESERVED_W'(RESERVED_PER_INST);
+
+  always_comb begin
+    state_nxt = state_r[grant_inst];
+    push = 1'b0;
+    drop_start = 1'b0;
+    close_truncated = 1'b0;
+    unique case (state_r[grant_inst])
+      PACKET_IDLE: begin
+        if (general_room && reserved_free) begin
+          push = 1'b1;
+          state_nxt = PACKET_SEND;
+        end else begin
+          drop_start = 1'b1;
+          state_nxt  = PACKET_DROP;
+        end
+      end
+      PACKET_SEND: begin
+        if (moved.last) begin
+          push = 1'b1;
+          close_truncated = moved.user.truncated;
+          state_nxt = PACKET_IDLE;
+        end else if (general_room) begin
+          push = 1'b1;
+        end else begin
+          state_nxt = PACKET_TRUNCATE;
+        end
+      end
+      PACKET_TRUNCATE: begin
+        if (moved.last) begin
+          push = 1'b1;
+          close_truncated = 1'b1;
+          state_nxt = PACKET_IDLE;
+        end
+      end
+      default: begin
+        if (moved.last) begin
+          state_nxt = PACKET_IDLE;
+        end
+      end
+    endcase
+    push = push && move;
+    drop_start = drop_start && move;
+    close_truncated = close_truncated && move;
+  end
+
+  assign push_last = push && moved.last;
+
+  always_comb begin
+    push_word = '{tid: grant_inst, beat: moved};
+    push_word.beat.user.truncated = close_truncated;
+  end
+
+  // Step the packet states and the reserved places. A reserved place is taken
+  // by a last beat and freed from the clock after that beat is accepted.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_inst_r <= '0;
+      for (int inst = 0; inst < NUM_INST; inst++) begin
+        state_r[inst] <= PACKET_IDLE;
+        reserved_r[inst] <= '0;
+      end
+      o_trunc_event <= '0;
+      o_drop_event  <= '0;
+    end else begin
+      if (move) begin
+        last_inst_r <= grant_inst;
+        state_r[grant_inst] <= state_nxt;
+      end
+      for (int inst = 0; inst < NUM_INST; inst++) begin
+        reserved_r[inst] <= reserved_r[inst] +
+            RESERVED_W'(push_last && (grant_inst == INST_W'(inst))) -
+            RESERVED_W'(pop && head_word.beat.last && (head_word.tid == INST_W'(inst)));
+      end
+      o_trunc_event <= close_truncated ? grant : '0;
+      o_drop_event  <= drop_start ? grant : '0;
+    end
+  end
+
+  cor_stokes_fifo #(
+      .WIDTH(STOKES_WORD_W),
+      .DEPTH(FIFO_BEATS)
+  ) u_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .i_push(push),
+      .i_data(push_word),
+      .o_valid(fifo_valid),
+      .i_pop(pop),
+      .o_data(head_bits),
+      .o_level(level)
+  );
+
+  // Drive the stream, every field low while no beat is offered. A beat moved
+  // while the FIFO is empty is offered in the same clock.
+  assign head_word = head_bits;
+  assign pop = fifo_valid && i_stokes_tready;
+  assign o_stokes_tvalid = fifo_valid;
+  assign o_stokes_tdata = fifo_valid ? head_word.beat.data : '0;
+  assign o_stokes_tlast = fifo_valid && head_word.beat.last;
+  assign o_stokes_tid = fifo_valid ? head_word.tid : '0;
+  assign o_stokes_tuser = fifo_valid ? head_word.beat.user : '0;
+
+`ifndef SYNTHESIS
+  // Merge buffers never overflow
+  for (genvar inst = 0; inst < NUM_INST; inst++) begin : g_buffer_checks
+    a_buffer_room :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        i_beat_valid[inst] |-> buffer_count_r[inst] < MERGE_COUNT_W'(MERGE_BEATS) || (move && grant[inst]));
+    a_reserved_release :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pop && head_word.beat.last && head_word.tid == INST_W'(inst) |->
+        reserved_r[inst] != '0 || (push_last && grant_inst == INST_W'(inst)));
+  end
+
+  // One beat moved per clock while any waits, and a last beat always finds its
+  // reserved place free, so the reserved places are never overfilled
+  a_grant_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) move |-> $onehot(
+      grant
+  ) && request[grant_inst]);
+  a_last_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) push_last |-> reserved_free);
+  a_reserved_level :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> level < FIFO_LEVEL_W'(FIFO_BEATS));
+  a_general_room :
+  assert property (@(posedge clk) disable iff (!rst_n) push && !moved.last |-> general_room);
+
+  // Packets open with a first beat and close with a last beat
+  a_first_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      move |-> moved.user.first == (state_r[grant_inst] == PACKET_IDLE));
+
+  // Stream handshake
+  a_stream_held :
+  assert property (@(posedge clk) disable iff (!rst_n) o_stokes_tvalid && !i_stokes_tready |=> o_stokes_tvalid);
+  a_stream_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) o_stokes_tvalid && !i_stokes_tready |=> $stable(
+      o_stokes_tdata
+  ) && $stable(
+      o_stokes_tlast
+  ) && $stable(
+      o_stokes_tid
+  ) && $stable(
+      o_stokes_tuser
+  ));
+  a_quiet_after_reset :
+  assert property (@(posedge clk) !rst_n |=> !o_stokes_tvalid && !o_stokes_tlast &&
+      o_stokes_tdata == '0 && o_stokes_tid == '0 && o_stokes_tuser == '0 &&
+      o_trunc_event == '0 && o_drop_event == '0);
+`endif
+
+endmodule
