@@ -5,7 +5,7 @@ JOBS ?= 4
 BUILD ?= build
 TOP := cor_top
 TOP_LIST := rtl/cor_top.f
-UNIT_LISTS := $(wildcard rtl/cor_front.f rtl/cor_fft.f rtl/cor_stream.f rtl/cor_regs.f rtl/cor_detect.f rtl/cor_dedisp.f rtl/cor_boxcar.f)
+UNIT_LISTS := $(wildcard rtl/cor_front.f rtl/cor_fft.f rtl/cor_stream.f rtl/cor_regs.f rtl/cor_detect.f rtl/cor_dedisp.f rtl/cor_boxcar.f rtl/cor_stokes.f)
 COMMON_LIST := $(BUILD)/lists/cor_common.f
 LIST_DIR := $(BUILD)/lists
 
@@ -57,7 +57,7 @@ lint: lists
 # Read the whole design in synthesis and refuse latches, loops and bad drivers.
 # The checks on built logic cover one top per run, so each unit top is read as
 # well, which also covers a unit that the top does not yet instantiate.
-ELAB_UNITS := cor_ingest cor_pfb cor_fft cor_requant cor_ring cor_mem cor_regs cor_detect cor_normalize cor_dedisp cor_dedisp_tree cor_boxcar cor_sifter
+ELAB_UNITS := cor_ingest cor_pfb cor_fft cor_requant cor_ring cor_mem cor_regs cor_detect cor_normalize cor_dedisp cor_dedisp_tree cor_boxcar cor_sifter cor_stokes
 
 elab: lists
 	@status=0; \

@@ -11,5 +11,6 @@ rtl/cor_fifo.sv
 -f rtl/cor_detect.f
 -f rtl/cor_dedisp.f
 -f rtl/cor_boxcar.f
+-f rtl/cor_stokes.f
 rtl/cor_top_checks.sv
 rtl/cor_top.sv
