@@ -36,9 +36,16 @@ module cor_stokes_merge
   logic [MERGE_COUNT_W-1:0] buffer_count_r[NUM_INST];
   logic [NUM_INST-1:0] buffer_head_r;
   logic [NUM_INST-1:0] request;
-  logic [NUM_INST-1:0] grant;
-  logic [INST_W-1:0] grant_inst;
+  logic [NUM_INST-1:0] request_nxt;
+  logic [NUM_INST-1:0] head_nxt;
   logic [INST_W-1:0] last_inst_r;
+  logic [INST_W-1:0] last_inst_nxt;
+  logic [NUM_INST-1:0] grant_r;
+  logic [NUM_INST-1:0] grant_nxt;
+  logic [INST_W-1:0] grant_inst_r;
+  logic [INST_W-1:0] grant_inst_nxt;
+  logic [NUM_INST-1:0][MERGE_BEATS-1:0] select_r;
+  logic [NUM_INST-1:0][MERGE_BEATS-1:0] select_nxt;
   logic move;
   cor_stokes_beat_t moved;
 
@@ -61,11 +68,14 @@ module cor_stokes_merge
 
   // Keep formed beats in two-beat buffers
   for (genvar inst = 0; inst < NUM_INST; inst++) begin : g_buffer
-    logic taken;
+    logic [MERGE_COUNT_W-1:0] count_nxt;
     logic tail;
 
     assign request[inst] = buffer_count_r[inst] != '0;
-    assign taken = move && grant[inst];
+    assign count_nxt = buffer_count_r[inst] + MERGE_COUNT_W'(i_beat_valid[inst]) -
+        MERGE_COUNT_W'(grant_r[inst]);
+    assign request_nxt[inst] = count_nxt != '0;
+    assign head_nxt[inst] = buffer_head_r[inst] ^ grant_r[inst];
     assign tail = buffer_head_r[inst] ^ (buffer_count_r[inst] == MERGE_COUNT_W'(1));
 
     always_ff @(posedge clk) begin
@@ -73,11 +83,8 @@ module cor_stokes_merge
         buffer_count_r[inst] <= '0;
         buffer_head_r[inst]  <= 1'b0;
       end else begin
-        buffer_count_r[inst] <= buffer_count_r[inst] + MERGE_COUNT_W'(i_beat_valid[inst]) -
-            MERGE_COUNT_W'(taken);
-        if (taken) begin
-          buffer_head_r[inst] <= !buffer_head_r[inst];
-        end
+        buffer_count_r[inst] <= count_nxt;
+        buffer_head_r[inst]  <= head_nxt[inst];
       end
     end
 
@@ -89,34 +96,66 @@ module cor_stokes_merge
     end
   end
 
-  // Take the instances in round-robin order from the one after the last moved
+  // Choose the next clock's beat, taking the instances in round-robin order
+  // from the one after the last moved. The choice is registered as a one-hot
+  // slot select, which keeps the arbiter off the path to the stream port.
+  assign last_inst_nxt = move ? grant_inst_r : last_inst_r;
+
   always_comb begin
-    grant = '0;
-    grant_inst = last_inst_r;
+    grant_nxt = '0;
+    grant_inst_nxt = '0;
     for (int step = NUM_INST; step >= 1; step--) begin
       logic [INST_W-1:0] candidate;
-      candidate = last_inst_r + INST_W'(step);
-      if (request[candidate]) begin
-        grant = '0;
-        grant[candidate] = 1'b1;
-        grant_inst = candidate;
+      candidate = last_inst_nxt + INST_W'(step);
+      if (request_nxt[candidate]) begin
+        grant_nxt = '0;
+        grant_nxt[candidate] = 1'b1;
+        grant_inst_nxt = candidate;
+      end
+    end
+    for (int inst = 0; inst < NUM_INST; inst++) begin
+      for (int slot = 0; slot < MERGE_BEATS; slot++) begin
+        select_nxt[inst][slot] = grant_nxt[inst] && (head_nxt[inst] == slot[0]);
       end
     end
   end
 
-  assign move = request != '0;
-  assign moved = buffer_r[grant_inst][buffer_head_r[grant_inst]];
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_inst_r <= '0;
+      grant_r <= '0;
+      grant_inst_r <= '0;
+      select_r <= '0;
+    end else begin
+      last_inst_r <= last_inst_nxt;
+      grant_r <= grant_nxt;
+      grant_inst_r <= grant_inst_nxt;
+      select_r <= select_nxt;
+    end
+  end
 
-  // Test the moved beat for room against the occupancy at the start of the clock
-  assign general_room = level < FIFO_LEVEL_W'(GENERAL_BEATS);
-  assign reserved_free = reserved_r[grant_inst] < RESERVED_W'(RESERVED_PER_INST);
+  // Read the chosen beat, zero when no beat moves
+  assign move = grant_r != '0;
 
   always_comb begin
-    state_nxt = state_r[grant_inst];
+    moved = '0;
+    for (int inst = 0; inst < NUM_INST; inst++) begin
+      for (int slot = 0; slot < MERGE_BEATS; slot++) begin
+        moved = moved | (buffer_r[inst][slot] & {$bits(cor_stokes_beat_t) {select_r[inst][slot]}});
+      end
+    end
+  end
+
+  // Test the moved beat for room against the occupancy at the start of the clock
+  assign general_room  = level < FIFO_LEVEL_W'(GENERAL_BEATS);
+  assign reserved_free = reserved_r[grant_inst_r] < RESERVED_W'(RESERVED_PER_INST);
+
+  always_comb begin
+    state_nxt = state_r[grant_inst_r];
     push = 1'b0;
     drop_start = 1'b0;
     close_truncated = 1'b0;
-    unique case (state_r[grant_inst])
+    unique case (state_r[grant_inst_r])
       PACKET_IDLE: begin
         if (general_room && reserved_free) begin
           push = 1'b1;
@@ -158,7 +197,7 @@ module cor_stokes_merge
   assign push_last = push && moved.last;
 
   always_comb begin
-    push_word = '{tid: grant_inst, beat: moved};
+    push_word = '{tid: grant_inst_r, beat: moved};
     push_word.beat.user.truncated = close_truncated;
   end
 
@@ -166,7 +205,6 @@ module cor_stokes_merge
   // by a last beat and freed from the clock after that beat is accepted.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      last_inst_r <= '0;
       for (int inst = 0; inst < NUM_INST; inst++) begin
         state_r[inst] <= PACKET_IDLE;
         reserved_r[inst] <= '0;
@@ -175,16 +213,15 @@ module cor_stokes_merge
       o_drop_event  <= '0;
     end else begin
       if (move) begin
-        last_inst_r <= grant_inst;
-        state_r[grant_inst] <= state_nxt;
+        state_r[grant_inst_r] <= state_nxt;
       end
       for (int inst = 0; inst < NUM_INST; inst++) begin
         reserved_r[inst] <= reserved_r[inst] +
-            RESERVED_W'(push_last && (grant_inst == INST_W'(inst))) -
+            RESERVED_W'(push_last && (grant_inst_r == INST_W'(inst))) -
             RESERVED_W'(pop && head_word.beat.last && (head_word.tid == INST_W'(inst)));
       end
-      o_trunc_event <= close_truncated ? grant : '0;
-      o_drop_event  <= drop_start ? grant : '0;
+      o_trunc_event <= close_truncated ? grant_r : '0;
+      o_drop_event  <= drop_start ? grant_r : '0;
     end
   end
 
@@ -202,34 +239,41 @@ module cor_stokes_merge
       .o_level(level)
   );
 
-  // Drive the stream, every field low while no beat is offered. A beat moved
-  // while the FIFO is empty is offered in the same clock.
+  // Drive the stream. A beat moved while the FIFO is empty is offered in the
+  // same clock. The wide fields are not gated by the valid, which comes late
+  // in the clock. They read zero while no beat moves, as in reset and in the
+  // first clock after it, and a moved beat that is dropped shows on them with
+  // the valid low.
   assign head_word = head_bits;
   assign pop = fifo_valid && i_stokes_tready;
   assign o_stokes_tvalid = fifo_valid;
-  assign o_stokes_tdata = fifo_valid ? head_word.beat.data : '0;
+  assign o_stokes_tdata = head_word.beat.data;
   assign o_stokes_tlast = fifo_valid && head_word.beat.last;
-  assign o_stokes_tid = fifo_valid ? head_word.tid : '0;
-  assign o_stokes_tuser = fifo_valid ? head_word.beat.user : '0;
+  assign o_stokes_tid = head_word.tid;
+  assign o_stokes_tuser = head_word.beat.user;
 
 `ifndef SYNTHESIS
   // Merge buffers never overflow
   for (genvar inst = 0; inst < NUM_INST; inst++) begin : g_buffer_checks
     a_buffer_room :
     assert property (@(posedge clk) disable iff (!rst_n)
-        i_beat_valid[inst] |-> buffer_count_r[inst] < MERGE_COUNT_W'(MERGE_BEATS) || (move && grant[inst]));
+        i_beat_valid[inst] |-> buffer_count_r[inst] < MERGE_COUNT_W'(MERGE_BEATS) || grant_r[inst]);
     a_reserved_release :
     assert property (@(posedge clk) disable iff (!rst_n)
         pop && head_word.beat.last && head_word.tid == INST_W'(inst) |->
-        reserved_r[inst] != '0 || (push_last && grant_inst == INST_W'(inst)));
+        reserved_r[inst] != '0 || (push_last && grant_inst_r == INST_W'(inst)));
   end
 
   // One beat moved per clock while any waits, and a last beat always finds its
   // reserved place free, so the reserved places are never overfilled
+  a_move_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) move == (request != '0));
   a_grant_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) move |-> $onehot(
-      grant
-  ) && request[grant_inst]);
+      grant_r
+  ) && grant_r[grant_inst_r] && $onehot(
+      select_r
+  ));
   a_last_reserved :
   assert property (@(posedge clk) disable iff (!rst_n) push_last |-> reserved_free);
   a_reserved_level :
@@ -240,7 +284,7 @@ module cor_stokes_merge
   // Packets open with a first beat and close with a last beat
   a_first_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      move |-> moved.user.first == (state_r[grant_inst] == PACKET_IDLE));
+      move |-> moved.user.first == (state_r[grant_inst_r] == PACKET_IDLE));
 
   // Stream handshake
   a_stream_held :
