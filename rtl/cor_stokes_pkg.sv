@@ -87,24 +87,32 @@ package cor_stokes_pkg;
 
   localparam int STOKES_WORD_W = $bits(cor_stokes_word_t);
 
-  // Value after the shift, with the bit below it for rounding
+  // Value after the shift, with the bit below it for rounding and the OR of
+  // every bit below that
   typedef struct packed {
     logic signed [SCALED_W-1:0] value;
     logic round;
+    logic sticky;
   } cor_stokes_scaled_t;
 
-  // Shift right by s with the rounding bit kept. The floor is clamped to 18
-  // bits, which keeps a value that cannot fit in 16 bits out of range after
-  // the rounding increment.
+  // Shift right by s with the rounding and sticky bits kept. The floor is
+  // clamped to 18 bits, which keeps a value that cannot fit in 16 bits out of
+  // range after the rounding increment. The sticky mask is decoded from the
+  // shift beside the shifter, so the stage is no deeper than the shift.
   function automatic cor_stokes_scaled_t stokes_scale(logic signed [STOKES_SUM_W-1:0] sum,
                                                       logic [STOKES_SHIFT_W-1:0] shift);
+    logic signed [STOKES_SUM_W:0] extended;
     logic signed [STOKES_SUM_W:0] shifted;
+    logic [STOKES_SUM_W:0] below_round;
     logic signed [STOKES_SUM_W-1:0] floor_value;
     logic [STOKES_SUM_W-SCALED_W:0] upper;
     cor_stokes_scaled_t result;
-    shifted = $signed({sum, 1'b0}) >>> shift;
+    extended = $signed({sum, 1'b0});
+    shifted = extended >>> shift;
+    below_round = ~({(STOKES_SUM_W + 1) {1'b1}} << shift);
     floor_value = shifted[STOKES_SUM_W:1];
     result.round = shifted[0];
+    result.sticky = |(extended & below_round);
     upper = floor_value[STOKES_SUM_W-1:SCALED_W-1];
     if ((upper == '0) || (upper == '1)) begin
       result.value = floor_value[SCALED_W-1:0];
@@ -121,14 +129,17 @@ package cor_stokes_pkg;
   localparam logic signed [ROUNDED_W-1:0] SIGNED_MIN = -ROUNDED_W'(32768);
   localparam logic signed [ROUNDED_W-1:0] UNSIGNED_MAX = ROUNDED_W'(65535);
 
-  // Add the rounding bit
+  // Round to nearest with ties away from zero. A negative value steps up only
+  // when more than half is below it, which needs the sticky bit.
   function automatic logic signed [ROUNDED_W-1:0] stokes_round(cor_stokes_scaled_t scaled);
     logic signed [ROUNDED_W-1:0] widened;
+    logic increment;
     widened = {scaled.value[SCALED_W-1], scaled.value};
-    return widened + ROUNDED_W'(scaled.round);
+    increment = scaled.round && (!scaled.value[SCALED_W-1] || scaled.sticky);
+    return widened + ROUNDED_W'(increment);
   endfunction
 
-  // Round half up and saturate to 16 bits, {saturated, value}
+  // Round and saturate to 16 bits, {saturated, value}
   function automatic logic [STOKES_VALUE_W:0] stokes_round_signed(cor_stokes_scaled_t scaled);
     logic signed [ROUNDED_W-1:0] rounded;
     rounded = stokes_round(scaled);
@@ -140,7 +151,8 @@ package cor_stokes_pkg;
     return {1'b0, rounded[STOKES_VALUE_W-1:0]};
   endfunction
 
-  // The I sum is never negative, so only its upper bound applies
+  // The I sum is never negative, so only its upper bound applies and ties
+  // round up
   function automatic logic [STOKES_VALUE_W:0] stokes_round_unsigned(cor_stokes_scaled_t scaled);
     logic signed [ROUNDED_W-1:0] rounded;
     rounded = stokes_round(scaled);
