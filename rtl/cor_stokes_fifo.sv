@@ -16,8 +16,7 @@ module cor_stokes_fifo #(
     output logic [LEVEL_W-1:0] o_level
 );
 
-  localparam int BUF_DEPTH = 2;
-  localparam int BUF_LEVEL_W = 2;
+  localparam int STAGE_DEPTH = 2;
   localparam logic [ADDR_W-1:0] LAST_ADDR = ADDR_W'(DEPTH - 1);
 
   logic [LEVEL_W-1:0] level_r;
@@ -25,39 +24,35 @@ module cor_stokes_fifo #(
   logic [ADDR_W-1:0] wr_addr_r;
   logic [ADDR_W-1:0] rd_addr_r;
   logic rd_pending_r;
-  logic [BUF_LEVEL_W-1:0] buf_level_r;
-  logic buf_head_r;
-  logic buf_tail_r;
-  logic [WIDTH-1:0] buf_data_r[BUF_DEPTH];
-  logic empty;
-  logic through;
-  logic store;
-  logic buf_pop;
+  logic head_valid_r;
+  logic spare_valid_r;
+  logic [WIDTH-1:0] head_r;
+  logic [WIDTH-1:0] spare_r;
+  logic head_pop;
   logic bypass;
   logic ram_wr_en;
   logic ram_rd_en;
-  logic [BUF_LEVEL_W-1:0] buf_fill;
   logic [WIDTH-1:0] ram_rd_data;
+  logic [1:0] kept;
+  logic [1:0] staged;
+  logic [WIDTH-1:0] arrival_first;
+  logic head_load;
+  logic spare_load;
+  logic [WIDTH-1:0] head_nxt;
+  logic [WIDTH-1:0] spare_nxt;
 
-  // A word pushed into the empty FIFO is offered in the same clock and leaves
-  // without being stored if it is popped. This keeps a reserved place of the
-  // port from staying taken for a clock or more after its beat was moved,
-  // which would drop the next sample of an instance at N_f = 1 whenever
-  // another instance delays its last beat. A word that stays goes to the
-  // output buffer while the RAM holds nothing, behind a word that the RAM
-  // returns in the same clock. Later words go through the RAM, which has one
-  // clock of read latency, and one read in flight plus the two buffered words
-  // keep one pop per clock with no bubble.
-  assign empty = buf_level_r == '0;
-  assign through = i_push && i_pop && empty;
-  assign store = i_push && !through;
-  assign buf_pop = i_pop && !empty;
-  assign bypass = store && (stored_r == '0) &&
-      (32'(buf_level_r) + 32'(rd_pending_r) + 1 - 32'(buf_pop) <= BUF_DEPTH);
-  assign ram_wr_en = store && !bypass;
-  assign ram_rd_en = (stored_r != '0) &&
-      ((32'(buf_level_r) + 32'(rd_pending_r) < BUF_DEPTH) || buf_pop);
-  assign buf_fill = BUF_LEVEL_W'(bypass) + BUF_LEVEL_W'(rd_pending_r);
+  // The port reads the head register straight, and a spare register and one
+  // RAM read in flight keep one pop per clock with no bubble. A pushed word
+  // goes past the RAM into the output stage while the RAM holds nothing and
+  // the stage has room behind the word that the RAM returns in the same clock.
+  assign head_pop = i_pop && head_valid_r;
+  assign kept = 2'(head_valid_r) + 2'(spare_valid_r) - 2'(head_pop);
+  assign bypass = i_push && (stored_r == '0) &&
+      (32'(kept) + 32'(rd_pending_r) < STAGE_DEPTH);
+  assign ram_wr_en = i_push && !bypass;
+  assign ram_rd_en = (stored_r != '0) && (32'(kept) + 32'(rd_pending_r) < STAGE_DEPTH);
+  assign staged = kept + 2'(rd_pending_r) + 2'(bypass);
+  assign arrival_first = rd_pending_r ? ram_rd_data : i_data;
 
   cor_ram_1r1w #(
       .DEPTH(DEPTH),
@@ -72,6 +67,20 @@ module cor_stokes_fifo #(
       .o_rd_data(ram_rd_data)
   );
 
+  // Refill the head from the spare, then from the arriving words
+  always_comb begin
+    head_load  = !head_valid_r || head_pop;
+    spare_load = 1'b0;
+    head_nxt   = spare_valid_r ? spare_r : arrival_first;
+    spare_nxt  = arrival_first;
+    if (kept == 2'd0) begin
+      spare_load = staged == 2'd2;
+      spare_nxt  = i_data;
+    end else if (kept == 2'd1) begin
+      spare_load = staged == 2'd2;
+    end
+  end
+
   // Count words and step the addresses
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -80,39 +89,40 @@ module cor_stokes_fifo #(
       wr_addr_r <= '0;
       rd_addr_r <= '0;
       rd_pending_r <= 1'b0;
-      buf_level_r <= '0;
-      buf_head_r <= 1'b0;
-      buf_tail_r <= 1'b0;
+      head_valid_r <= 1'b0;
+      spare_valid_r <= 1'b0;
     end else begin
-      level_r <= level_r + LEVEL_W'(i_push) - LEVEL_W'(i_pop);
+      level_r <= level_r + LEVEL_W'(i_push) - LEVEL_W'(head_pop);
       stored_r <= stored_r + LEVEL_W'(ram_wr_en) - LEVEL_W'(ram_rd_en);
       rd_pending_r <= ram_rd_en;
-      buf_level_r <= buf_level_r + buf_fill - BUF_LEVEL_W'(buf_pop);
+      head_valid_r <= staged != 2'd0;
+      spare_valid_r <= staged == 2'd2;
       if (ram_wr_en) begin
         wr_addr_r <= (wr_addr_r == LAST_ADDR) ? '0 : wr_addr_r + 1'b1;
       end
       if (ram_rd_en) begin
         rd_addr_r <= (rd_addr_r == LAST_ADDR) ? '0 : rd_addr_r + 1'b1;
       end
-      if (buf_pop) begin
-        buf_head_r <= !buf_head_r;
-      end
-      buf_tail_r <= buf_tail_r ^ buf_fill[0];
     end
   end
 
-  // Fill the output buffer from the RAM, then from the bypass
+  // Clear the head while the FIFO is empty, so the port reads zero when idle
   always_ff @(posedge clk) begin
-    if (rd_pending_r) begin
-      buf_data_r[buf_tail_r] <= ram_rd_data;
-    end
-    if (bypass) begin
-      buf_data_r[buf_tail_r^rd_pending_r] <= i_data;
+    if (!rst_n || (staged == 2'd0)) begin
+      head_r <= '0;
+    end else if (head_load) begin
+      head_r <= head_nxt;
     end
   end
 
-  assign o_valid = !empty || i_push;
-  assign o_data  = empty ? i_data : buf_data_r[buf_head_r];
+  always_ff @(posedge clk) begin
+    if (spare_load) begin
+      spare_r <= spare_nxt;
+    end
+  end
+
+  assign o_valid = head_valid_r;
+  assign o_data  = head_r;
   assign o_level = level_r;
 
 `ifndef SYNTHESIS
@@ -127,18 +137,24 @@ module cor_stokes_fifo #(
   assert property (@(posedge clk) disable iff (!rst_n) ram_wr_en |-> stored_r < LEVEL_W'(DEPTH));
   a_ram_nonempty :
   assert property (@(posedge clk) disable iff (!rst_n) ram_rd_en |-> stored_r != '0);
-  a_buf_bound :
+  a_stage_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      32'(buf_level_r) + 32'(rd_pending_r) <= BUF_DEPTH);
-  a_buf_fill_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      32'(buf_level_r) + 32'(buf_fill) - 32'(buf_pop) <= BUF_DEPTH);
+      32'(head_valid_r) + 32'(spare_valid_r) + 32'(rd_pending_r) <= STAGE_DEPTH);
+  a_stage_room :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(kept) + 32'(rd_pending_r) + 32'(bypass) <= STAGE_DEPTH);
+  a_spare_behind_head :
+  assert property (@(posedge clk) disable iff (!rst_n) spare_valid_r |-> head_valid_r);
   a_level_split :
   assert property (@(posedge clk) disable iff (!rst_n)
-      32'(level_r) == 32'(stored_r) + 32'(rd_pending_r) + 32'(buf_level_r));
-  // The head never idles while words wait
+      32'(level_r) == 32'(stored_r) + 32'(rd_pending_r) + 32'(head_valid_r) + 32'(spare_valid_r));
+
+  // The head never idles while words wait, and a stalled head holds
   a_valid_level :
-  assert property (@(posedge clk) disable iff (!rst_n) empty == (level_r == '0));
+  assert property (@(posedge clk) disable iff (!rst_n) o_valid == (level_r != '0));
+  a_head_held :
+  assert property (@(posedge clk) disable iff (!rst_n) o_valid && !i_pop |=> o_valid && $stable(o_data));
+  a_empty_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) !o_valid |-> o_data == '0);
 `endif
 
 endmodule

@@ -55,6 +55,7 @@ module cor_stokes_merge
   logic general_room;
   logic reserved_free;
   logic push;
+  logic push_first;
   logic push_last;
   logic drop_start;
   logic close_truncated;
@@ -194,6 +195,7 @@ module cor_stokes_merge
     close_truncated = close_truncated && move;
   end
 
+  assign push_first = push && moved.user.first;
   assign push_last = push && moved.last;
 
   always_comb begin
@@ -201,8 +203,10 @@ module cor_stokes_merge
     push_word.beat.user.truncated = close_truncated;
   end
 
-  // Step the packet states and the reserved places. A reserved place is taken
-  // by a last beat and freed from the clock after that beat is accepted.
+  // Step the packet states and the reserved places. A packet holds a reserved
+  // place from its first beat on, and the place is free from the clock after
+  // its last beat is accepted. The second place lets the next packet start
+  // while that last beat still waits at the registered port.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int inst = 0; inst < NUM_INST; inst++) begin
@@ -217,7 +221,7 @@ module cor_stokes_merge
       end
       for (int inst = 0; inst < NUM_INST; inst++) begin
         reserved_r[inst] <= reserved_r[inst] +
-            RESERVED_W'(push_last && (grant_inst_r == INST_W'(inst))) -
+            RESERVED_W'(push_first && (grant_inst_r == INST_W'(inst))) -
             RESERVED_W'(pop && head_word.beat.last && (head_word.tid == INST_W'(inst)));
       end
       o_trunc_event <= close_truncated ? grant_r : '0;
@@ -239,29 +243,63 @@ module cor_stokes_merge
       .o_level(level)
   );
 
-  // Drive the stream. A beat moved while the FIFO is empty is offered in the
-  // same clock. The wide fields are not gated by the valid, which comes late
-  // in the clock. They read zero while no beat moves, as in reset and in the
-  // first clock after it, and a moved beat that is dropped shows on them with
-  // the valid low.
+  // Drive the stream from the FIFO's head register, which reads zero while
+  // the FIFO is empty
   assign head_word = head_bits;
   assign pop = fifo_valid && i_stokes_tready;
   assign o_stokes_tvalid = fifo_valid;
   assign o_stokes_tdata = head_word.beat.data;
-  assign o_stokes_tlast = fifo_valid && head_word.beat.last;
+  assign o_stokes_tlast = head_word.beat.last;
   assign o_stokes_tid = head_word.tid;
   assign o_stokes_tuser = head_word.beat.user;
 
 `ifndef SYNTHESIS
+  logic [RESERVED_W-1:0] waiting_last_r[NUM_INST];
+  logic [FIFO_LEVEL_W-1:0] waiting_last_total;
+
+  // Count the last beats of each instance in the FIFO
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int inst = 0; inst < NUM_INST; inst++) begin
+        waiting_last_r[inst] <= '0;
+      end
+    end else begin
+      for (int inst = 0; inst < NUM_INST; inst++) begin
+        waiting_last_r[inst] <= waiting_last_r[inst] +
+            RESERVED_W'(push_last && (grant_inst_r == INST_W'(inst))) -
+            RESERVED_W'(pop && head_word.beat.last && (head_word.tid == INST_W'(inst)));
+      end
+    end
+  end
+
+  always_comb begin
+    waiting_last_total = '0;
+    for (int inst = 0; inst < NUM_INST; inst++) begin
+      waiting_last_total = waiting_last_total + FIFO_LEVEL_W'(waiting_last_r[inst]);
+    end
+  end
+
   // Merge buffers never overflow
   for (genvar inst = 0; inst < NUM_INST; inst++) begin : g_buffer_checks
+    logic packet_open;
+
+    assign packet_open = (state_r[inst] == PACKET_SEND) || (state_r[inst] == PACKET_TRUNCATE);
+
     a_buffer_room :
     assert property (@(posedge clk) disable iff (!rst_n)
         i_beat_valid[inst] |-> buffer_count_r[inst] < MERGE_COUNT_W'(MERGE_BEATS) || grant_r[inst]);
+
+    // An instance holds one place per started packet whose last beat is not
+    // yet accepted, and never more than its own two
+    a_reserved_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        reserved_r[inst] <= RESERVED_W'(RESERVED_PER_INST));
+    a_reserved_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        32'(reserved_r[inst]) == 32'(waiting_last_r[inst]) + 32'(packet_open));
     a_reserved_release :
     assert property (@(posedge clk) disable iff (!rst_n)
-        pop && head_word.beat.last && head_word.tid == INST_W'(inst) |->
-        reserved_r[inst] != '0 || (push_last && grant_inst_r == INST_W'(inst)));
+        pop && head_word.beat.last && head_word.tid == INST_W'(inst) |-> reserved_r[inst] != '0);
   end
 
   // One beat moved per clock while any waits, and a last beat always finds its
@@ -275,9 +313,15 @@ module cor_stokes_merge
       select_r
   ));
   a_last_reserved :
-  assert property (@(posedge clk) disable iff (!rst_n) push_last |-> reserved_free);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push_last |-> state_r[grant_inst_r] == PACKET_SEND || state_r[grant_inst_r] == PACKET_TRUNCATE);
+  a_first_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n) push_first |-> reserved_free && general_room);
   a_reserved_level :
   assert property (@(posedge clk) disable iff (!rst_n) push |-> level < FIFO_LEVEL_W'(FIFO_BEATS));
+  a_level_split :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(level) <= GENERAL_BEATS + 32'(waiting_last_total));
   a_general_room :
   assert property (@(posedge clk) disable iff (!rst_n) push && !moved.last |-> general_room);
 

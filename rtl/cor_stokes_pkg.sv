@@ -30,7 +30,7 @@ package cor_stokes_pkg;
   localparam int MERGE_COUNT_W = $clog2(MERGE_BEATS + 1);
   localparam int FIFO_BEATS = 32;
   localparam int FIFO_LEVEL_W = $clog2(FIFO_BEATS + 1);
-  localparam int RESERVED_PER_INST = 1;
+  localparam int RESERVED_PER_INST = 2;
   localparam int RESERVED_W = $clog2(RESERVED_PER_INST + 1);
   localparam int GENERAL_BEATS = FIFO_BEATS - NUM_INST * RESERVED_PER_INST;
 
