@@ -161,6 +161,12 @@ module cor_stokes
       o_stokes_tvalid && !o_stokes_tlast |-> !user.invalid && !user.gap && !user.pfb_sat &&
       !user.fft_sat && !user.stokes_sat && !user.truncated);
 
+  // A stalled beat holds every field of the port
+  a_stream_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      o_stokes_tvalid && !i_stokes_tready |=> o_stokes_tvalid && $stable(o_stokes_tdata) &&
+      $stable(o_stokes_tlast) && $stable(o_stokes_tid) && $stable(o_stokes_tuser));
+
   // Nothing sent or counted in reset or in the first clock after it
   a_quiet_after_reset :
   assert property (@(posedge clk) !rst_n |=> !o_stokes_tvalid && o_stokes_tdata == '0 &&
