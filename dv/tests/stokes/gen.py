@@ -128,7 +128,12 @@ class Stimulus:
             i = int(self.rng.choice([I_MAX, I_MAX - 1, 0, 1 << 31, (1 << 16) - 1]))
             clamp = int(i == I_MAX and self.rng.random() < 0.7)
             picks = [(1 << 37) - 1, -(1 << 37), (1 << 31), -(1 << 31), 32767, -32768, 32768, -32769,
-                     (32767 << 5) + 16, -(32768 << 5) - 17, 0]
+                     (32767 << 5) + 16, -(32768 << 5) - 17, 0,
+                     # Ties and their neighbours at shifts 5, 16 and 31, which
+                     # round away from zero on both signs
+                     (100 << 5) + 16, -(100 << 5) - 16, -(100 << 5) - 15, -(100 << 5) - 17,
+                     -(1 << 15), -(3 << 16) - (1 << 15), -(3 << 16) - (1 << 15) - 1, (3 << 16) + (1 << 15),
+                     -(1 << 30), -(1 << 30) - 1, (1 << 30), -(3 << 30)]
             q, u, v = (int(self.rng.choice(picks)) for _ in range(3))
             return [i, clamp, q & SUM_MASK, u & SUM_MASK, v & SUM_MASK]
         scale = int(self.rng.choice([12, 20, 28, 34, 37]))
