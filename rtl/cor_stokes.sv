@@ -26,6 +26,8 @@ module cor_stokes
 
   logic [NUM_INST-1:0] beat_valid;
   cor_stokes_beat_t beat[NUM_INST];
+  logic [NUM_INST-1:0] close;
+  cor_stokes_close_t close_flags[NUM_INST];
 
   // Scale and pack each context
   for (genvar inst = 0; inst < NUM_INST; inst++) begin : g_pack
@@ -35,6 +37,8 @@ module cor_stokes
         .i_sums(i_sums[inst]),
         .o_beat_valid(beat_valid[inst]),
         .o_beat(beat[inst]),
+        .o_close(close[inst]),
+        .o_close_flags(close_flags[inst]),
         .o_sat_count(o_sat_count[inst])
     );
   end
@@ -45,6 +49,8 @@ module cor_stokes
       .rst_n(rst_n),
       .i_beat_valid(beat_valid),
       .i_beat(beat),
+      .i_close(close),
+      .i_close_flags(close_flags),
       .o_stokes_tvalid(o_stokes_tvalid),
       .i_stokes_tready(i_stokes_tready),
       .o_stokes_tdata(o_stokes_tdata),

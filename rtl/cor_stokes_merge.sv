@@ -11,6 +11,10 @@ module cor_stokes_merge
     input logic [NUM_INST-1:0] i_beat_valid,
     input cor_stokes_beat_t i_beat[NUM_INST],
 
+    // Closes of cut packets of each context
+    input logic [NUM_INST-1:0] i_close,
+    input cor_stokes_close_t i_close_flags[NUM_INST],
+
     // Stokes output stream
     output logic o_stokes_tvalid,
     input logic i_stokes_tready,
@@ -34,7 +38,13 @@ module cor_stokes_merge
 
   cor_stokes_beat_t buffer_r[NUM_INST][MERGE_BEATS];
   logic [MERGE_COUNT_W-1:0] buffer_count_r[NUM_INST];
+  logic [MERGE_COUNT_W-1:0] buffer_count_nxt[NUM_INST];
   logic [NUM_INST-1:0] buffer_head_r;
+  logic [NUM_INST-1:0] close_pending_r;
+  logic [NUM_INST-1:0] close_pending_nxt;
+  cor_stokes_close_t close_flags_r[NUM_INST];
+  cor_stokes_beat_t close_beat[NUM_INST];
+  logic [NUM_INST-1:0] beat_taken;
   logic [NUM_INST-1:0] request;
   logic [NUM_INST-1:0] request_nxt;
   logic [NUM_INST-1:0] head_nxt;
@@ -46,6 +56,8 @@ module cor_stokes_merge
   logic [INST_W-1:0] grant_inst_nxt;
   logic [NUM_INST-1:0][MERGE_BEATS-1:0] select_r;
   logic [NUM_INST-1:0][MERGE_BEATS-1:0] select_nxt;
+  logic [NUM_INST-1:0] close_select_r;
+  logic [NUM_INST-1:0] close_select_nxt;
   logic move;
   cor_stokes_beat_t moved;
 
@@ -69,14 +81,14 @@ module cor_stokes_merge
 
   // Keep formed beats in two-beat buffers
   for (genvar inst = 0; inst < NUM_INST; inst++) begin : g_buffer
-    logic [MERGE_COUNT_W-1:0] count_nxt;
     logic tail;
 
-    assign request[inst] = buffer_count_r[inst] != '0;
-    assign count_nxt = buffer_count_r[inst] + MERGE_COUNT_W'(i_beat_valid[inst]) -
-        MERGE_COUNT_W'(grant_r[inst]);
-    assign request_nxt[inst] = count_nxt != '0;
-    assign head_nxt[inst] = buffer_head_r[inst] ^ grant_r[inst];
+    assign beat_taken[inst] = grant_r[inst] && !close_select_r[inst];
+    assign request[inst] = (buffer_count_r[inst] != '0) || close_pending_r[inst];
+    assign buffer_count_nxt[inst] = buffer_count_r[inst] + MERGE_COUNT_W'(i_beat_valid[inst]) -
+        MERGE_COUNT_W'(beat_taken[inst]);
+    assign request_nxt[inst] = (buffer_count_nxt[inst] != '0) || close_pending_nxt[inst];
+    assign head_nxt[inst] = buffer_head_r[inst] ^ beat_taken[inst];
     assign tail = buffer_head_r[inst] ^ (buffer_count_r[inst] == MERGE_COUNT_W'(1));
 
     always_ff @(posedge clk) begin
@@ -84,7 +96,7 @@ module cor_stokes_merge
         buffer_count_r[inst] <= '0;
         buffer_head_r[inst]  <= 1'b0;
       end else begin
-        buffer_count_r[inst] <= count_nxt;
+        buffer_count_r[inst] <= buffer_count_nxt[inst];
         buffer_head_r[inst]  <= head_nxt[inst];
       end
     end
@@ -95,11 +107,42 @@ module cor_stokes_merge
         buffer_r[inst][tail] <= i_beat[inst];
       end
     end
+
+    // Hold a close until the beats ahead of it have moved. It takes no
+    // buffer slot, because no beat arrives behind it while it waits.
+    assign close_pending_nxt[inst] = (close_pending_r[inst] && !close_select_r[inst]) || i_close[inst];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        close_pending_r[inst] <= 1'b0;
+      end else begin
+        close_pending_r[inst] <= close_pending_nxt[inst];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (i_close[inst]) begin
+        close_flags_r[inst] <= i_close_flags[inst];
+      end
+    end
+
+    // Form the zero closing beat with the truncated flag
+    always_comb begin
+      close_beat[inst] = '0;
+      close_beat[inst].last = 1'b1;
+      close_beat[inst].user.truncated = 1'b1;
+      close_beat[inst].user.stokes_sat = close_flags_r[inst].stokes_sat;
+      close_beat[inst].user.fft_sat = close_flags_r[inst].fft_sat;
+      close_beat[inst].user.pfb_sat = close_flags_r[inst].pfb_sat;
+      close_beat[inst].user.gap = close_flags_r[inst].gap;
+      close_beat[inst].user.invalid = close_flags_r[inst].invalid;
+    end
   end
 
   // Choose the next clock's beat, taking the instances in round-robin order
   // from the one after the last moved. The choice is registered as a one-hot
-  // slot select, which keeps the arbiter off the path to the stream port.
+  // slot select, which keeps the arbiter off the path to the stream port. An
+  // instance whose buffer is empty offers its pending close instead.
   assign last_inst_nxt = move ? grant_inst_r : last_inst_r;
 
   always_comb begin
@@ -116,8 +159,10 @@ module cor_stokes_merge
     end
     for (int inst = 0; inst < NUM_INST; inst++) begin
       for (int slot = 0; slot < MERGE_BEATS; slot++) begin
-        select_nxt[inst][slot] = grant_nxt[inst] && (head_nxt[inst] == slot[0]);
+        select_nxt[inst][slot] = grant_nxt[inst] && (buffer_count_nxt[inst] != '0) &&
+            (head_nxt[inst] == slot[0]);
       end
+      close_select_nxt[inst] = grant_nxt[inst] && (buffer_count_nxt[inst] == '0);
     end
   end
 
@@ -127,11 +172,13 @@ module cor_stokes_merge
       grant_r <= '0;
       grant_inst_r <= '0;
       select_r <= '0;
+      close_select_r <= '0;
     end else begin
       last_inst_r <= last_inst_nxt;
       grant_r <= grant_nxt;
       grant_inst_r <= grant_inst_nxt;
       select_r <= select_nxt;
+      close_select_r <= close_select_nxt;
     end
   end
 
@@ -144,6 +191,7 @@ module cor_stokes_merge
       for (int slot = 0; slot < MERGE_BEATS; slot++) begin
         moved = moved | (buffer_r[inst][slot] & {$bits(cor_stokes_beat_t) {select_r[inst][slot]}});
       end
+      moved = moved | (close_beat[inst] & {$bits(cor_stokes_beat_t) {close_select_r[inst]}});
     end
   end
 
@@ -254,7 +302,10 @@ module cor_stokes_merge
   assign o_stokes_tuser = head_word.beat.user;
 
 `ifndef SYNTHESIS
+  localparam int CLOSE_WAIT_CLOCKS = (MERGE_BEATS + 1) * NUM_INST;
+
   logic [RESERVED_W-1:0] waiting_last_r[NUM_INST];
+  int close_wait_r[NUM_INST];
   logic [FIFO_LEVEL_W-1:0] waiting_last_total;
 
   // Count the last beats of each instance in the FIFO
@@ -279,6 +330,17 @@ module cor_stokes_merge
     end
   end
 
+  // Count the clocks a close has waited
+  always_ff @(posedge clk) begin
+    for (int inst = 0; inst < NUM_INST; inst++) begin
+      if (!rst_n || !close_pending_r[inst]) begin
+        close_wait_r[inst] <= 0;
+      end else begin
+        close_wait_r[inst] <= close_wait_r[inst] + 1;
+      end
+    end
+  end
+
   // Merge buffers never overflow
   for (genvar inst = 0; inst < NUM_INST; inst++) begin : g_buffer_checks
     logic packet_open;
@@ -287,7 +349,27 @@ module cor_stokes_merge
 
     a_buffer_room :
     assert property (@(posedge clk) disable iff (!rst_n)
-        i_beat_valid[inst] |-> buffer_count_r[inst] < MERGE_COUNT_W'(MERGE_BEATS) || grant_r[inst]);
+        i_beat_valid[inst] |-> buffer_count_r[inst] < MERGE_COUNT_W'(MERGE_BEATS) || beat_taken[inst]);
+
+    // A close waits only behind beats of its own packet, so no beat of a later
+    // sample enters the buffer before the closing beat has moved
+    a_close_last :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        i_beat_valid[inst] && close_pending_r[inst] |-> close_select_r[inst]);
+    a_close_once :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        i_close[inst] |-> !close_pending_r[inst] && !i_beat_valid[inst]);
+    a_close_empty :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        close_select_r[inst] |-> close_pending_r[inst] && buffer_count_r[inst] == '0 && grant_r[inst]);
+    a_close_in_packet :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        close_pending_r[inst] |-> state_r[inst] != PACKET_IDLE || buffer_count_r[inst] != '0);
+
+    // A close leaves within its instance's turns for the beats ahead of it and
+    // itself
+    a_close_wait :
+    assert property (@(posedge clk) disable iff (!rst_n) close_wait_r[inst] < CLOSE_WAIT_CLOCKS);
 
     // An instance holds one place per started packet whose last beat is not
     // yet accepted, and never more than its own two
@@ -310,8 +392,10 @@ module cor_stokes_merge
   assert property (@(posedge clk) disable iff (!rst_n) move |-> $onehot(
       grant_r
   ) && grant_r[grant_inst_r] && $onehot(
-      select_r
+      {select_r, close_select_r}
   ));
+  a_select_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !move |-> select_r == '0 && close_select_r == '0);
   a_last_reserved :
   assert property (@(posedge clk) disable iff (!rst_n)
       push_last |-> state_r[grant_inst_r] == PACKET_SEND || state_r[grant_inst_r] == PACKET_TRUNCATE);

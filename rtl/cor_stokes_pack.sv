@@ -14,6 +14,10 @@ module cor_stokes_pack
     output logic o_beat_valid,
     output cor_stokes_beat_t o_beat,
 
+    // Close of a packet cut after its first beat, with the sample's flags
+    output logic o_close,
+    output cor_stokes_close_t o_close_flags,
+
     // Saturated values this clock
     output logic [SAT_COUNT_W-1:0] o_sat_count
 );
@@ -203,36 +207,34 @@ module cor_stokes_pack
   // Fill the user field
   always_comb begin
     beat_user = '0;
-    if (closing) begin
-      beat_user.truncated = 1'b1;
-      beat_user.stokes_sat = sat_seen_r;
+    if (no_beat_r) begin
+      beat_user.first  = 1'b1;
+      beat_user.sample = first_sample_r;
+      beat_user.stream = first_stream_r;
+    end
+    if (round_ctrl_r.last) begin
+      beat_user.stokes_sat = sat_seen_r || sat_now;
       beat_user.invalid = round_side_r.flags.invalid;
       beat_user.gap = round_side_r.flags.gap;
       beat_user.pfb_sat = round_side_r.flags.pfb_sat;
       beat_user.fft_sat = round_side_r.flags.fft_sat;
-    end else begin
-      if (no_beat_r) begin
-        beat_user.first  = 1'b1;
-        beat_user.sample = first_sample_r;
-        beat_user.stream = first_stream_r;
-      end
-      if (round_ctrl_r.last) begin
-        beat_user.stokes_sat = sat_seen_r || sat_now;
-        beat_user.invalid = round_side_r.flags.invalid;
-        beat_user.gap = round_side_r.flags.gap;
-        beat_user.pfb_sat = round_side_r.flags.pfb_sat;
-        beat_user.fft_sat = round_side_r.flags.fft_sat;
-      end
     end
   end
 
-  assign o_beat_valid = beat_full || closing;
-  assign o_beat = '{
-          last: round_ctrl_r.last || closing,
-          user: beat_user,
-          data: closing ? '0 : beat_data
-      };
+  assign o_beat_valid = beat_full;
+  assign o_beat = '{last: round_ctrl_r.last, user: beat_user, data: beat_data};
   assign o_sat_count = sat_count_r;
+
+  // Pass the close to the merge, which forms the closing beat behind the
+  // beats already formed
+  assign o_close = closing;
+  assign o_close_flags = '{
+          stokes_sat: sat_seen_r,
+          fft_sat: round_side_r.flags.fft_sat,
+          pfb_sat: round_side_r.flags.pfb_sat,
+          gap: round_side_r.flags.gap,
+          invalid: round_side_r.flags.invalid
+      };
 
   // Track the sample being packed
   always_ff @(posedge clk) begin
@@ -282,7 +284,22 @@ module cor_stokes_pack
   end
 
 `ifndef SYNTHESIS
+  logic [CUT_QUIET_W-1:0] quiet_r;
+
+  // Count the quiet clocks owed after a cut
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      quiet_r <= '0;
+    end else if (i_sums.cut) begin
+      quiet_r <= CUT_QUIET_W'(CUT_QUIET_CLOCKS);
+    end else if (quiet_r != '0) begin
+      quiet_r <= quiet_r - 1'b1;
+    end
+  end
+
   // Input order from the detector
+  a_cut_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) quiet_r != '0 |-> i_sums.count == '0 && !i_sums.first);
   a_count_range :
   assert property (@(posedge clk) disable iff (!rst_n) round_ctrl_r.count <= STOKES_COUNT_W'(STOKES_LANES));
   a_first_closed :
@@ -300,6 +317,8 @@ module cor_stokes_pack
   // A beat holds one sample, and a packet opens with its first beat
   a_beat_open :
   assert property (@(posedge clk) disable iff (!rst_n) o_beat_valid |-> open_r);
+  a_close_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) o_close |-> !o_beat_valid);
   a_first_beat_not_last :
   assert property (@(posedge clk) disable iff (!rst_n) o_beat_valid |-> !(o_beat.user.first && o_beat.last));
   a_discard_partial :
@@ -310,7 +329,7 @@ module cor_stokes_pack
 
   // Nothing formed in reset or in the first clock after it
   a_quiet_after_reset :
-  assert property (@(posedge clk) !rst_n |=> !o_beat_valid && o_sat_count == '0);
+  assert property (@(posedge clk) !rst_n |=> !o_beat_valid && !o_close && o_sat_count == '0);
 `endif
 
 endmodule

@@ -34,6 +34,12 @@ package cor_stokes_pkg;
   localparam int RESERVED_W = $clog2(RESERVED_PER_INST + 1);
   localparam int GENERAL_BEATS = FIFO_BEATS - NUM_INST * RESERVED_PER_INST;
 
+  // Quiet clocks after a cut. A closing beat waits behind at most MERGE_BEATS
+  // beats of its instance, each moved within NUM_INST clocks, and must leave
+  // the merge before the next sample's first beat arrives.
+  localparam int CUT_QUIET_CLOCKS = 16;
+  localparam int CUT_QUIET_W = $clog2(CUT_QUIET_CLOCKS + 1);
+
   // Finished sums of one channel
   typedef struct packed {
     logic signed [STOKES_SUM_W-1:0] v;  // V sum
@@ -45,7 +51,8 @@ package cor_stokes_pkg;
 
   // Detector context to Stokes unit, one clock. Channels fill lanes 0 up, a
   // clock never holds channels of two samples, and a sample's channel count
-  // is a multiple of 8.
+  // is a multiple of 8. A context presents no channels in the
+  // CUT_QUIET_CLOCKS clocks after a cut.
   typedef struct packed {
     cor_stokes_sums_t [STOKES_LANES-1:0] chan;  // channel sums
     logic [STOKES_COUNT_W-1:0] count;  // valid lanes
@@ -71,6 +78,15 @@ package cor_stokes_pkg;
     logic [STREAM_W-1:0] stream;  // stream count
     logic [TIME_W-1:0] sample;  // sample number
   } cor_stokes_tuser_t;
+
+  // Sample flags of a closing beat
+  typedef struct packed {
+    logic stokes_sat;
+    logic fft_sat;
+    logic pfb_sat;
+    logic gap;
+    logic invalid;
+  } cor_stokes_close_t;
 
   // Formed beat, 8 channels of {V, U, Q, I}
   typedef struct packed {

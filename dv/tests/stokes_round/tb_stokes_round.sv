@@ -12,6 +12,8 @@ module tb_stokes_round;
   cor_stokes_in_t sums;
   logic beat_valid;
   cor_stokes_beat_t beat;
+  logic close;
+  cor_stokes_close_t close_flags;
   logic [SAT_COUNT_W-1:0] sat_count;
 
   cor_stokes_pack dut (
@@ -20,6 +22,8 @@ module tb_stokes_round;
       .i_sums(sums),
       .o_beat_valid(beat_valid),
       .o_beat(beat),
+      .o_close(close),
+      .o_close_flags(close_flags),
       .o_sat_count(sat_count)
   );
 
@@ -29,6 +33,7 @@ module tb_stokes_round;
   int stim_file;
   int out_file;
   int beats = 0;
+  int closes = 0;
   longint unsigned cycles = 0;
   longint unsigned max_cycles = 100000;
   logic in_sample = 1'b0;
@@ -75,6 +80,9 @@ module tb_stokes_round;
         $fdisplay(out_file, "B %0d %012h %0128h", beat.last, beat.user, beat.data);
         beats++;
       end
+      if (close) begin
+        closes++;
+      end
       if (sat_count != '0) begin
         $fdisplay(out_file, "S %0d", sat_count);
       end
@@ -116,7 +124,9 @@ module tb_stokes_round;
     repeat (DRAIN_CLOCKS) @(negedge clk);
     $fclose(out_file);
     $display("tb: %0d beats formed", beats);
-    if (beats > 0) begin
+    if (closes > 0) begin
+      $display("TEST FAILED %0d closes without a cut", closes);
+    end else if (beats > 0) begin
       $display("TEST PASSED");
     end else begin
       $display("TEST FAILED no beat formed");
