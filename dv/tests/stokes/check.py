@@ -20,7 +20,8 @@ docstring gives their formats) and the testbench's out.txt, and checks:
 * in the tagged cases every data beat carries its channels in order, with
   the instance's tag, and no value saturates;
 * in the cases that keep tready high and the rate rule, no packet is
-  truncated or dropped.
+  truncated or dropped, except that a cut sample's packet carries every beat
+  formed before the cut and then its closing beat.
 
 The values, the Stokes saturation flag and the saturated-value counts are left
 to the comparison with the reference model.
@@ -111,7 +112,8 @@ def read_cases(path):
     for line in path.read_text().split("\n"):
         words = line.split()
         if words:
-            cases.append((words[1], int(words[2]), int(words[3]), words[4] == "1", words[5] == "1"))
+            ready = words[6] == "1" if len(words) > 6 else words[4] == "1"
+            cases.append((words[1], int(words[2]), int(words[3]), words[4] == "1", words[5] == "1", ready))
     return cases
 
 
@@ -227,6 +229,10 @@ def main():
                 error(f"clock {packet['end']}: instance {inst} sample {sample.number} untruncated packet of "
                       f"{length} beats for {sample.channels} channels{' cut' if sample.cut else ''}")
         elif sample.cut:
+            case = case_of(sample.clock)
+            if case and case[5] and length != formed + 1:
+                error(f"clock {packet['end']}: instance {inst} cut sample {sample.number} packet of {length} "
+                      f"beats after {formed} formed, with tready high")
             if length > formed + 1 or packet["data"][-1] != 0:
                 error(f"clock {packet['end']}: instance {inst} cut sample {sample.number} packet of {length} "
                       f"beats after {formed} formed, last beat {'zero' if packet['data'][-1] == 0 else 'not zero'}")
@@ -288,6 +294,12 @@ def main():
                       f"counted")
             if case[3] and len(sent) != len(listed):
                 error(f"case {name} instance {inst}: {len(listed) - len(sent)} samples not sent")
+            if case[5] and (drops or len(sent) != len(expected)):
+                error(f"case {name} instance {inst}: {len(expected) - len(sent)} samples with a formed beat not "
+                      f"sent and {drops} dropped with tready high")
+            if case[5] and truncated != sum(1 for s in sent if s.cut):
+                error(f"case {name} instance {inst}: {truncated} truncated packets for "
+                      f"{sum(1 for s in sent if s.cut)} cut samples with tready high")
             for index, value in enumerate([len(expected), len(sent), truncated, drops]):
                 totals[index] += value
         print(f"check: case {name}: {totals[0]} samples, {totals[1]} sent, {totals[2]} truncated, "

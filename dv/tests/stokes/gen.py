@@ -22,16 +22,19 @@ where i is the 32-bit I sum, clamp its held-at-clamp bit, and q, u and v the
 {invalid, gap, filter saturation, FFT saturation}, invalid in bit 3. sample,
 stream and shift count only in a clock with first, and flags only in a clock
 with last or cut; the generator puts noise in them elsewhere, and the
-testbench puts noise in the lanes past the count. A cut line has count 0.
+testbench puts noise in the lanes past the count. A cut line has count 0, and
+the context presents no channels in the 16 clocks after it.
 Each line is presented in its own clock, so the unit samples line n at the
 end of clock n.
 
 cases.txt holds one line per directed case:
 
-    case NAME FIRST_CLOCK LAST_CLOCK NODROP TAGGED
+    case NAME FIRST_CLOCK LAST_CLOCK NODROP TAGGED READY
 
 NODROP is 1 where tready stays high and the contexts keep the rate rule, so
-the specification promises no truncated or dropped packet. TAGGED is 1 where
+the specification promises no truncated or dropped packet. READY is 1 where
+the same holds but contexts may be cut, so every sample with a formed beat is
+sent, a cut one as its formed beats and a closing beat. TAGGED is 1 where
 every sum is a tag that passes the scaling unchanged (shift 0, in range):
 channel c of sample t of context k in stream s has I = c, Q = 4 (t mod 8192)
 + k, U = -1 - c and V = s. Cases are separated by idle clocks with tready
@@ -206,11 +209,12 @@ class Stimulus:
                 self.line(entries, 1 if tready is None else tready(clock))
                 clock += 1
 
-    def case(self, name, nodrop, tagged, body):
+    def case(self, name, nodrop, tagged, body, ready=None):
         first = len(self.lines)
         body()
         last = len(self.lines) - 1
-        self.cases.append(f"case {name} {first} {last} {int(nodrop)} {int(tagged)}")
+        ready = nodrop if ready is None else ready
+        self.cases.append(f"case {name} {first} {last} {int(nodrop)} {int(tagged)} {int(ready)}")
         self.idle(CASE_GAP)
         for context in self.contexts:
             context.running = False
@@ -329,7 +333,17 @@ def main():
         stim.start([(1, 1, 256), (2, 1, 128), (4, 1, 64), None])
         stim.run_frames(4, 64, "tag", cuts={(1, 0): int(rng.integers(2, 63)), (2, 1): int(rng.integers(2, 63))})
         stim.run_frames(1, 64, "tag", cuts={(0, 3): 10})
-    stim.case("cuts", False, True, cuts)
+    stim.case("cuts", False, True, cuts, ready=True)
+
+    # Cuts at the rate limit while beats of the cut packet wait in the merge
+    # buffer, so the closing beat must queue behind them
+    def cut_buffer_full():
+        stim.start([(1, 1, 256), (2, 1, 128), (4, 1, 64), (4, 1, 64)])
+        stim.run_frames(4, 64, "tag", cuts={(2, 0): 50})
+        stim.start([(1, 1, 256), (2, 1, 128), (4, 1, 64), (4, 1, 64)])
+        stim.run_frames(4, 64, "tag", cuts={(1, 0): int(rng.integers(20, 63)), (2, 1): int(rng.integers(8, 63)),
+                                             (3, 2): int(rng.integers(8, 63)), (3, 3): int(rng.integers(8, 63))})
+    stim.case("cut_buffer_full", False, True, cut_buffer_full, ready=True)
 
     # A cut while the stream is stalled, so its packet is truncated or dropped whole
     def cut_stalled():
