@@ -5,7 +5,7 @@ JOBS ?= 4
 BUILD ?= build
 TOP := cor_top
 TOP_LIST := rtl/cor_top.f
-UNIT_LISTS := $(wildcard rtl/cor_front.f rtl/cor_fft.f rtl/cor_stream.f rtl/cor_regs.f rtl/cor_detect.f rtl/cor_dedisp.f rtl/cor_boxcar.f)
+UNIT_LISTS := $(wildcard rtl/cor_front.f rtl/cor_fft.f rtl/cor_stream.f rtl/cor_regs.f rtl/cor_detect.f rtl/cor_dedisp.f rtl/cor_boxcar.f rtl/cor_stokes.f)
 COMMON_LIST := $(BUILD)/lists/cor_common.f
 LIST_DIR := $(BUILD)/lists
 
@@ -57,7 +57,7 @@ lint: lists
 # Read the whole design in synthesis and refuse latches, loops and bad drivers.
 # The checks on built logic cover one top per run, so each unit top is read as
 # well, which also covers a unit that the top does not yet instantiate.
-ELAB_UNITS := cor_ingest cor_pfb cor_fft cor_requant cor_ring cor_mem cor_regs cor_detect cor_detect_stokes_term cor_normalize cor_dedisp cor_dedisp_tree cor_boxcar cor_sifter
+ELAB_UNITS := cor_ingest cor_pfb cor_fft cor_requant cor_ring cor_mem cor_regs cor_detect cor_detect_stokes_term cor_normalize cor_dedisp cor_dedisp_tree cor_boxcar cor_sifter cor_stokes
 
 elab: lists
 	@status=0; \
@@ -77,7 +77,9 @@ synth: lists
 # build, and SIZE_NAME names its folder. A unit that passes 40,000 cells at
 # full size is laid out at the reduced sizes below where the package can
 # shrink it, and at full size where no build size reaches its logic.
-PNR_UNITS := $(ELAB_UNITS)
+# The units that cor_top instantiates. The executor is laid out inside the
+# engine, and the full-Stokes units are not yet connected.
+PNR_UNITS := $(filter-out cor_dedisp_tree cor_detect_stokes_term cor_stokes,$(ELAB_UNITS))
 PNR_SIZES_cor_ring := COR_MAX_SEGMENTS=64
 PNR_SIZES_cor_sifter := COR_MAX_CLUSTERS=4 COR_QUEUE_DEPTH=16
 SIZES ?= $(PNR_SIZES_$(UNIT))
