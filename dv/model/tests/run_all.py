@@ -21,6 +21,7 @@ TESTS = (
     "test_kurtosis",
     "test_tree",
     "test_stokes",
+    "test_stokes_stream",
 )
 
 
