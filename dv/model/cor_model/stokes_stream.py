@@ -348,8 +348,9 @@ def run(stimulus, latency=None, drain=0, same_clock_free=True):
             "events": [],
         }
 
+    # The testbench holds reset before the first clock
     state = reset_state()
-    in_reset = False
+    in_reset = True
     for clock in range(total):
         inside = clock < stimulus.clocks
         rst_n = int(stimulus.rst_n[clock]) if inside else 1
@@ -557,9 +558,10 @@ class Context:
     nt: int
     channels: int
     phase: int = 0
-    stream: int = 1
+    stream: object = None
     sample: int = 0
     shift: object = 0
+    current_shift: int = 0
 
 
 class Detector:
@@ -569,6 +571,7 @@ class Detector:
         self.builder = builder
         self.rng = rng
         self.contexts = [None] * NUM_INST
+        self.streams = [0] * NUM_INST
         self.frame = 0
 
     def noise_side(self):
@@ -584,12 +587,16 @@ class Detector:
         for _ in range(clocks):
             self.builder.clock([(self.noise_side(), []) for _ in range(NUM_INST)],
                                tready=int(self.rng.integers(0, 2)), rst_n=0)
+        self.contexts = [None] * NUM_INST
+        self.streams = [0] * NUM_INST
 
     def start(self, inst, context):
-        """Start or restart a context's stream; the stream count steps."""
-        old = self.contexts[inst]
-        if old is not None and context.stream == 1:
-            context.stream = (old.stream + 1) & 0xFF
+        """Start or restart a context's stream, which steps its stream count unless the context gives one."""
+        if context.stream is None:
+            self.streams[inst] = (self.streams[inst] + 1) & 0xFF
+        else:
+            self.streams[inst] = context.stream & 0xFF
+        context.stream = self.streams[inst]
         self.contexts[inst] = context
 
     def stop(self, inst):
@@ -626,6 +633,9 @@ class Detector:
             sample_flags = [flags(inst, self.contexts[inst]) if flags and self.contexts[inst] else 0
                             for inst in range(NUM_INST)]
             shifts = [self.pick_shift(context) for context in self.contexts]
+            for context, shift in zip(self.contexts, shifts):
+                if context is not None:
+                    context.current_shift = shift
             presented = [0] * NUM_INST
             for step in range(frame_clocks):
                 entries = []
