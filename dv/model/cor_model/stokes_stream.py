@@ -277,6 +277,8 @@ class Result:
     events: list = field(default_factory=list)
     decisions: list = field(default_factory=lambda: [[] for _ in range(NUM_INST)])
     max_merge: int = 0
+    max_merge_closing: int = 0
+    deepest_closing: tuple = ()
     max_fifo: int = 0
     left: int = 0
 
@@ -373,8 +375,12 @@ def run(stimulus, latency=None, drain=0, same_clock_free=True):
 
         # Check the merge buffers against their depth
         for inst in range(NUM_INST):
-            waiting = sum(1 for beat in state["merge"][inst] if beat.ready <= clock and not beat.closing)
+            present = [beat for beat in state["merge"][inst] if beat.ready <= clock]
+            waiting = sum(1 for beat in present if not beat.closing)
             result.max_merge = max(result.max_merge, waiting)
+            if len(present) > result.max_merge_closing:
+                result.max_merge_closing = len(present)
+                result.deepest_closing = (clock, inst)
             if waiting > MERGE_BEATS:
                 raise StimulusError(f"clock {clock}: merge buffer of instance {inst} holds {waiting} beats, "
                                     f"so the rate rule is broken")

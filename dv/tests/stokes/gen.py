@@ -268,7 +268,7 @@ def build(seed):
     def cut_stalled():
         stim.start([(1, 1, 256), (2, 1, 128), (4, 1, 64), (4, 1, 64)])
         detector.frames(10, tag, flags=stim.flags, tready=lambda clock: int(clock < 100 or clock > 500),
-                        cuts={(1, 0): 50, (3, 1): 20, (5, 2): 50, (8, 3): 60})
+                        cuts={(1, 0): 51, (3, 1): 20, (5, 2): 50, (8, 3): 60})
     stim.case("cut_stalled", False, True, cut_stalled)
 
     # Any pattern of 0 to 4 channels per clock, two contexts at a time
@@ -299,6 +299,13 @@ def build(seed):
         detector.frames(4, tag, flags=stim.flags)
     stim.case("reset_mid", False, False, reset_mid)
 
+    # A cut at the rate limit one clock before the next beat would have formed,
+    # so the closing beat joins two waiting beats in the merge buffer
+    def cut_at_limit():
+        stim.start([(1, 1, 256), (2, 1, 128), (4, 1, 64), (4, 1, 64)])
+        detector.frames(3, tag, flags=stim.flags, cuts={(1, 0): 50})
+    stim.case("cut_at_limit", False, True, cut_at_limit)
+
     return stim
 
 
@@ -311,7 +318,9 @@ def main():
 
     # Check that the stimulus keeps the detector's promises and the merge buffers' depth
     result = ss.run(stimulus, drain=0)
-    print(f"gen: merge buffers reach {result.max_merge} beats, the FIFO {result.max_fifo}", flush=True)
+    print(f"gen: merge buffers reach {result.max_merge} beats, {result.max_merge_closing} with closing beats "
+          f"(first at clock {result.deepest_closing[0]}, instance {result.deepest_closing[1]}), "
+          f"the FIFO {result.max_fifo}", flush=True)
     (outdir / "stim.txt").write_text(ss.format_stimulus(stimulus))
     (outdir / "cases.txt").write_text("\n".join(stim.cases) + "\n")
     print(f"gen: {stimulus.clocks} clocks, {len(stim.cases)} cases", flush=True)
