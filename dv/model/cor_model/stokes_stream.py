@@ -412,7 +412,7 @@ def run(stimulus, latency=None, drain=0, same_clock_free=True):
 
         # Take this clock's input
         if inside:
-            _take_input(state, stimulus, clock, offsets, words, saturated, lane_sat, latency, result)
+            _take_input(state, stimulus, clock, offsets, words, lane_sat, latency)
 
     # Count what was left
     result.left = len(state["fifo"]) + sum(len(queue) for queue in state["merge"])
@@ -481,7 +481,7 @@ def _move(state, result, beat, clock, occupancy, reserved, latency):
         packet[inst] = "truncated"
 
 
-def _take_input(state, stimulus, clock, offsets, words, saturated, lane_sat, latency, result):
+def _take_input(state, stimulus, clock, offsets, words, lane_sat, latency):
     """Scale and pack one clock's channels, form beats and closing beats."""
     for inst in range(NUM_INST):
         side = stimulus.side[clock, inst]
