@@ -255,6 +255,15 @@ def check_cut(checks):
     checks.check("a cut after the last channel leaves the packet whole",
                  len(packets[2]) == 1 and all(not (p["user"] >> ss.TRUNCATED_BIT) & 1 for p in packets[2]))
 
+    # A cut one clock before a beat would form, with two beats waiting: every formed beat, then the closing beat
+    config = {0: (1, 1, 256), 1: (2, 1, 128), 2: (4, 1, 64), 3: (4, 1, 64)}
+    stimulus, result = play(config, 3, cuts={(1, 0): 50})
+    packet = packets_of(result)[0][1]
+    chans = [packet["data"][index] & 0xFFFF for index in range(len(packet["data"]) - 1)]
+    checks.check("a closing beat beside two waiting beats follows all 25 formed beats",
+                 result.max_merge_closing == 3 and chans == [8 * index for index in range(25)] and
+                 packet["data"][-1] == 0 and kinds(result)["T"] == 1, f"{len(packet['data'])} beats")
+
     # A cut while stalled: the closing beat takes the reserved place
     stimulus, result = play({0: (1, 1, 256)}, 2, tready=lambda clock: int(clock > 300), cuts={(1, 0): 40})
     outcome = [o for _, o in result.decisions[0]]
