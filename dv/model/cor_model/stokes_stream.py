@@ -12,7 +12,8 @@ LANES = 4
 BEAT_CHANNELS = 8
 MERGE_BEATS = 2
 FIFO_BEATS = 32
-GENERAL_BEATS = FIFO_BEATS - NUM_INST
+RESERVED_PER_INST = 2
+GENERAL_BEATS = FIFO_BEATS - NUM_INST * RESERVED_PER_INST
 SUM_MASK = (1 << stokes.SUM_W) - 1
 VALUE_MASK = (1 << stokes.OUT_W) - 1
 I_MAX = stokes.I_SUM_CLAMP
@@ -48,19 +49,21 @@ class StimulusError(ValueError):
 
 @dataclass
 class Latency:
-    """Pipeline latencies in clocks, which the specification leaves to the design.
+    """Pipeline latencies in clocks.
+
+    These are the design's and not rules of the stream, which leaves them
+    free. Only the port latency has a floor in the stream's rules, because
+    a beat can be offered from the clock after its move at the earliest.
 
     form: from the clock whose input completes a beat (or carries a cut) to
         the first clock in which the merge can move the beat.
     port: from the clock in which the merge moves a beat to the first clock
-        in which it can be on the port.
+        in which it can be on the port, 1 or more.
     saturation: from the clock of the input to its saturated-value count.
     event: from the clock in which the merge moves a beat to the truncation
         or drop count that the move causes.
 
-    The defaults are those of the unit's RTL. A port latency above 1 loses
-    samples at N_f = 1 with tready high, because the last beat of a sample
-    then holds its reserved place when the next sample's first beat moves.
+    The defaults are those of the unit's RTL.
     """
 
     form: int = 3
@@ -318,15 +321,15 @@ def lane_shifts(stimulus):
     return shifts, offsets
 
 
-def run(stimulus, latency=None, drain=0, same_clock_free=True):
+def run(stimulus, latency=None, drain=0):
     """Play the stimulus and `drain` further clocks of tready high and no input.
 
-    The room test counts every beat in the FIFO, last beats included, against
-    the 28 places below the reserved ones. With same_clock_free, a beat
-    accepted in a clock has left for the test of a beat that the merge moves
-    in that clock; without it, its place is free from the next clock only,
-    and an instance at N_f = 1 loses samples with tready high (the last beat
-    of a sample and the first of the next can move in consecutive clocks).
+    The room test counts every beat in the FIFO at the start of the clock,
+    last beats included, against the 24 places below the reserved ones, so
+    a beat accepted in a clock frees its place from the next clock. The
+    reserved places that an instance holds are taken at the start of the
+    clock as well: a packet holds one from its first beat's move, and its
+    last or closing beat gives it back in the clock after it is accepted.
 
     Returns a Result. Raises StimulusError when the input breaks the
     detector's promises or overflows a merge buffer, which the rate rule
@@ -345,7 +348,7 @@ def run(stimulus, latency=None, drain=0, same_clock_free=True):
             "merge": [deque() for _ in range(NUM_INST)],
             "packet": [None] * NUM_INST,
             "fifo": deque(),
-            "reserved": [False] * NUM_INST,
+            "held": [0] * NUM_INST,
             "last_moved": NUM_INST - 1,
             "events": [],
         }
@@ -385,17 +388,16 @@ def run(stimulus, latency=None, drain=0, same_clock_free=True):
                 raise StimulusError(f"clock {clock}: merge buffer of instance {inst} holds {waiting} beats, "
                                     f"so the rate rule is broken")
 
-        # Send the FIFO's head once it has reached the port
+        # Take the FIFO's occupancy and the held reserved places at the start of the clock
         fifo = state["fifo"]
-        before = (len(fifo), list(state["reserved"]))
+        occupancy, held = len(fifo), list(state["held"])
+
+        # Send the FIFO's head once it has reached the port
         if fifo and tready and fifo[0].written + latency.port <= clock:
             head = fifo.popleft()
             if head.last:
-                state["reserved"][head.inst] = False
+                state["held"][head.inst] -= 1
             result.beats.append((clock, head.inst, int(head.last), head.user, head.data))
-
-        # Take the occupancy for the room test, with or without the beat that left
-        occupancy, reserved = (len(fifo), list(state["reserved"])) if same_clock_free else before
 
         # Move one beat in round-robin order from the instance after the last one moved
         for step in range(1, NUM_INST + 1):
@@ -404,7 +406,7 @@ def run(stimulus, latency=None, drain=0, same_clock_free=True):
             if queue and queue[0].ready <= clock:
                 beat = queue.popleft()
                 state["last_moved"] = inst
-                _move(state, result, beat, clock, occupancy, reserved, latency)
+                _move(state, result, beat, clock, occupancy, held, latency)
                 break
         result.max_fifo = max(result.max_fifo, len(fifo))
         if len(fifo) > FIFO_BEATS:
@@ -420,7 +422,7 @@ def run(stimulus, latency=None, drain=0, same_clock_free=True):
     return result
 
 
-def _move(state, result, beat, clock, occupancy, reserved, latency):
+def _move(state, result, beat, clock, occupancy, held, latency):
     """Test a beat for room and place it in the FIFO or drop it."""
     inst = beat.inst
     packet = state["packet"]
@@ -429,18 +431,18 @@ def _move(state, result, beat, clock, occupancy, reserved, latency):
     def place(user, last):
         state["fifo"].append(Placed(inst, clock, 0 if beat.closing else beat.data, user, last, beat.sample,
                                     beat.index))
-        if last:
-            if state["reserved"][inst]:
-                raise AssertionError(f"clock {clock}: reserved place of instance {inst} taken twice")
-            state["reserved"][inst] = True
+        if last and not 1 <= state["held"][inst] <= RESERVED_PER_INST:
+            raise AssertionError(f"clock {clock}: last beat of instance {inst} with {state['held'][inst]} "
+                                 f"reserved places held")
 
     def event(kind):
         state["events"].append((kind, clock + latency.event, inst))
 
     # First beat: room below the reserved places and a free reserved place
     if beat.first:
-        if occupancy < GENERAL_BEATS and not reserved[inst]:
+        if occupancy < GENERAL_BEATS and held[inst] < RESERVED_PER_INST:
             packet[inst] = "sending"
+            state["held"][inst] += 1
             place(beat.user, beat.last)
             if beat.last:
                 packet[inst] = None
