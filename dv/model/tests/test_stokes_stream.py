@@ -160,7 +160,7 @@ def check_rate(checks):
             {0: (1, 2, 256, 0), 1: (1, 2, 256, 1), 2: (2, 1, 128), 3: (2, 1, 128)}, 12),
     }
     for name, (config, frames) in configs.items():
-        for latency in (ss.Latency(1, 1), ss.Latency(3, 1), ss.Latency(6, 1)):
+        for latency in (ss.Latency(1, 1), ss.Latency(4, 1), ss.Latency(6, 1), ss.Latency(4, 3)):
             stimulus, result = play(config, frames, latency=latency)
             outcomes = Counter(outcome for decisions in result.decisions for _, outcome in decisions)
             expected = sum(len(packets) for packets in packets_of(result))
@@ -169,14 +169,6 @@ def check_rate(checks):
                          expected == outcomes["sent"] and result.max_merge <= ss.MERGE_BEATS,
                          f"{dict(outcomes)}, merge depth {result.max_merge}")
 
-
-    # The room test needs the beat that leaves in the clock, and a beat on the port the clock after its move
-    config = {0: (1, 1, 256), 1: (2, 1, 128), 2: (4, 1, 64), 3: (4, 2, 64)}
-    stimulus, _ = play(config, 12)
-    late = ss.run(stimulus, drain=DRAIN, same_clock_free=False)
-    slow = ss.run(stimulus, ss.Latency(2, 2), drain=DRAIN)
-    checks.check("without the leaving beat, or with a port latency of 2, N_f 1 loses samples at the limit",
-                 kinds(late)["D"] > 0 and kinds(slow)["D"] > 0, f"{kinds(late)['D']} and {kinds(slow)['D']} drops")
 
 
 def check_overload(checks):
@@ -217,17 +209,17 @@ def check_stall(checks):
 
 
 def check_full_fifo(checks):
-    # tready low from the start: the first packet fits, its last beat holds the reserved place
+    # tready low from the start: two packets fit, their last beats hold both reserved places
     stimulus, result = play({0: (4, 1, 64)}, 6, tready=lambda clock: 0)
     decisions = [o for _, o in result.decisions[0]]
-    checks.check("with tready low, a held last beat makes every later sample drop whole",
-                 decisions == ["sent"] + ["dropped"] * 5 and kinds(result)["D"] == 5, f"{decisions}")
+    checks.check("with tready low, two held last beats make every later sample drop whole",
+                 decisions == ["sent"] * 2 + ["dropped"] * 4 and kinds(result)["D"] == 4, f"{decisions}")
     config = {0: (1, 1, 256)}
     stimulus, result = play(config, 4, tready=lambda clock: 0)
     packets = packets_of(result)[0]
     decisions = [o for _, o in result.decisions[0]]
-    checks.check("a stalled packet keeps 28 beats and its last beat, truncated",
-                 len(packets) == 1 and len(packets[0]["data"]) == 29 and decisions[0] == "truncated" and
+    checks.check("a stalled packet keeps 24 beats and its last beat, truncated",
+                 len(packets) == 1 and len(packets[0]["data"]) == 25 and decisions[0] == "truncated" and
                  (packets[0]["data"][-1] & 0xFFFF) == 248, f"{decisions}")
     checks.check("a full FIFO drops the following samples whole", decisions[1:] == ["dropped"] * 3 and
                  kinds(result)["D"] == 3)
@@ -237,6 +229,59 @@ def check_full_fifo(checks):
     _, early = play({0: (1, 1, 256)}, 4, tready=pattern)
     checks.check("beats find room again once the stall ends",
                  [o for _, o in early.decisions[0]][-1] == "sent", f"{early.decisions[0]}")
+
+
+def single_clock_ready(latency, ready_offset, second_inst, first_channels):
+    """Instance 0 puts `first_channels` channels in the FIFO with tready low, then
+    `second_inst` forms a one-beat sample, and tready is high for one clock only,
+    `ready_offset` clocks from the clock in which the merge moves that beat."""
+    rng = np.random.default_rng(5)
+    builder = ss.StimulusBuilder()
+    detector = ss.Detector(builder, rng)
+    detector.idle(4, tready=0)
+
+    def present(inst, sample, channels):
+        for start in range(0, channels, ss.LANES):
+            entries = [(detector.noise_side(), []) for _ in range(ss.NUM_INST)]
+            side = entries[inst][0]
+            side[ss.COUNT], side[ss.FIRST], side[ss.LAST], side[ss.CUT] = \
+                ss.LANES, int(start == 0), int(start + ss.LANES == channels), 0
+            side[ss.SAMPLE], side[ss.STREAM], side[ss.SHIFT], side[ss.FLAGS] = sample, 1, 0, 0
+            entries[inst] = (side, [(start + lane, 0, 0, 0, 0) for lane in range(ss.LANES)])
+            builder.clock(entries, tready=0)
+
+    # Fill the FIFO, let it settle, then form the single beat
+    present(0, 0, first_channels)
+    if second_inst == 0:
+        present(0, 1, first_channels)
+    detector.idle(40, tready=0)
+    present(second_inst, 7, ss.BEAT_CHANNELS)
+    moved = len(builder) - 1 + latency.form
+    detector.idle(moved + 40 - len(builder), tready=0)
+    stimulus = builder.build()
+    stimulus.tready[moved + ready_offset] = 1
+    result = ss.run(stimulus, latency, drain=DRAIN)
+    return [outcome for _, outcome in result.decisions[second_inst]], result
+
+
+def check_room_timing(checks):
+    # 24 beats of one packet fill the room below the reserved places
+    for latency in (ss.Latency(), ss.Latency(1, 1, 0, 0), ss.Latency(6, 3, 0, 0)):
+        name = f"latencies {latency.form} and {latency.port}"
+        same, _ = single_clock_ready(latency, 0, 1, 24 * ss.BEAT_CHANNELS)
+        before, _ = single_clock_ready(latency, -1, 1, 24 * ss.BEAT_CHANNELS)
+        checks.check(f"{name}: a beat accepted in the clock of a move leaves no room for it",
+                     same == ["dropped"], f"{same}")
+        checks.check(f"{name}: a beat accepted the clock before a move leaves room for it",
+                     before == ["sent"], f"{before}")
+
+        # Two one-beat packets of instance 0 hold both its reserved places
+        same, _ = single_clock_ready(latency, 0, 0, ss.BEAT_CHANNELS)
+        before, result = single_clock_ready(latency, -1, 0, ss.BEAT_CHANNELS)
+        checks.check(f"{name}: a last beat accepted in the clock of a first beat's move keeps its reserved place",
+                     same == ["sent", "sent", "dropped"], f"{same}")
+        checks.check(f"{name}: a last beat accepted the clock before frees its reserved place",
+                     before == ["sent", "sent", "sent"] and len(result.beats) == 3, f"{before}")
 
 
 def check_cut(checks):
@@ -251,7 +296,9 @@ def check_cut(checks):
                  (cut["user"] >> ss.INVALID_BIT) & 1 and len(cut["data"]) == 30 // 8 + 1,
                  f"{len(cut['data'])} beats")
     checks.check("a cut packet counts one truncation", kinds(result)["T"] == 1)
-    checks.check("a cut before the first beat forms sends nothing", len(packets[1]) == 1)
+    checks.check("a cut before the first beat forms sends and counts nothing",
+                 len(packets[1]) == 1 and kinds(result)["D"] == 0 and
+                 [o for _, o in result.decisions[1]] == ["sent"], f"{result.decisions[1]}")
     checks.check("a cut after the last channel leaves the packet whole",
                  len(packets[2]) == 1 and all(not (p["user"] >> ss.TRUNCATED_BIT) & 1 for p in packets[2]))
 
@@ -312,6 +359,7 @@ def main():
     check_overload(checks)
     check_stall(checks)
     check_full_fifo(checks)
+    check_room_timing(checks)
     check_cut(checks)
     check_saturation_count(checks)
     check_reset(checks)
