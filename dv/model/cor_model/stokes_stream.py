@@ -542,6 +542,9 @@ def _form(state, inst, opened, clock, latency, last, flags):
         data |= word << (64 * slot)
     opened.words = []
     first = opened.beats == 0
+    if first and last:
+        raise StimulusError(f"clock {clock}: context {inst} sample {opened.sample} has 8 channels, "
+                            f"and C = M / N_f is at least 16")
     user = 0
     if first:
         user |= (opened.sample & ((1 << SAMPLE_BITS) - 1)) | (opened.stream << STREAM_SHIFT) | (1 << FIRST_BIT)

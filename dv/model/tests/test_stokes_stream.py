@@ -178,6 +178,12 @@ def check_overload(checks):
     except ss.StimulusError as error:
         raised = "rate rule" in str(error)
     checks.check("three contexts at N_f 1 overflow a merge buffer and are refused", raised)
+    try:
+        play({0: (16, 1, 8)}, 2)
+        raised = False
+    except ss.StimulusError as error:
+        raised = "at least 16" in str(error)
+    checks.check("a sample of one beat, below C = 16, is refused", raised)
 
 
 def check_stall(checks):
@@ -231,14 +237,22 @@ def check_full_fifo(checks):
                  [o for _, o in early.decisions[0]][-1] == "sent", f"{early.decisions[0]}")
 
 
-def single_clock_ready(latency, ready_offset, second_inst, first_channels):
-    """Instance 0 puts `first_channels` channels in the FIFO with tready low, then
-    `second_inst` forms a one-beat sample, and tready is high for one clock only,
-    `ready_offset` clocks from the clock in which the merge moves that beat."""
+def single_clock_ready(latency, ready_offset, reserved):
+    """Stall with the FIFO filled, form a two-beat sample, and raise tready for one
+    clock only, `ready_offset` clocks from the clock in which the merge moves the
+    sample's first beat.
+
+    Without `reserved`, instance 0 fills the 24 places below the reserved ones
+    and the sample is instance 1's, so the beat accepted is a first beat of
+    instance 0. With it, instance 0 holds both its reserved places with two
+    two-beat samples, whose first beat has been accepted earlier, so the beat
+    accepted is a last beat, and the sample is instance 0's third.
+    """
     rng = np.random.default_rng(5)
     builder = ss.StimulusBuilder()
     detector = ss.Detector(builder, rng)
     detector.idle(4, tready=0)
+    ready = []
 
     def present(inst, sample, channels):
         for start in range(0, channels, ss.LANES):
@@ -250,38 +264,44 @@ def single_clock_ready(latency, ready_offset, second_inst, first_channels):
             entries[inst] = (side, [(start + lane, 0, 0, 0, 0) for lane in range(ss.LANES)])
             builder.clock(entries, tready=0)
 
-    # Fill the FIFO, let it settle, then form the single beat
-    present(0, 0, first_channels)
-    if second_inst == 0:
-        present(0, 1, first_channels)
+    # Fill the FIFO, accept the first beat of a reserved-place test, and let it settle
+    if reserved:
+        present(0, 0, 2 * ss.BEAT_CHANNELS)
+        present(0, 1, 2 * ss.BEAT_CHANNELS)
+        detector.idle(20, tready=0)
+        ready.append(len(builder))
+    else:
+        present(0, 0, 24 * ss.BEAT_CHANNELS)
     detector.idle(40, tready=0)
-    present(second_inst, 7, ss.BEAT_CHANNELS)
-    moved = len(builder) - 1 + latency.form
+
+    # The first beat forms in the sample's second clock
+    inst = 0 if reserved else 1
+    formed = len(builder) + 1
+    present(inst, 7, 2 * ss.BEAT_CHANNELS)
+    moved = formed + latency.form
+    ready.append(moved + ready_offset)
     detector.idle(moved + 40 - len(builder), tready=0)
     stimulus = builder.build()
-    stimulus.tready[moved + ready_offset] = 1
+    stimulus.tready[ready] = 1
     result = ss.run(stimulus, latency, drain=DRAIN)
-    return [outcome for _, outcome in result.decisions[second_inst]], result
+    return [outcome for sample, outcome in result.decisions[inst] if sample == 7], result
 
 
 def check_room_timing(checks):
-    # 24 beats of one packet fill the room below the reserved places
     for latency in (ss.Latency(), ss.Latency(1, 1, 0, 0), ss.Latency(6, 3, 0, 0)):
         name = f"latencies {latency.form} and {latency.port}"
-        same, _ = single_clock_ready(latency, 0, 1, 24 * ss.BEAT_CHANNELS)
-        before, _ = single_clock_ready(latency, -1, 1, 24 * ss.BEAT_CHANNELS)
+        same, _ = single_clock_ready(latency, 0, False)
+        before, _ = single_clock_ready(latency, -1, False)
         checks.check(f"{name}: a beat accepted in the clock of a move leaves no room for it",
                      same == ["dropped"], f"{same}")
         checks.check(f"{name}: a beat accepted the clock before a move leaves room for it",
                      before == ["sent"], f"{before}")
-
-        # Two one-beat packets of instance 0 hold both its reserved places
-        same, _ = single_clock_ready(latency, 0, 0, ss.BEAT_CHANNELS)
-        before, result = single_clock_ready(latency, -1, 0, ss.BEAT_CHANNELS)
+        same, _ = single_clock_ready(latency, 0, True)
+        before, result = single_clock_ready(latency, -1, True)
         checks.check(f"{name}: a last beat accepted in the clock of a first beat's move keeps its reserved place",
-                     same == ["sent", "sent", "dropped"], f"{same}")
+                     same == ["dropped"], f"{same}")
         checks.check(f"{name}: a last beat accepted the clock before frees its reserved place",
-                     before == ["sent", "sent", "sent"] and len(result.beats) == 3, f"{before}")
+                     before == ["sent"] and len(result.beats) == 6, f"{before}, {len(result.beats)} beats")
 
 
 def check_cut(checks):
