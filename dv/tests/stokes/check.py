@@ -11,7 +11,8 @@ line per event, in clock order:
     D CLOCK INST                    sample dropped whole
     R CLOCK                         reset asserted from this clock on
 
-The model (cor_model.stokes_stream) plays the same stimulus and tready
+Fields appended to these lines, and a READY field appended to a case line,
+are read as gen.py describes and otherwise ignored. The model (cor_model.stokes_stream) plays the same stimulus and tready
 pattern, and every accepted beat and every count must equal its own, clock
 included, with the pipeline latencies of stokes_stream.Latency. The stream's
 rules are checked from the stimulus alone as well:
@@ -27,7 +28,10 @@ rules are checked from the stimulus alone as well:
 * every sample with a formed beat is sent or counts one drop, and every
   truncated packet counts one truncation;
 * tagged cases carry their channels in order and saturate nothing;
-* cases with tready high and the load at one beat per clock lose nothing.
+* cases with tready high and the load at one beat per clock lose nothing;
+* cases with tready high and the rate rule met send every sample with a
+  formed beat, and a cut sample as its formed beats and a closing beat;
+* the model has sent every beat by the end of the drain.
 """
 
 import sys
@@ -93,13 +97,13 @@ def read_output(path):
         if not words:
             continue
         try:
-            if words[0] == "B" and len(words) == 6:
+            if words[0] == "B" and len(words) >= 6:
                 beats.append((int(words[1]), int(words[2]), int(words[3]), int(words[4], 16), int(words[5], 16)))
-            elif words[0] == "S" and len(words) == 4:
+            elif words[0] == "S" and len(words) >= 4:
                 events.append(("S", int(words[1]), int(words[2]), int(words[3])))
-            elif words[0] in ("T", "D") and len(words) == 3:
+            elif words[0] in ("T", "D") and len(words) >= 3:
                 events.append((words[0], int(words[1]), int(words[2])))
-            elif words[0] == "R" and len(words) == 2:
+            elif words[0] == "R" and len(words) >= 2:
                 events.append(("R", int(words[1])))
             else:
                 raise ValueError
@@ -113,9 +117,10 @@ def read_cases(path):
     for line in path.read_text().split("\n"):
         words = line.split()
         if words:
-            if len(words) != 6 or words[0] != "case":
+            if len(words) < 6 or words[0] != "case":
                 raise ValueError(f"cases.txt: unparsed line: {line}")
-            cases.append((words[1], int(words[2]), int(words[3]), words[4] == "1", words[5] == "1"))
+            ready = words[6] == "1" if len(words) > 6 else words[4] == "1"
+            cases.append((words[1], int(words[2]), int(words[3]), words[4] == "1", words[5] == "1", ready))
     return cases
 
 
@@ -172,6 +177,8 @@ def compare_model(check, stimulus, beats, events, clocks):
     if len(result.beats) != len(beats):
         check.error(f"the model sends {len(result.beats)} beats, the unit {len(beats)}")
         mismatched_beats += abs(len(result.beats) - len(beats))
+    if result.left:
+        check.error(f"the model still holds {result.left} beats after the drain")
 
     # Counts, as multisets of (kind, clock, instance, count)
     want_events = Counter(result.events)
@@ -264,8 +271,13 @@ def check_protocol(check, stimulus, beats, events, cases):
             check.error(f"clock {packet['end']}: instance {inst} truncated packet of {length} beats for "
                         f"{sample.channels} channels")
 
-        # Tagged cases: beats 0 up, then the last beat or a zero closing beat
+        # With tready high and the rate rule met, a cut packet keeps every formed beat
         case = case_of(cases, sample.clock)
+        if case and case[5] and sample.cut and length != beats_in_sample + 1:
+            check.error(f"clock {packet['end']}: instance {inst} cut sample {sample.number} in case {case[0]}: "
+                        f"{length} beats for {beats_in_sample} formed and a closing beat")
+
+        # Tagged cases: beats 0 up, then the last beat or a zero closing beat
         if case and case[4]:
             indexes = list(range(length))
             if truncated:
@@ -312,6 +324,11 @@ def check_protocol(check, stimulus, beats, events, cases):
                 check.error(f"case {name} instance {inst}: {truncated} truncated packets, {truncations} counted")
             if case[3] and len(sent) != len(listed):
                 check.error(f"case {name} instance {inst}: {len(listed) - len(sent)} samples not sent")
+            cut = sum(1 for s in sent if s.cut)
+            if case[5] and (drops or len(sent) != len(formed) or truncations != cut):
+                check.error(f"case {name} instance {inst}: {len(formed)} samples with a formed beat, {len(sent)} "
+                            f"sent, {drops} dropped and {truncations} truncated, {cut} of them cut, with tready "
+                            f"high and the rate rule met")
             line.update(samples=len(formed), sent=len(sent), truncated=truncated, dropped=drops)
         totals.update(line)
         print(f"check: case {name}: {line['samples']} samples, {line['sent']} sent, {line['truncated']} truncated, "

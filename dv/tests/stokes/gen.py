@@ -22,10 +22,12 @@ in them. A cut has count 0. The unit samples line n at the end of clock n.
 
 cases.txt has one line per case:
 
-    case NAME FIRST_CLOCK LAST_CLOCK NODROP TAGGED
+    case NAME FIRST_CLOCK LAST_CLOCK NODROP TAGGED READY
 
 NODROP is 1 when tready stays high and the unit's load keeps to one beat per
-clock, so no packet may be truncated or dropped. TAGGED is 1 when every sum
+clock, so no packet may be truncated or dropped. READY is 1 when the same
+holds but contexts may be cut, so every sample with a formed beat is sent,
+a cut one as its formed beats and a closing beat. TAGGED is 1 when every sum
 passes the scaling unchanged (shift 0) and names its place: channel c of
 sample t of instance k in stream s has I = c, Q = 4 (t mod 8192) + k,
 U = -1 - c and V = s. Each case is followed by idle clocks with tready high
@@ -100,13 +102,14 @@ class Stimulus:
         self.values = Values(rng)
         self.cases = []
 
-    def case(self, name, nodrop, tagged, body):
+    def case(self, name, nodrop, tagged, body, ready=None):
         first = len(self.builder)
         body()
         last = len(self.builder) - 1
         self.detector.idle(CASE_GAP)
         self.detector.contexts = [None] * ss.NUM_INST
-        self.cases.append(f"case {name} {first} {last} {int(nodrop)} {int(tagged)}")
+        ready = nodrop if ready is None else ready
+        self.cases.append(f"case {name} {first} {last} {int(nodrop)} {int(tagged)} {int(ready)}")
         print(f"gen: case {name}, clocks {first} to {last}", flush=True)
 
     def start(self, configs, shift=0):
@@ -262,7 +265,7 @@ def build(seed):
         detector.frames(4, tag, flags=stim.flags,
                         cuts={(1, 0): int(rng.integers(2, 63)), (2, 1): int(rng.integers(2, 63)), (1, 2): 20})
         detector.frames(1, tag, flags=stim.flags, cuts={(0, 3): 10})
-    stim.case("cuts", False, True, cuts)
+    stim.case("cuts", False, True, cuts, ready=True)
 
     # Cuts while the stream is stalled: closing beats of truncated packets, a cut after a whole drop
     def cut_stalled():
@@ -304,7 +307,7 @@ def build(seed):
     def cut_at_limit():
         stim.start([(1, 1, 256), (2, 1, 128), (4, 1, 64), (4, 1, 64)])
         detector.frames(3, tag, flags=stim.flags, cuts={(1, 0): 50})
-    stim.case("cut_at_limit", False, True, cut_at_limit)
+    stim.case("cut_at_limit", False, True, cut_at_limit, ready=True)
 
     return stim
 
