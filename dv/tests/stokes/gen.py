@@ -158,6 +158,45 @@ class Stimulus:
             self.builder.clock(entries, tready=1 if tready is None else int(tready(clock)))
             clock += 1
 
+    def present(self, inst, channels, values, tready=0):
+        """Present one whole sample of a running context, 4 channels per clock."""
+        context = self.detector.contexts[inst]
+        for start in range(0, channels, ss.LANES):
+            entries = [(self.detector.noise_side(), []) for _ in range(ss.NUM_INST)]
+            side = entries[inst][0]
+            side[ss.COUNT], side[ss.FIRST], side[ss.LAST], side[ss.CUT] = \
+                ss.LANES, int(start == 0), int(start + ss.LANES == channels), 0
+            if side[ss.FIRST]:
+                side[ss.SAMPLE], side[ss.STREAM], side[ss.SHIFT] = context.sample, context.stream, 0
+            if side[ss.LAST]:
+                side[ss.FLAGS] = self.flags(inst, context)
+            entries[inst] = (side, [values(inst, context, start + lane) for lane in range(ss.LANES)])
+            if side[ss.LAST]:
+                context.sample += 1
+            self.builder.clock(entries, tready=tready)
+
+    def single_ready(self, offset, reserved):
+        """Stall with the FIFO filled, form a two-beat sample and raise tready for one
+        clock, `offset` clocks from the clock in which the unit's merge takes the
+        sample's first beat. Without `reserved`, context 0 fills the 24 places below
+        the reserved ones and the sample is context 1's. With it, context 2 holds
+        both its reserved places, the first beat of its older packet has left, and
+        the sample is context 2's third."""
+        self.detector.idle(60)
+        self.detector.idle(10, tready=0)
+        if reserved:
+            self.present(2, 2 * ss.BEAT_CHANNELS, tag)
+            self.present(2, 2 * ss.BEAT_CHANNELS, tag)
+            self.detector.idle(20, tready=0)
+            self.detector.idle(1, tready=1)
+        else:
+            self.present(0, 24 * ss.BEAT_CHANNELS, tag)
+        self.detector.idle(40, tready=0)
+        moved = len(self.builder) + 1 + ss.Latency().form
+        self.present(2 if reserved else 1, 2 * ss.BEAT_CHANNELS, tag)
+        for clock in range(len(self.builder), moved + 30):
+            self.detector.idle(1, tready=int(clock == moved + offset))
+
 
 def runs(rng, high, low):
     """A tready pattern of random runs, high for about `high` clocks and low for about `low`."""
@@ -301,6 +340,15 @@ def build(seed):
         stim.start([(1, 1, 256), (2, 1, 128), (4, 1, 64), (4, 1, 64)])
         detector.frames(4, tag, flags=stim.flags)
     stim.case("reset_mid", False, False, reset_mid)
+
+    # A beat or a last beat accepted in the clock before, of and after a move:
+    # the place it leaves is free from the next clock
+    def room_edge():
+        stim.start([(1, 1, 192), (12, 1, 16), (12, 1, 16), None])
+        for offset in (-1, 0, 1):
+            stim.single_ready(offset, False)
+            stim.single_ready(offset, True)
+    stim.case("room_edge", False, True, room_edge)
 
     # A cut at the rate limit one clock before the next beat would have formed,
     # so the closing beat joins two waiting beats in the merge buffer
