@@ -351,16 +351,17 @@ def build(seed):
     stim.case("room_edge", False, True, room_edge)
 
     # Cuts with one saturated value in a formed beat, in the channels after the
-    # last formed beat, or nowhere: the closing beat's flag and the counts
+    # last formed beat, before the first beat forms, or nowhere: the closing
+    # beat's flag and the counts
     def cut_saturation():
-        marked = {0: 121, 1: 9, 2: 200}
+        marked = {0: 121, 1: 9, 2: 200, 3: 1}
 
         def values(inst, context, chan):
             if chan == marked.get(inst):
                 return (I_MAX, 1, 0, 0, context.stream)
             return tag(inst, context, chan)
-        stim.start([(1, 1, 256), (2, 1, 128), (4, 1, 64), None])
-        detector.frames(4, values, flags=stim.flags, cuts={(2, 0): 31, (2, 1): 27, (3, 2): 45})
+        stim.start([(1, 1, 256), (2, 1, 128), (4, 1, 64), (4, 1, 64)])
+        detector.frames(4, values, flags=stim.flags, cuts={(2, 0): 31, (2, 1): 27, (3, 2): 45, (1, 3): 3})
     stim.case("cut_saturation", False, False, cut_saturation, ready=True)
 
     # A cut at the rate limit one clock before the next beat would have formed,
