@@ -155,6 +155,34 @@ def planned_covers(path):
     return names
 
 
+def ci_runs(runs):
+    """Split run folders into those that make test runs in CI and the labels of the others."""
+    import run as runner
+
+    simulators = runner.load_simulators()
+    tests = {}
+    kept = []
+    moved = []
+    for folder in runs:
+        name, sim, seed_dir = folder.parts[-3:]
+        if name not in tests:
+            cfg = ROOT / "dv" / "tests" / name / "test.cfg"
+            if not cfg.is_file():
+                raise ValueError(f"no dv/tests/{name}/test.cfg for the run folder {name}/{sim}/{seed_dir}")
+            test = runner.Test(name, cfg)
+            test.release, unknown = runner.resolve_sims(test.release, simulators)
+            if unknown:
+                raise ValueError(f"{name}: release= names unknown simulator {' '.join(unknown)}")
+            tests[name] = test
+        test = tests[name]
+        seed = int(seed_dir.removeprefix("seed"))
+        if seed not in test.seeds or test.in_release(sim, seed):
+            moved.append(f"{name}/{seed_dir}")
+        else:
+            kept.append(folder)
+    return kept, moved
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build-dir", default="build/tests", help="test output folder of make test")
@@ -163,6 +191,10 @@ def main():
                         help="list of the cover points that no test reaches yet, with reasons")
     parser.add_argument("--uncovered", default="build/coverage/uncovered.txt",
                         help="list of the points not hit, written for review")
+    parser.add_argument("--ci-only", action="store_true",
+                        help="merge only the runs that make test keeps in CI, leaving out those that the "
+                             "release keys of each test.cfg move to the release target, so that a run of "
+                             "every run shows whether CI alone keeps the coverage")
     args = parser.parse_args()
     build = ROOT / args.build_dir
     failures = []
@@ -177,6 +209,14 @@ def main():
         print("coverage: FAILED")
         return 1
     runs = sorted(path.parent for path in build.glob("*/verilator/seed*/sim.log"))
+    if args.ci_only:
+        try:
+            runs, moved = ci_runs(runs)
+        except (OSError, ValueError, KeyError) as error:
+            print(f"coverage: cannot read the release keys: {error}")
+            print("coverage: FAILED")
+            return 1
+        print(f"coverage: leaving out {len(moved)} runs that CI does not run: {' '.join(moved) or 'none'}")
     if not runs:
         print(f"coverage: no Verilator run under {args.build_dir}, run make test first")
         print("coverage: FAILED")
