@@ -1080,9 +1080,12 @@ test``, ``make coverage``, ``make formal`` and ``make mutants`` in turn, with
 It goes on past a failing target, prints the time of each target and of the
 whole run, and ends with one line ``N passed, N failed``, in which the runs of
 the test runner and of the mutation runner are added to the other targets,
-each counted once. It must finish within 30 minutes on 8 cores and within 120
-minutes on 2 cores, with room for the tests of the tree dedispersion mode
-(about 15% more top-level simulation). The mutants run without coverage.
+each counted once. It must finish within 30 minutes on 8 cores and within 60
+minutes on 2 cores (``taskset -c 0,1`` with ``JOBS=2``), with room for the
+tests of full-Stokes detection (about 15 to 20% more simulation), and its
+last lines say whether the run kept within the budget of its machine. To fit
+2 cores, the whole run should take at most about 5,500 seconds of processor
+time. CI stops a run at 120 minutes. The mutants run without coverage.
 
 The test runner gives each build one job slot per compile thread and each run
 one slot, and keeps the total at the job count, so that memory stays within
@@ -1117,6 +1120,23 @@ Verilator compiles the model's own code at ``-O1`` instead of its default
 design, such as one of about 13,000 lines for each of the four normalizers,
 compile about five times faster at ``-O1``, and the runs take about as long.
 
+Every Verilator build compiles the simulator's runtime files as well, about 16
+seconds of processor time a build. The builds of one build folder share them
+through ccache where it is installed (``tools/sim.cfg``), and ``.ci/run``
+installs it. A unit testbench then built in 25 seconds of processor time
+against 44, and the first build of the folder, which fills the cache, in 20
+seconds against 25. Each unit bench has a testbench top of its own, so it
+needs a build of its own. Benches of one file list, such as ``tb_boxcar`` and
+``tb_sifter``, could share one build only through a top that picks the bench
+at run time, which they do not have. Tests of one bench and one file list
+share its build, such as ``dedisp`` and ``dedisp_charge``. ``regs_tree_off``
+builds ``tb_regs`` again, because it compiles with a define of its own.
+
+``make coverage`` only merges the data that the runs of ``make test`` wrote,
+so coverage costs no second run. ``python3 dv/coverage.py --ci-only`` merges
+only the runs that CI keeps, which shows on the folder of a run of every run
+whether the runs that moved out of CI took any point with them.
+
 Release target
 ~~~~~~~~~~~~~~
 
@@ -1135,50 +1155,58 @@ number of such runs at its end.
 
 The runs that stay in CI were chosen by these rules:
 
-* Every unit test and every check-only test keeps every seed in CI.
-* The other simulator's runs of the 31 top-level tests that stream about
-  100,000 ADC beats or more run in the release target.
-* A top-level test with several seeds keeps its first seed in CI, and its
-  later seeds run in the release target, unless a seed is a case of its own
-  (in the test plan or in its generator) that no other run in CI reaches.
-  Those seeds stay in CI:
-  every channel count of ``top_chan_accuracy`` (the -60 dBc target at each
-  size), M = 768 and 4,096 of ``top_reconstruct``, both mixes of
-  ``top_search_rate`` (review findings 3 and 4), both dump cases and the
-  seven-trial seed 8 of ``top_search_mix``, the pulse widths 1 to 16 (seeds 1 to 5) and 32 to 128
-  (seed 11) of ``top_search_pulse``, and the fault kinds of
-  ``top_iso_fault`` that only it reaches (seed 3, the only error response on
-  a record write, and seed 5, the only stale row at a fault).
-* A moved seed must not take a line, a branch or a cover point out of CI.
-  This was checked on the data of the CI run described below, with the
-  moved seeds of ``top_iso_fault`` and ``top_mode_inflight`` taken out
-  (``dv/coverage.py`` on a copy of the run folders without them): the
-  totals and the list of lines and branches not hit stayed the same, and so
-  did every cover point. With ``top_iso_fault`` seed 3 or seed 5 taken out,
-  a cover point drops to 0, so both stay. The Verilator runs of
-  ``top_search_mix`` seed 3 and ``top_tree_pulse`` seed 7 moved later, after
-  a check of the same kind on the last CI run: without them the coverage
-  stayed at 3,966 of 4,013 lines and 2,828 of 2,899 branches, with the same
-  list of lines and branches not hit, and every cover point still hit.
+* Every unit test and every check-only test keeps every seed in CI, on both
+  simulators.
+* Every top-level test keeps at least one run in CI, on Verilator so that it
+  counts coverage. ``top_search_rate_4096`` runs on the other simulator only.
+* The other simulator runs ``top_smoke``, ``top_reset``, ``top_ring_fault``
+  (seed 1 each) and ``top_search_rate_4096`` in CI, so that it checks the
+  top-level assertions there as well as those of the unit tests. Every other
+  run of a top-level test on it is in the release target.
+* A later seed of a top-level test runs in the release target when it
+  repeats the case of a seed in CI at other values, positions or widths.
+  A seed stays in CI when ``doc/design_review.rst`` names it for a finding,
+  when a target of the requirements names its case, or when it alone
+  reaches a line, branch or cover point. Those seeds are every channel count
+  of ``top_chan_accuracy`` (the -60 dBc target at each size), M = 768 and
+  4,096 of ``top_reconstruct``, both mixes of ``top_search_rate`` (findings 3
+  and 4), both seeds of ``top_tree_slow`` (finding T3), seed 3 of
+  ``top_tree_charge`` (finding T4), the three cases of ``top_tree_iso``, the
+  dump case of ``top_search_mix`` seed 2 and its seven-trial seed 8, the
+  pulse widths 32 to 128 of ``top_search_pulse`` (seed 11, which alone
+  reaches a line of ``cor_pfb``), and seeds 3 and 5 of ``top_iso_fault``,
+  each of which alone reaches a fault client of ``cg_error`` or
+  ``cover_stale_row_fault``.
+* A moved run must not take a line, a branch or a cover point out of CI.
+  ``dv/coverage.py --ci-only`` on the folder of the run described below gave
+  3,966 of 4,013 lines and 2,828 of 2,899 branches, the same list of lines
+  and branches not hit and every cover point hit, as the same script did on
+  all of its runs.
 
-``top_mode_inflight`` keeps seed 1 (the mode change while the job still
-fetches) in CI. Seed 2 (while it computes its last channel blocks) and seed
-3 (while it drains) run in the release target. Seed 1 alone reaches every
-line, branch and cover point that the three reach, and the restart with a job
-in progress (review finding 13) is checked in CI by ``dedisp`` seeds 15 and
-16, ``boxcar`` seeds 5 to 8, ``normalize`` and ``top_iso_mode``, and the
-delay table across the bank swap by ``dedisp`` seeds 22 and 23. Seed 2 of
-``top_iso_fault`` (a record read error) and seed 4 (a window fetch error)
-run in the release target: ``mem_fault`` reaches the record read error, and
-seed 5 and ``top_dump_faults`` the window fetch error.
+``top_search_pulse`` keeps seed 1 (pulses of 1 frame) and seed 11 (32 to 128
+frames) in CI, and ``top_tree_pulse`` seed 1 (1 frame). Seeds 2 to 5 of the
+search (2 to 16 frames) and the other tree widths run in the release target.
+Both tests are listed in ``dv/known_failures.txt`` because of seed 1, so a
+failure of their runs in CI is reported as known, and their other widths are
+checked as passing only in the release target. ``top_mode_inflight`` keeps
+seed 1 (the mode change while the job still fetches) in CI. Seed 2 (while it
+computes its last channel blocks) and seed 3 (while it drains) run in the
+release target. Seed 1 alone reaches every line, branch and cover point that
+the three reach, and the restart with a job in progress (review finding 13)
+is checked in CI by ``dedisp`` seeds 15 and 16, ``boxcar`` seeds 5 to 8,
+``normalize`` and ``top_iso_mode``, and the delay table across the bank swap
+by ``dedisp`` seeds 22 and 23. Seed 2 of ``top_iso_fault`` (a record read
+error) and seed 4 (a window fetch error) run in the release target:
+``mem_fault`` reaches the record read error, and seed 5 and
+``top_dump_faults`` the window fetch error. Seed 2 of ``top_tree_roots`` (six
+root jobs a block) and of ``top_tree_charge`` (the plan sizes of seed 1 at
+another C) run in the release target, although the review's rows T1 and T4
+describe their cases as well.
 
-The tree tests were added after that run, so the table gives no time for
-them. The times in the table are processor seconds of the CI run described below
-(``make test JOBS=4``), each covering the generator, the simulation and the
-check. A generator runs once for a seed and is counted in the run that ran
-it. Times of runs that are now in the release target were measured only
-where they are given (the Verilator seeds of ``top_iso_fault`` and
-``top_mode_inflight`` ran in that run before they moved).
+The times below are processor seconds of the run described below, each
+covering the generator, the simulation and the check. A generator runs once
+for a seed and is counted in the run that ran it. Runs in the release target
+were not run there, except those that moved after it, whose times are given.
 
 .. list-table::
    :header-rows: 1
@@ -1188,82 +1216,95 @@ where they are given (the Verilator seeds of ``top_iso_fault`` and
      - Seeds
      - In CI (processor seconds)
      - Release target
-   * - ``top_mode_inflight``
-     - 1 to 3
-     - Verilator seed 1 (415 s)
-     - Verilator seeds 2 and 3 (447 and 433 s), other simulator
    * - ``top_search_pulse``
      - 1 to 5, 11, 12
-     - Verilator seeds 1 to 5 (93, 86, 96, 105, 113 s) and 11 (456 s)
-     - Verilator seed 12, other simulator
-   * - ``top_iso_fault``
-     - 1 to 5
-     - Verilator seeds 1, 3 and 5 (83, 82, 100 s)
-     - Verilator seeds 2 and 4 (90 and 101 s), other simulator
-   * - ``top_search_rate``
-     - 1, 2
-     - Verilator (52 and 53 s)
-     - other simulator
-   * - ``top_iso_mode``, ``top_search_sk``, ``top_iso_config``,
-       ``top_dump_tokens``, ``top_dump_faults``, ``top_dump_span``,
-       ``top_dump_edges``, ``top_iso_flood``, ``top_mode_search``,
-       ``top_search_history``, ``top_search_four``, ``top_search_reset``,
-       ``top_search_admission``, ``top_search_pins``, ``top_search_queue``
-     - 1, 2
-     - Verilator seed 1 (242, 172, 160, 145, 114, 114, 112, 105, 74, 73, 65,
-       62, 60, 57 and 48 s in this order)
-     - Verilator seed 2, other simulator
-   * - ``top_chan_accuracy``
-     - 1 to 8
-     - Verilator (4 to 54 s, 174 s in all)
-     - other simulator (16 to 44 s, 233 s in all)
-   * - ``top_reconstruct``
-     - 1, 2
-     - Verilator (13 and 56 s)
-     - other simulator (24 and 44 s)
+     - Verilator seeds 1 (82 s) and 11 (341 s)
+     - Verilator seeds 2 to 5 (79, 80, 83, 85 s) and 12, other simulator
    * - ``top_search_mix``
      - 1 to 3, 8
-     - Verilator seeds 1, 2 and 8
-     - Verilator seed 3, other simulator
+     - Verilator seeds 2 and 8 (169 and 172 s)
+     - Verilator seeds 1 (170 s) and 3, other simulator
+   * - ``top_tree_slow``
+     - 1, 2
+     - Verilator (155 and 210 s)
+     - other simulator
+   * - ``top_tree_charge``
+     - 1 to 3
+     - Verilator seeds 1 and 3 (187 and 180 s)
+     - Verilator seed 2, other simulator
+   * - ``top_tree_iso``
+     - 1 to 3
+     - Verilator (122, 50 and 129 s)
+     - other simulator
+   * - ``top_mode_inflight``
+     - 1 to 3
+     - Verilator seed 1 (293 s)
+     - Verilator seeds 2 and 3, other simulator
    * - ``top_tree_pulse``
      - 1 to 8
-     - Verilator seeds 1 and 4 (widths 1 and 8 frames)
-     - Verilator seeds 2, 3 and 5 to 8, other simulator
-   * - ``top_tree_roots``, ``top_tree_rate``, ``top_tree_charge``
-     - 1, 2 (1 to 3 for ``top_tree_charge``)
-     - Verilator, every seed but seed 2
-     - Verilator seed 2, other simulator
-   * - ``top_tree_warmup``
-     - 1 to 3
-     - Verilator seed 1
-     - Verilator seeds 2 and 3, other simulator
-   * - ``top_tree_iso``, ``top_tree_slow``, ``top_tree_refused``,
-       ``top_tree_leaf_shift``
-     - 1 to 3, 1 and 2, 1, 1
-     - Verilator
+     - Verilator seed 1 (129 s)
+     - Verilator seeds 2 to 8 (seed 4 163 s), other simulator
+   * - ``top_iso_fault``
+     - 1 to 5
+     - Verilator seeds 1, 3 and 5 (79, 76 and 75 s)
+     - Verilator seeds 2 and 4, other simulator
+   * - ``top_tree_rate``, ``top_tree_warmup``, ``top_tree_roots``
+     - 1, 2 (1 to 3 for ``top_tree_warmup``)
+     - Verilator seed 1 (213, 193 and 140 s)
+     - the other seeds, other simulator
+   * - ``top_chan_accuracy``
+     - 1 to 8
+     - Verilator (5 to 51 s, 169 s in all)
      - other simulator
+   * - ``top_reconstruct``
+     - 1, 2
+     - Verilator (10 and 53 s)
+     - other simulator
+   * - ``top_search_rate``
+     - 1, 2
+     - Verilator (39 and 33 s)
+     - other simulator
+   * - ``top_iso_mode``, ``top_iso_config``, ``top_search_sk``,
+       ``top_dump_tokens``, ``top_dump_span``, ``top_dump_faults``,
+       ``top_iso_flood``, ``top_dump_edges``, ``top_mode_search``,
+       ``top_search_reset``, ``top_search_history``, ``top_search_four``,
+       ``top_search_admission``, ``top_search_pins``, ``top_search_queue``
+     - 1, 2
+     - Verilator seed 1 (189, 132, 117, 114, 97, 90, 89, 88, 53, 52, 47, 44,
+       40, 40 and 34 s in this order)
+     - Verilator seed 2, other simulator
+   * - ``top_tree_refused``, ``top_tree_leaf_shift``
+     - 1
+     - Verilator (68 and 54 s)
+     - other simulator
+   * - ``top_mode_change``, ``top_output_drops``
+     - 1
+     - Verilator (61 and 48 s)
+     - other simulator (33 and 33 s)
    * - ``top_search_warmup``
      - 1 to 3
-     - both simulators, seed 1 (35 and 49 s)
-     - both simulators, seeds 2 and 3
-   * - ``top_smoke``, ``top_cw_overflow``, ``top_gaps``, ``top_reset``,
-       ``top_ring``
+     - Verilator seed 1 (26 s)
+     - Verilator seeds 2 and 3, other simulator (seed 1 35 s)
+   * - ``top_cw_overflow``, ``top_gaps``, ``top_ring``
      - 1, 2
-     - both simulators, seed 1 (Verilator 5, 5, 8, 10 and 12 s, other
-       simulator 16, 17, 24, 23 and 27 s)
+     - Verilator seed 1 (3, 5 and 8 s)
+     - seed 2, other simulator (seed 1 11, 12 and 17 s)
+   * - ``top_smoke``, ``top_reset``
+     - 1, 2
+     - both simulators, seed 1 (Verilator 3 and 6 s, other simulator 11 and
+       13 s)
      - both simulators, seed 2
-   * - ``top_mode_change``, ``top_output_drops``, ``top_ring_fault``
+   * - ``top_ring_fault``
      - 1
-     - both simulators (Verilator 68, 55 and 9 s, other simulator 57, 41 and
-       25 s)
+     - both simulators (Verilator 7 s, other simulator 16 s)
      - none
    * - ``top_search_rate_4096``
      - 1
-     - other simulator (378 s)
+     - other simulator (330 s)
      - none
    * - every unit and check-only test
      - all
-     - every run (886 s in all)
+     - every run (Verilator 251 s, other simulator 386 s, check-only 135 s)
      - none
 
 Measurements
@@ -1352,122 +1393,94 @@ mode changes stayed the same, bit for bit. The check of
 ``top_mode_inflight`` reads the played beat file back instead of drawing the
 stream's 4,096 tones again.
 
-CI run of the chosen runs
+Last run before the moves
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make test JOBS=4`` ran on the shared 8-core machine at a load average of 7
-to 28 (other work than this run included), on a fresh build folder, with the
-release keys as they are now except that seeds 2 and 3 of
-``top_mode_inflight`` and seeds 2 and 4 of ``top_iso_fault`` still ran in it.
-It passed 256 runs with 5 known failures in 3,042 seconds of wall time. The
-runner logs the processor time of every build and run (user and system time
-of the command and every process that it waited for), which on a loaded
-machine says more than the wall time. ``python3 dv/run_times.py`` summed
-them:
+``.ci/run`` ran on a clean clone of release 1.1 (``a9f61b5``), before the
+moves and the compile cache above, with 8 jobs on the shared 8-core machine
+at a load average of 20 to 38 from other work. Its wall times therefore say
+little, and the runner's processor times are used. ``make test`` passed 298
+runs with 3 known failures. ``python3 dv/run_times.py`` on its log summed:
 
-===============================================  =================
-Part (processor seconds)                         ``make test``
-===============================================  =================
-17 Verilator builds                              1,766 s
-of which ``tb_main`` (2 threads)                 482 s
-74 top-level runs                                5,845 s
-of which the 4 runs that moved after the run     1,071 s
-187 unit and check-only runs                     886 s
-Builds and runs                                  8,497 s
-===============================================  =================
+================================================  =================
+Part (processor seconds)                          ``make test``
+================================================  =================
+20 Verilator builds                               1,351 s
+of which ``tb_main`` (4 threads)                  333 s
+Top-level runs in Verilator                       5,474 s
+Top-level runs in the other simulator             511 s
+Unit runs in Verilator                            251 s
+Unit runs in the other simulator                  386 s
+Check-only runs                                   135 s
+Builds and runs                                   8,108 s
+================================================  =================
 
-``make coverage`` then passed on those runs: 98.5% of lines (3,424 of
-3,477), 97.0% of branches (2,403 of 2,477), and every cover point but the two
-listed in ``dv/coverage_unreached.txt``. The runs of ``top_search_mix`` added
-nothing, because its generator stopped (see ``doc/known_issues.rst``).
-Without the four runs that moved after the run, ``dv/coverage.py`` on a copy
-of the run folders gave the same totals, the same lines and branches not hit
-and every cover point again.
-
-The other targets of ``.ci/run`` ran one after another on the same machine
-right after, each with ``JOBS=4``, at a load average of about 10 to 20:
-
-=======================  ==========  ==================
-Target                   Wall time   Processor time
-=======================  ==========  ==================
-``make lint``            104 s       68 s
-``make elab``            11 s        5 s
-``make gen-check``       7 s         4 s
-``make coverage``        4 s         3 s
-``make formal``          99 s        226 s
-``make mutants``         273 s       636 s
-=======================  ==========  ==================
-
-The longest formal task took 99 seconds, so ``make formal`` takes at least
-that long at any job count on this machine.
+The runs that moved to the release target after it took 801 s (660 s in
+Verilator, 141 s in the other simulator), so the runs in CI now take 5,956 s.
+The compile cache saves about 15 s on each of the 20 builds but the first few,
+which start together before the cache holds anything, so the builds come to
+about 1,080 s and ``make test`` to about 7,040 s.
 
 Estimates
 ~~~~~~~~~
 
 These are estimates from the processor times above, not measured runs. The
-runs in CI now came to 7,426 seconds of builds and runs in that run (8,497
-less the four runs that moved after it): 1,766 of builds, 4,774 of top-level
-runs and 886 of unit and check-only runs. ``top_search_mix`` simulated
-nothing, so about 400 seconds are added for its four runs once its generator
-works again (100 seconds a run, more than the 73 and 53 seconds of the
-Verilator runs of ``top_search_history`` and ``top_search_rate``, whose
-streams are about as long), which gives about 7,800 seconds. Processor time on the
-loaded machine is not much above the wall time of a run on an idle one:
-``top_mode_inflight`` took 415 to 447 seconds here against about 500 seconds
-of wall time a seed on an idle machine, ``top_search_pulse`` seed 11 456
-against 630 (both with the slower generators and checks of the time).
+other targets of ``.ci/run`` took 1,953 s of processor time in the last
+measured CI run (12,691 s in all, of which 10,738 s in ``make test``), and
+about 400 s of wall time on 8 cores (``make lint`` 45 s, ``make elab``,
+``make gen-check`` and ``make coverage`` 10 s in the run above, ``make
+formal`` 104 s and ``make mutants`` 243 s on an idle machine). CI then takes about 7,040 + 1,950 = 9,000 s of
+processor time, above the 5,500 s aimed at.
 
-On an idle 8-core machine, the last whole ``.ci/run`` kept 7.5 jobs busy on
-average in ``make test`` and spent 386 seconds outside it (``make lint`` 54
-s, ``make elab`` and ``make gen-check`` 8 s, ``make coverage`` 6 s, ``make
-formal`` 70 s, ``make mutants`` 171 s, and 77 s besides). ``make test`` then
-takes about 7,800 / 7.5 = 1,040 seconds. Its longest chain, the ``tb_main``
-build (238 seconds of wall time on 4 threads on an idle machine) and then
-``top_search_pulse`` seed 11 (456 seconds), is about 700 seconds, shorter
-than that. ``.ci/run`` comes to about 1,430 seconds (24 minutes) on 8
-cores, at the 24 minutes aimed at. The tests of the tree dedispersion mode,
-15% more top-level simulation (about 780 seconds), would add about 100
-seconds, to about 26 minutes, within the 30.
+On 8 cores ``make test`` keeps about 7.5 jobs busy and takes about 7,040 /
+7.5 = 940 s. Its longest chain, the ``tb_main`` build (about 240 s of wall
+time on 4 threads on an idle machine) and then ``top_search_pulse`` seed 11
+(341 s), is about 600 s, shorter than that. With the other targets and about
+80 s of start, ``.ci/run`` comes to about 1,420 s (24 minutes), within the 30
+minutes, and about 26 minutes with 20% more simulation.
 
-On 2 cores with ``JOBS=2``, ``make test`` keeps both jobs busy and takes
-about 7,800 / 2 = 3,900 seconds. The other targets take about their
-processor time divided by two where they run in parallel and all of it where
-they run one step at a time: ``make lint`` 68 s, ``make elab``, ``make
-gen-check`` and ``make coverage`` 12 s, ``make formal`` 113 s (226 / 2,
-longer than its longest task) and ``make mutants`` 318 s (636 / 2), with
-about 80 seconds of start, about 590 seconds in all. ``.ci/run`` comes to
-about 4,490 seconds (75 minutes), under the 100 minutes aimed at, and with
-the tree tests (about 390 seconds more) to about 81 minutes, under the 120
-at which CI stops.
+On 2 cores with ``JOBS=2``, ``make test`` takes about 7,040 / 2 = 3,520 s and
+the other targets about 1,950 / 2 plus the serial part of ``make lint``,
+about 1,050 s, so ``.ci/run`` comes to about 4,600 s (77 minutes), over the
+60 minutes, and about 88 minutes with 20% more simulation, still within the
+120 minutes at which CI stops.
 
-If the estimates prove short, the next runs to move are the Verilator runs
-of ``top_search_pulse`` seeds 2 to 5 (400 seconds): without them ``make
-coverage`` on the same data gave the same totals, the same lines and
-branches not hit and every cover point, but CI would then check the search
-target for pulse widths 1 and 32 to 128 only.
+The coverage of CI allows more. The unit runs and seven top-level runs alone
+(``top_cw_overflow``, ``top_reset``, ``top_search_pins``, ``top_iso_fault``
+seeds 3 and 5, ``top_tree_charge`` seed 3 and ``top_search_pulse`` seed 11,
+721 s) reach every line, branch and cover point that CI reaches, so the
+other 4,100 s of top-level Verilator runs add no coverage. The other
+simulator took 54 to 106% of Verilator's processor time on the
+top-level runs measured on both (``top_mode_change`` 33 against 61 s,
+``top_output_drops`` 33 against 48 s, ``top_iso_config`` 99 and 109 against
+132 s, ``top_search_queue`` 36 against 34 s), so running those tests in CI on
+the other simulator instead would save roughly 1,000 s, once each of them has
+been timed there. The mutation runner runs each named test once on the
+unchanged design before its rows, which repeats the other simulator's unit
+runs of ``make test``. The ten longest Verilator runs in CI take 2,147 s, so
+shorter streams in those tests would save the most simulation.
 
-The whole runs are made on a clean clone with an empty ``HOME``. You measure
-8 cores with ``bash .ci/run`` on a machine of 8 cores, and 2 cores with
-``taskset -c 0,1 env JOBS=2 bash .ci/run``, which keeps every job on two
-cores. ``python3 dv/run_times.py build/ci.log --jobs 8 --jobs 2`` sums the
-test runner's part of the log, per test and simulator.
+Measured times
+~~~~~~~~~~~~~~
+
+The whole runs are made on a clean clone with an empty ``HOME`` on an
+otherwise idle machine. You measure 8 cores with ``bash .ci/run`` on a
+machine of 8 cores, and 2 cores with ``taskset -c 0,1 env JOBS=2 bash
+.ci/run``, which keeps every job on two cores. ``python3 dv/run_times.py
+build/ci.log --jobs 8 --jobs 2`` sums the test runner's part of the log, per
+test and simulator. The figures of the moves and the compile cache are still
+to be measured and are not filled in below.
 
 ========================================  ==========================================
 Measurement                               Result
 ========================================  ==========================================
-``.ci/run`` on 8 cores                    2,046 s on an idle machine, over the
-                                          30 minutes aimed at
-``make test`` on 8 cores                  1,450 s in that run, 10,738 s of
+``.ci/run`` on 8 cores                    to be measured
+``make test`` on 8 cores                  to be measured
+``.ci/run`` on 2 cores (``JOBS=2``)       to be measured
+``make test`` on 2 cores                  to be measured
+Processor time of ``make test``           to be measured (about 7,040 s estimated)
+``.ci/run`` on 8 cores before the moves   2,046 s on an idle machine, 12,691 s of
                                           processor time
-Processor time of that run                12,691 s
-``.ci/run`` on 2 cores (``JOBS=2``)       not measured, about 106 minutes
-                                          estimated from the processor time
-``make test JOBS=2`` on 8 cores           7,684 s, with the tree tests, at a load
-                                          average of about 5 to 24 (not idle),
-                                          13,297 s of processor time, 312 runs of
-                                          which 4 failed
-``make coverage`` on those runs           9 s
-``make release-test`` on 8 cores          run in parts, not timed as a whole
 ========================================  ==========================================
 
 A test can run on some simulators only, through the key ``sims=`` of its
