@@ -1398,9 +1398,10 @@ Last run before the moves
 
 ``.ci/run`` ran on a clean clone of release 1.1 (``a9f61b5``), before the
 moves and the compile cache above, with 8 jobs on the shared 8-core machine
-at a load average of 20 to 38 from other work. Its wall times therefore say
-little, and the runner's processor times are used. ``make test`` passed 298
-runs with 3 known failures. ``python3 dv/run_times.py`` on its log summed:
+at a load average of 20 to 38 from other work. It passed in 3,146 s, of
+which ``make test`` took 2,498 s, ``make formal`` 167 s and ``make mutants``
+426 s. Its wall times therefore say little, and the runner's processor times
+are used. ``make test`` passed 298 runs with 3 known failures. ``python3 dv/run_times.py`` on its log summed:
 
 ================================================  =================
 Part (processor seconds)                          ``make test``
@@ -1457,7 +1458,8 @@ top-level runs measured on both (``top_mode_change`` 33 against 61 s,
 the other simulator instead would save roughly 1,000 s, once each of them has
 been timed there. The mutation runner runs each named test once on the
 unchanged design before its rows, which repeats the other simulator's unit
-runs of ``make test``. The ten longest Verilator runs in CI take 2,147 s, so
+runs of ``make test``. In the run above those 14 runs took 330 s of
+processor time and the runs of the rows 496 s. The ten longest Verilator runs in CI take 2,147 s, so
 shorter streams in those tests would save the most simulation.
 
 Measured times
