@@ -1401,7 +1401,8 @@ moves and the compile cache above, with 8 jobs on the shared 8-core machine
 at a load average of 20 to 38 from other work. It passed in 3,146 s, of
 which ``make test`` took 2,498 s, ``make formal`` 167 s and ``make mutants``
 426 s. Its wall times therefore say little, and the runner's processor times
-are used. ``make test`` passed 298 runs with 3 known failures. ``python3 dv/run_times.py`` on its log summed:
+are used. ``make test`` passed 298 runs with 4 known failures.
+``python3 dv/run_times.py`` on its log summed:
 
 ================================================  =================
 Part (processor seconds)                          ``make test``
