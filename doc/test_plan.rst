@@ -1158,14 +1158,18 @@ The runs that stay in CI were chosen by these rules:
 * Every unit test and every check-only test keeps every seed in CI, on both
   simulators.
 * Every top-level test keeps at least one run in CI, on Verilator so that it
-  counts coverage. ``top_search_rate_4096`` runs on the other simulator only,
-  and ``top_mode_inflight`` and ``top_tree_rate`` run there in CI and on
+  counts coverage, unless its Verilator runs reach no point that the other
+  runs in CI miss and the other simulator runs it for clearly less processor
+  time. ``top_mode_inflight``, ``top_tree_rate``, ``top_tree_warmup``,
+  ``top_iso_mode``, ``top_tree_slow``, ``top_search_mix`` and
+  ``top_tree_roots`` therefore run on the other simulator in CI and on
   Verilator in the release target. The other simulator took about two thirds
-  of Verilator's processor time on their seed 1 (149 against 230 s and 113
-  against 163 s, one after the other on the same machine), and their
-  Verilator runs reach no point that the other runs in CI miss.
+  of Verilator's processor time on them (149 against 230 s and 113 against
+  163 s for the first two, one after the other on a quiet machine, and 643 s
+  for the seven runs of the other five against about 960 s in Verilator on an
+  idle machine). ``top_search_rate_4096`` runs on the other simulator only.
 * The other simulator runs ``top_smoke``, ``top_reset``, ``top_ring_fault``
-  (seed 1 each) and the three tests above in CI, so that it checks the
+  (seed 1 each) and the eight tests above in CI, so that it checks the
   top-level assertions there as well as those of the unit tests. Every other
   run of a top-level test on it is in the release target.
 * A later seed of a top-level test runs in the release target when it
@@ -1227,12 +1231,13 @@ were not run there, except those that moved after it, whose times are given.
      - Verilator seeds 2 to 5 (79, 80, 83, 85 s) and 12, other simulator
    * - ``top_search_mix``
      - 1 to 3, 8
-     - Verilator seeds 2 and 8 (169 and 172 s)
-     - Verilator seeds 1 (170 s) and 3, other simulator
+     - other simulator seeds 2 and 8 (83 and 88 s on a quiet machine)
+     - Verilator (seeds 1, 2 and 8 170, 169 and 172 s), other simulator
+       seeds 1 and 3
    * - ``top_tree_slow``
      - 1, 2
+     - other simulator (80 and 80 s on a quiet machine)
      - Verilator (155 and 210 s)
-     - other simulator
    * - ``top_tree_charge``
      - 1 to 3
      - Verilator seeds 1 and 3 (187 and 180 s)
@@ -1257,10 +1262,11 @@ were not run there, except those that moved after it, whose times are given.
      - 1, 2
      - other simulator seed 1 (113 s on a quiet machine)
      - Verilator (seed 1 213 s), other simulator seed 2
-   * - ``top_tree_warmup``, ``top_tree_roots``
-     - 1 to 3, 1 and 2
-     - Verilator seed 1 (193 and 140 s)
-     - the other seeds, other simulator
+   * - ``top_tree_warmup``, ``top_tree_roots``, ``top_iso_mode``
+     - 1 to 3, 1 and 2, 1 and 2
+     - other simulator seed 1 (117, 85 and 110 s on a quiet machine)
+     - Verilator (seed 1 193, 140 and 189 s), the other seeds on the other
+       simulator
    * - ``top_chan_accuracy``
      - 1 to 8
      - Verilator (5 to 51 s, 169 s in all)
@@ -1273,14 +1279,14 @@ were not run there, except those that moved after it, whose times are given.
      - 1, 2
      - Verilator (39 and 33 s)
      - other simulator
-   * - ``top_iso_mode``, ``top_iso_config``, ``top_search_sk``,
+   * - ``top_iso_config``, ``top_search_sk``,
        ``top_dump_tokens``, ``top_dump_span``, ``top_dump_faults``,
        ``top_iso_flood``, ``top_dump_edges``, ``top_mode_search``,
        ``top_search_reset``, ``top_search_history``, ``top_search_four``,
        ``top_search_admission``, ``top_search_pins``, ``top_search_queue``
      - 1, 2
-     - Verilator seed 1 (189, 132, 117, 114, 97, 90, 89, 88, 53, 52, 47, 44,
-       40, 40 and 34 s in this order)
+     - Verilator seed 1 (132, 117, 114, 97, 90, 89, 88, 53, 52, 47, 44, 40,
+       40 and 34 s in this order)
      - Verilator seed 2, other simulator
    * - ``top_tree_refused``, ``top_tree_leaf_shift``
      - 1
@@ -1426,17 +1432,17 @@ Check-only runs                                   135 s
 Builds and runs                                   8,108 s
 ================================================  =================
 
-The runs that moved to the release target after it took 1,307 s (1,166 s in
-Verilator, 141 s in the other simulator), and the other simulator's runs of
-``top_mode_inflight`` and ``top_tree_rate`` that replace two of them in CI
-take about 340 s at the same load, so the runs in CI now take about 5,790 s.
+The runs that moved to the release target after it took 2,535 s (2,394 s in
+Verilator, 141 s in the other simulator). The other simulator's runs that
+replace nine of them in CI took 905 s on a quiet machine, about 1,160 s at
+the load of that run, so the runs in CI now take about 5,380 s at that load.
 The compile cache saves about 15 s on each of the 20 builds but the first few,
 which start together before the cache holds anything, so the builds come to
-about 1,080 s and ``make test`` to about 6,870 s at that load. The load
+about 1,080 s and ``make test`` to about 6,460 s at that load. The load
 raised the processor time of a run as well. Seed 1 of ``top_mode_inflight``
 and ``top_tree_rate`` took 293 and 213 s in Verilator in that run and 230
 and 163 s on the quiet machine after it, 22% less, so on an idle machine
-``make test`` should take about 5,400 s.
+``make test`` should take about 5,040 s.
 
 Estimates
 ~~~~~~~~~
@@ -1447,40 +1453,43 @@ before on an idle machine (12,691 s in all, of which 10,738 s in ``make
 test``), and about 400 s of wall time on 8 cores (``make lint`` 45 s, ``make
 elab``, ``make gen-check`` and ``make coverage`` 10 s in the run above,
 ``make formal`` 104 s and ``make mutants`` 243 s on an idle machine). On an
-idle machine CI then takes about 5,400 + 1,950 = 7,350 s of processor time,
+idle machine CI then takes about 5,040 + 1,950 = 6,990 s of processor time,
 above the 5,500 s aimed at.
 
-On 8 cores ``make test`` keeps about 7.5 jobs busy and takes about 5,400 /
-7.5 = 720 s. Its longest chain, the ``tb_main`` build (about 240 s of wall
+On 8 cores ``make test`` keeps about 7.5 jobs busy and takes about 5,040 /
+7.5 = 670 s. Its longest chain, the ``tb_main`` build (about 240 s of wall
 time on 4 threads on an idle machine) and then ``top_search_pulse`` seed 11
 (about 270 s idle), is about 510 s, shorter than that. With the other
-targets and about 80 s of start, ``.ci/run`` comes to about 1,200 s (20
-minutes), within the 30 minutes, and about 22 minutes with 20% more
+targets and about 80 s of start, ``.ci/run`` comes to about 1,150 s (19
+minutes), within the 30 minutes, and about 21 minutes with 20% more
 simulation.
 
-On 2 cores with ``JOBS=2``, ``make test`` takes about 5,400 / 2 = 2,700 s and
+On 2 cores with ``JOBS=2``, ``make test`` takes about 5,040 / 2 = 2,520 s and
 the other targets about 1,950 / 2 plus the serial part of ``make lint``,
-about 1,050 s, so ``.ci/run`` comes to about 3,830 s (64 minutes), over the
-60 minutes, and about 71 minutes with 20% more simulation, within the 120
+about 1,050 s, so ``.ci/run`` comes to about 3,650 s (61 minutes), just over
+the 60 minutes, and about 68 minutes with 20% more simulation, within the 120
 minutes at which CI stops.
 
 The coverage of CI allows more. The unit runs and seven top-level runs alone
 (``top_cw_overflow``, ``top_reset``, ``top_search_pins``, ``top_iso_fault``
 seeds 3 and 5, ``top_tree_charge`` seed 3 and ``top_search_pulse`` seed 11,
 721 s in the run above) reach every line, branch and cover point that CI
-reaches, so the other 3,600 s of top-level Verilator runs in CI add no
+reaches, so the other 2,360 s of top-level Verilator runs in CI add no
 coverage. The other simulator took 54 to 106% of Verilator's processor time
 on the top-level runs measured on both (``top_mode_change`` 33 against 61 s
 and ``top_output_drops`` 33 against 48 s in the run above, ``top_iso_config``
 99 and 109 against 132 s and ``top_search_queue`` 36 against 34 s at
-different loads, and the two tests above). Running the long ones among those
-tests in CI on the other simulator instead would save roughly 1,000 s on an
-idle machine, about 8 minutes on 2 cores, once each of them has been timed
-and seen to pass there. The mutation runner runs each named test once on the
+different loads, and the seven tests above). Running the longer ones among
+those tests in CI on the other simulator as well, such as ``top_tree_iso``,
+``top_iso_config``, ``top_search_sk`` and the dump tests, would save roughly
+300 s more on an idle machine, once each of them has been timed and seen to
+pass there. Of the runs in CI, only the Verilator runs of
+``top_tree_charge`` reach a branch of ``cor_dedisp_accum``, so that test stays
+on Verilator. The mutation runner runs each named test once on the
 unchanged design before its rows, which repeats the other simulator's unit
 runs of ``make test``. In the run above those 14 runs took 330 s of
 processor time and the runs of the rows 496 s. The ten longest Verilator
-runs in CI take 1,936 s, so shorter streams in those tests would save the
+runs in CI take 1,548 s, so shorter streams in those tests would save the
 most simulation.
 
 Measured times
@@ -1501,7 +1510,7 @@ Measurement                               Result
 ``make test`` on 8 cores                  to be measured
 ``.ci/run`` on 2 cores (``JOBS=2``)       to be measured
 ``make test`` on 2 cores                  to be measured
-Processor time of ``make test``           to be measured (about 5,400 s estimated)
+Processor time of ``make test``           to be measured (about 5,040 s estimated)
 ``.ci/run`` on 8 cores before the moves   2,046 s on an idle machine, 12,691 s of
                                           processor time
 ========================================  ==========================================
