@@ -15,7 +15,7 @@ SLOT_BYTES = tree.SLOT_BYTES
 BEAT_BYTES = 64
 LEAF_WORD_SAMPLES = 64
 SK_WINDOW_WORDS = 16
-MAX_LEAF_CHANNELS = 256
+MAX_LEAF_CHANNELS = 1024
 PLAN_OFFSET = 0x30FC0
 PLAN_SPACING = 0x10000
 STATE_OFFSET = 0x200000
@@ -398,6 +398,16 @@ def scenario(seed, rng):
         plan_rand = add_plan(random_plan(rng, 48, 120, 12), 48, 12, "random C 48")
         add_stream(2, plan_rand, 2, kill_job=2, kill_leaf=1)
         add_stream(2, plan_rand, 2, start_delay=20)
+    elif seed == 11:
+        # Charge at 100 clocks of latency, reference plan C = 1,024, N_DM = 2,048.
+        # Its state area runs past the window of the other seeds, so the
+        # window is widened to hold it whole
+        timing = "rate"
+        global_cfg["rate"] = 1
+        ref = reference_plan(1024, 1, range(0, 2048))
+        window = STATE_OFFSET + tree.ceil_div(ref.state_bytes, 1 << 20) * (1 << 20)
+        add_stream(0, add_plan(ref.entries, ref.channels, ref.ndm, "reference C 1024, N_DM 2048"), 3,
+                   window=max(WINDOW_BYTES, window))
     else:
         raise SystemExit(f"gen: no scenario for seed {seed}")
     return timing, global_cfg, plans, streams, leaf_channels, sk
@@ -460,7 +470,7 @@ def main():
             if w < flag.shape[0]:
                 for c in range(channels):
                     bits |= int(flag[w, c]) << c
-            sk_lines.append(f"{bits:064x}")
+            sk_lines.append(f"{bits:0{MAX_LEAF_CHANNELS // 4}x}")
 
     # Stream placement: each instance's window at its own base
     mem_lines = []

@@ -8,8 +8,8 @@ module tb_tree_exec;
 
   localparam int MAX_PLANS = 16;
   localparam int MAX_STREAMS = 32;
-  localparam int MAX_PLAN_JOBS = 16;
-  localparam int LEAF_WORDS = 8192;
+  localparam int MAX_PLAN_JOBS = 256;
+  localparam int LEAF_WORDS = 32768;
   localparam int SK_WINDOW_WORDS = 16;
   localparam int IDLE_LIMIT = 40000;
   localparam int LEAF_KILL_GRACE = 8;
@@ -188,7 +188,7 @@ module tb_tree_exec;
   int st_werr_job[MAX_STREAMS];
   int st_kill_leaf[MAX_STREAMS];
   logic [AXI_DATA_W-1:0] leaf_words[LEAF_WORDS];
-  logic [255:0] sk_words[NUM_INST*SK_WINDOW_WORDS];
+  logic [1023:0] sk_words[NUM_INST*SK_WINDOW_WORDS];
 
   // Run state
   cor_tb_rng rng;
