@@ -1,0 +1,155 @@
+#!/usr/bin/env python3
+"""Tree reference size test: records, candidates and recovery against the model."""
+
+import os
+import sys
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, os.path.join(HERE, "..", "top_search_pulse"))
+sys.path.insert(0, HERE)
+
+import gen  # noqa: E402
+import tree_stim as ts  # noqa: E402
+from tree_stim import io, search, ss  # noqa: E402
+
+MAX_LOSS = 0.05
+MAX_TRIALS = 1.0
+
+
+def record_writes(log, inst):
+    """Values written to each beat of each trial's record, in store order."""
+    writes = {}
+    for _, address, data in log:
+        offset = address - inst.record_address(0)
+        d, beat = divmod(offset // search.BEAT_BYTES, ts.RECORD_BEATS)
+        writes.setdefault((d, beat), []).append(data)
+    return writes
+
+
+def check_records(verdict, writes, records, inst):
+    """Every trial's record once per block, each equal to the model's record of its own trial."""
+    ndm = inst.plan.ndm
+    blocks = len(records)
+    counts = {}
+    wrong = []
+    for d in range(ndm):
+        seen = [len(writes.get((d, beat), [])) for beat in range(ts.RECORD_BEATS)]
+        counts[tuple(seen)] = counts.get(tuple(seen), 0) + 1
+        if seen != [blocks] * ts.RECORD_BEATS:
+            wrong.append(f"trial {d}: {seen} writes of its five beats")
+            continue
+        for block in range(blocks):
+            got = ts.record_fields([writes[(d, beat)][block] for beat in range(ts.RECORD_BEATS)])
+            want = records[block][d]
+            if got == want:
+                continue
+            parts = []
+            if got[0] != want[0]:
+                first = next(k for k in range(len(want[0])) if got[0][k] != want[0][k])
+                parts.append(f"y differs from value {first} ({got[0][first]}, model {want[0][first]})")
+            if got[1] != want[1]:
+                parts.append(f"mean {got[1]}, model {want[1]}")
+            if got[2] != want[2]:
+                parts.append(f"variance {got[2]}, model {want[2]}")
+            held = [(k, e) for k in range(blocks) for e in range(ndm) if records[k][e] == got]
+            wrong.append(f"trial {d} block {block}: {', '.join(parts)}; the written record is the model's "
+                         f"record of (block, trial) {held[:3]}")
+    verdict.info(f"record beat write counts over the trials: {counts}")
+    verdict.extend(wrong[:40])
+    verdict.check(not wrong, f"{ndm} trials: each record written once per block for {blocks} blocks and equal "
+                  f"to the model's record of its own trial ({len(wrong)} wrong)")
+
+
+def main():
+    outdir, seed = sys.argv[1], int(sys.argv[2])
+    verdict = io.Verdict("top_tree_refsize")
+    stim = gen.stimulus(seed)
+    inst = stim.inst
+    cfg = inst.cfg
+    regs = io.read_regs(outdir)
+    frames, _ = gen.model_stream(stim, seed)
+    verdict.info(f"seed {seed}: {ts.describe(inst, gen.M)}")
+
+    # Stream start, blocks and load
+    start = regs.get("inst0_START_FRAME")
+    verdict.check(start is not None, f"START_FRAME read ({start})")
+    if start is None:
+        verdict.finish()
+    verdict.check(regs.get("inst0_LOAD") == inst.load(gen.M),
+                  f"LOAD {regs.get('inst0_LOAD')}, plan load {inst.load(gen.M)}")
+    samples = (stim.frames - start) // stim.nt
+    blocks = samples // search.BLOCK
+    verdict.check(regs.get("inst0_BLOCK_COUNT") == blocks,
+                  f"BLOCK_COUNT {regs.get('inst0_BLOCK_COUNT')}, expected {blocks} from F0 {start}")
+    verdict.check(blocks >= 3, f"{blocks} blocks searched, at least 3")
+    blocks = min(blocks, stim.blocks)
+
+    # Ring against the model's normalized samples
+    model_int, _ = ts.stream_samples(frames, start, cfg, integer=True)
+    model_float, _ = ts.stream_samples(frames, start, cfg, integer=False)
+    verdict.check(regs.get("inst0_EXCISED_COUNT") == ss.model_excised(frames[:stim.frames], start, cfg),
+                  f"EXCISED_COUNT {regs.get('inst0_EXCISED_COUNT')}")
+    memory = io.read_memory(os.path.join(outdir, "ring.txt"), search.BEAT_BYTES)
+    ring, present = ts.ring_samples(memory, inst.base, inst.channels, search.BLOCK * blocks)
+    verdict.check(present.all(), f"every ring tile of the {blocks} blocks present "
+                  f"({int(present.sum())} of {present.size})")
+    ts.compare_ring(verdict, "ring", ring, present, model_int)
+
+    # Integer model on the ring's samples, and the integer and float models on the stream
+    exact = ts.tree_search(ring, inst.plan, cfg, blocks, integer=True)
+    tree_int = ts.tree_search(model_int, inst.plan, cfg, blocks, integer=True)
+    tree_float = ts.tree_search(model_float, inst.plan, cfg, blocks, integer=False)
+    ts.check_instance_state(verdict, "instance 0", regs, "inst0_", exact.saturated)
+
+    # Records of every trial after every block
+    log = ts.read_write_log(os.path.join(outdir, "records.txt"))
+    if log is None:
+        verdict.check(False, "no record write log")
+        verdict.finish()
+    verdict.info(f"{len(log)} record beats written")
+    check_records(verdict, record_writes(log, inst), exact.records, inst)
+
+    # Candidates against the integer model on the same ring samples
+    found = ts.parse_candidates(regs, "cand0", gen.READS)
+    if found is None:
+        verdict.check(False, "candidate reads missing from the log")
+        verdict.finish()
+    for item in found:
+        verdict.info(f"design candidate {ss.describe(item)} peaks {item.peaks} extent {item.dm_extent}")
+    verdict.check(len(exact.result.queued) < gen.READS, f"{len(exact.result.queued)} model candidates, "
+                  f"fewer than the {gen.READS} read")
+    ts.match_exact(verdict, "candidates", found, exact.result.queued, cfg, exact.events)
+    ts.check_times(verdict, "candidates", found, samples)
+
+    # Each pulse within one trial of its position and 5% of the float tree
+    span = 8
+    for number, pulse in enumerate(stim.pulses):
+        trial = stim.trials[number]
+        end = ss.pulse_sample(pulse, cfg, start)
+        best_float = ts.best_near(tree_float.rows, end, span, integer=False)
+        best_int = ts.best_near(tree_int.rows, end, span, integer=True)
+        if best_float is None or best_int is None:
+            verdict.check(False, f"pulse {number}: outside the searched blocks")
+            continue
+        verdict.info(f"pulse {number}: trial {trial:.2f}, t {end}, float tree DM {best_float[1]} t {best_float[2]} "
+                     f"w {1 << best_float[3]} S/N {best_float[0]:.2f}, integer tree DM {best_int[1]} "
+                     f"S/N {best_int[0]:.2f}")
+        inside = [item for item in found if abs(item.sample - end) <= span]
+        if not inside:
+            verdict.check(False, f"pulse {number}: no design candidate within {span} samples of t {end}")
+            continue
+        best = max(inside, key=lambda item: item.snr)
+        trials = abs(best.dm - trial)
+        loss = 1.0 - best.snr / best_float[0]
+        verdict.info(f"pulse {number}: design {ss.describe(best)}, {trials:.2f} trials from its position, "
+                     f"S/N {100 * loss:+.2f}% below the float tree")
+        verdict.check(best.sample >= 0 and abs(best.sample - end) <= max(1 << best.width_log2, span // 2),
+                      f"pulse {number}: t {best.sample} at the top of the band, pulse end {end}")
+        verdict.check(trials <= MAX_TRIALS, f"pulse {number}: DM {best.dm} within one trial of {trial:.2f}")
+        verdict.check(loss <= MAX_LOSS, f"pulse {number}: S/N loss {100 * loss:.2f}% against the float tree "
+                      f"(limit {100 * MAX_LOSS:.0f}%)")
+    verdict.finish()
+
+
+if __name__ == "__main__":
+    main()
