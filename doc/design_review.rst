@@ -224,8 +224,11 @@ the top level.
        ``top_tree_roots`` passes at the top level with C = 64 and N_DM = 256
        in four root jobs and C = 32 and N_DM = 320 in six: every trial's
        record is written once per block and equals the model's record of
-       that trial. The reference size, C = 1,024 and N_DM = 2,048, is not
-       run, because its blocks take far too many clocks.
+       that trial. ``top_tree_refsize`` runs the reference size, C = 1,024
+       and N_DM = 2,048 (R = 19,462 from the current builder, 32 root jobs
+       of 64 roots a block), for four blocks, and checks the same for every
+       one of the 2,048 trials. ``tree_exec`` seed 11 checks every root row
+       of the reference plan at that size against the model for three blocks.
    * - T2
      - After a start, rows of the largest trials reach back before the stream
        and hold partial sums for several blocks. Statistics seeded from them

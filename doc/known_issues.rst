@@ -297,6 +297,19 @@ Search targets
   them as target misses and does not fail on them. Seeds 2 to 8 find every
   pulse within one trial, with seeds 2, 3 and 5 to 8 run by ``make
   release-test``.
+* At C = 1,024 and N_DM = 2,048 the one-trial target depends on where a
+  pulse lies against the sample grid. In a trial run of ``top_tree_refsize``
+  seed 1 whose pulses of two samples started two frames off the grid, so that
+  each covered three samples in part, the pulses at trial positions 40.3 and
+  200.6 were found at DM 39 and 198 (1.30 and 2.60 trials away) by the design
+  and by the integer and floating-point models alike. The test now places
+  its pulses on whole samples. With the noise of seed 1, pulses of one sample
+  at the same positions are found at DM 39 (1.30 trials) by the
+  floating-point model, which was not run in the design. Seed 2 runs pulses
+  of one sample with its own noise and finds both within one trial.
+* ``top_tree_refsize`` seed 1 runs in CI on Verilator in about 790 s of
+  processor time, the longest run there, because the runner keeps one seed
+  of every top-level test in CI.
 * The boxcar S/N assumes white noise, while the 4/3-oversampled frames are
   correlated, so noise reaches the threshold more often than Gaussian
   statistics predict.

@@ -308,9 +308,17 @@ Unit tests
        already be issued with its leaf in the half whose load is withdrawn,
        and its leaf copy must then be closed, or its source slot never fills
        and the sums of every instance wait behind it until the watchdog
-       stops the run.
+       stops the run. Seed 11 runs three blocks of the reference plan at
+       C = 1,024 and N_DM = 2,048 (R = 19,477 on the band of seed 1, 100
+       jobs a block, 32 of them ending at their 64th root, rings of up to 8
+       slots, row offsets up to 28,671 and a state area of 14,680,064
+       bytes) at 100 clocks of latency. Every one of the 52,287 row writes
+       and 24,576 root rows, the state area after each block and each
+       block's clocks against its charge are checked. The blocks take
+       383,511 to 426,508 clocks, 0.57 to 0.63 of their charge of 676,512
+       (19.7 to 21.9 clocks per entry).
      - tree executor, review findings T1, T3 and T5
-     - 1 to 10
+     - 1 to 11
    * - ``tree_smoke``
      - Bring-up of the tree executor alone against a plan evaluated in the
        testbench by the Arithmetic rules: a small tree over three blocks with
@@ -736,6 +744,29 @@ peak of its cluster within the tolerance of its S/N.
        run on the ring's samples. Candidates against the same model, and a
        pulse in each root job found inside its own job's trials.
      - review finding T1
+     - 1, 2
+   * - ``top_tree_refsize``
+     - One tree instance with the reference builder's plan at C = 1,024 and
+       N_DM = 2,048 (sweeps 0 to 2,047 samples, R = 19,462, 100 jobs a
+       block) at M = 1,024 and N_f = 1. The generator takes the smallest N_t
+       whose load the admission rule takes, computed with the model (N_t =
+       12, load 14,422,016, 95.5% of the limit, blocks of 786,432 clocks
+       against a charge of 676,032). The state area of 14,824,448 bytes is
+       filled with random bytes. W = 2, and two pulses at S/N 20, at trial
+       positions 40.3 and 200.6, lie in block 3, the first that their trials
+       search, so the run takes four blocks. Seed 1 gives the pulses two
+       samples and seed 2 one. Every record write-back is logged, and each
+       of the 2,048 trials' records must be written exactly once per block
+       and equal the integer model's record of that trial on the ring's
+       samples. The ring, the saturation count and the candidates are
+       checked against the same model as in ``top_tree_pulse``, and each
+       pulse must be found within one trial of its position with the S/N
+       within 5% of the floating-point tree. Seed 1 passes on both
+       simulators and seed 2 on the other simulator, each finding both
+       pulses at 0.30 to 0.60 trials with the S/N within 0.6% of the float
+       tree. The Verilator run of seed 2 has not been made. The model's
+       direct search is not run at this size.
+     - review finding T1, search target in tree mode
      - 1, 2
    * - ``top_tree_warmup``
      - A tree instance (C = 32, N_DM = 56, bottom sweeps 0 to 265, warm-ups
@@ -1173,7 +1204,12 @@ run in the release target: ``mem_fault`` reaches the record read error, and
 seed 5 and ``top_dump_faults`` the window fetch error.
 
 The tree tests were added after that run, so the table gives no time for
-them. The times in the table are processor seconds of the CI run described below
+them, except ``top_tree_refsize``, whose runs were measured on a machine
+loaded by other runs, so their wall times are long. Its
+Verilator run of seed 1 stays in CI, because the runner keeps one seed of
+every top-level test there, and it is the longest run in CI. ``tree_exec``
+seed 11 took 37 s of processor time on Verilator and 39 s on the other
+simulator. The times in the table are processor seconds of the CI run described below
 (``make test JOBS=4``), each covering the generator, the simulation and the
 check. A generator runs once for a seed and is counted in the run that ran
 it. Times of runs that are now in the release target were measured only
@@ -1233,6 +1269,11 @@ where they are given (the Verilator seeds of ``top_iso_fault`` and
      - 1, 2 (1 to 3 for ``top_tree_charge``)
      - Verilator, every seed but seed 2
      - Verilator seed 2, other simulator
+   * - ``top_tree_refsize``
+     - 1, 2
+     - Verilator seed 1 (786 s, 1,145 s of wall time)
+     - Verilator seed 2, other simulator (seeds 1 and 2, 548 and 474 s, 1,100
+       and 963 s of wall time)
    * - ``top_tree_warmup``
      - 1 to 3
      - Verilator seed 1
