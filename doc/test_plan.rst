@@ -761,11 +761,10 @@ peak of its cluster within the tolerance of its S/N.
        samples. The ring, the saturation count and the candidates are
        checked against the same model as in ``top_tree_pulse``, and each
        pulse must be found within one trial of its position with the S/N
-       within 5% of the floating-point tree. Seed 1 passes on both
-       simulators and seed 2 on the other simulator, each finding both
-       pulses at 0.30 to 0.60 trials with the S/N within 0.6% of the float
-       tree. The Verilator run of seed 2 has not been made. The model's
-       direct search is not run at this size.
+       within 5% of the floating-point tree. Both seeds pass on both
+       simulators, each finding both pulses at 0.30 to 0.60 trials with
+       the S/N within 0.6% of the float tree. The model's direct search is
+       not run at this size.
      - review finding T1, search target in tree mode
      - 1, 2
    * - ``top_tree_warmup``
@@ -1271,9 +1270,9 @@ where they are given (the Verilator seeds of ``top_iso_fault`` and
      - Verilator seed 2, other simulator
    * - ``top_tree_refsize``
      - 1, 2
-     - Verilator seed 1 (786 s, 1,145 s of wall time)
-     - Verilator seed 2, other simulator (seeds 1 and 2, 548 and 474 s, 1,100
-       and 963 s of wall time)
+     - Verilator seed 1 (787 s, 1,144 s of wall time)
+     - Verilator seed 2 (666 s, 703 s of wall time), other simulator (seeds
+       1 and 2, 548 and 474 s, 1,100 and 963 s of wall time)
    * - ``top_tree_warmup``
      - 1 to 3
      - Verilator seed 1
