@@ -326,9 +326,17 @@ Unit tests
        already be issued with its leaf in the half whose load is withdrawn,
        and its leaf copy must then be closed, or its source slot never fills
        and the sums of every instance wait behind it until the watchdog
-       stops the run.
+       stops the run. Seed 11 runs three blocks of the reference plan at
+       C = 1,024 and N_DM = 2,048 (R = 19,477 on the band of seed 1, 100
+       jobs a block, 32 of them ending at their 64th root, rings of up to 8
+       slots, row offsets up to 28,671 and a state area of 14,680,064
+       bytes) at 100 clocks of latency. Every one of the 52,287 row writes
+       and 24,576 root rows, the state area after each block and each
+       block's clocks against its charge are checked. The blocks take
+       383,511 to 426,508 clocks, 0.57 to 0.63 of their charge of 676,512
+       (19.7 to 21.9 clocks per entry).
      - tree executor, review findings T1, T3 and T5
-     - 1 to 10
+     - 1 to 11
    * - ``tree_smoke``
      - Bring-up of the tree executor alone against a plan evaluated in the
        testbench by the Arithmetic rules: a small tree over three blocks with
@@ -783,6 +791,28 @@ peak of its cluster within the tolerance of its S/N.
        pulse in each root job found inside its own job's trials.
      - review finding T1
      - 1, 2
+   * - ``top_tree_refsize``
+     - One tree instance with the reference builder's plan at C = 1,024 and
+       N_DM = 2,048 (sweeps 0 to 2,047 samples, R = 19,462, 100 jobs a
+       block) at M = 1,024 and N_f = 1. The generator takes the smallest N_t
+       whose load the admission rule takes, computed with the model (N_t =
+       12, load 14,422,016, 95.5% of the limit, blocks of 786,432 clocks
+       against a charge of 676,032). The state area of 14,824,448 bytes is
+       filled with random bytes. W = 2, and two pulses at S/N 20, at trial
+       positions 40.3 and 200.6, lie in block 3, the first that their trials
+       search, so the run takes four blocks. Seed 1 gives the pulses two
+       samples and seed 2 one. Every record write-back is logged, and each
+       of the 2,048 trials' records must be written exactly once per block
+       and equal the integer model's record of that trial on the ring's
+       samples. The ring, the saturation count and the candidates are
+       checked against the same model as in ``top_tree_pulse``, and each
+       pulse must be found within one trial of its position with the S/N
+       within 5% of the floating-point tree. Both seeds pass on both
+       simulators, each finding both pulses at 0.30 to 0.60 trials with
+       the S/N within 0.6% of the float tree. The model's direct search is
+       not run at this size.
+     - review finding T1, search target in tree mode
+     - 1, 2
    * - ``top_tree_warmup``
      - A tree instance (C = 32, N_DM = 56, bottom sweeps 0 to 265, warm-ups
        of 2, 3 and 4 blocks) searched in three streams of noise: after its
@@ -1189,12 +1219,15 @@ Release target
 Two keys of a test's ``test.cfg`` move runs out of ``make test`` into ``make
 release-test``. ``release=`` names simulators, by section or by role, and
 moves every run of the test on them. ``release_seeds=`` names seeds and moves
-their runs on every simulator. A run moves if either key names it. A release
+their runs on every simulator. A run moves if either key names it. A third
+key, ``release_only=``, gives the reason why every run of a test is too long
+for CI and moves them all, and only ``top_tree_refsize`` has it. A release
 runs ``make release-test`` together with ``make synth`` and ``make pnr``,
 outside CI, so every run that leaves CI still runs there. A test without
 either key runs every run in CI, and a test named by ``--test`` runs every
-run, which the mutation runner relies on. The runner fails a test whose keys
-would leave it no simulator or no seed in CI, and one whose
+run, which the mutation runner relies on. The runner fails a test whose
+``release=`` or ``release_seeds=`` would leave it no simulator or no seed in
+CI, and one whose
 ``release_seeds=`` names a seed that ``seeds=`` lacks. ``make test`` prints a
 note for every test and simulator with runs in the release target and the
 number of such runs at its end.
@@ -1262,6 +1295,10 @@ The times below are processor seconds of the run described below, each
 covering the generator, the simulation and the check. A generator runs once
 for a seed and is counted in the run that ran it. Runs in the release target
 were not run there, except those that moved after it, whose times are given.
+``tree_exec`` seed 11 (the reference plan) took 37 s of processor time on
+Verilator and 39 s on the other simulator. ``top_tree_refsize`` runs in the
+release target only (``release_only=`` in its ``test.cfg``), because each of
+its runs takes 474 to 787 s of processor time.
 
 .. list-table::
    :header-rows: 1
@@ -1314,6 +1351,11 @@ were not run there, except those that moved after it, whose times are given.
      - other simulator seed 1 (117, 85 and 110 s on a quiet machine)
      - Verilator (seed 1 193, 140 and 189 s), the other seeds on the other
        simulator
+   * - ``top_tree_refsize``
+     - 1, 2
+     - none
+     - Verilator (787 and 666 s), other simulator (548 and 474 s), measured
+       on a loaded machine
    * - ``top_chan_accuracy``
      - 1 to 8
      - Verilator (5 to 51 s, 169 s in all)

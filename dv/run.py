@@ -57,6 +57,8 @@ class Test:
         self.sims = self.keys.get("sims", "").split() or None
         self.release = self.keys.get("release", "").split()
         self.release_seeds = [int(seed) for seed in self.keys.get("release_seeds", "").split()]
+        # A test whose every run is too long for CI names its reason here
+        self.release_only = self.keys.get("release_only", "")
         if self.top and not self.files:
             raise ValueError(f"{cfg_path}: top= needs files=")
         if not self.top and not self.check:
@@ -68,12 +70,14 @@ class Test:
         unknown = [seed for seed in self.release_seeds if seed not in self.seeds]
         if unknown:
             raise ValueError(f"{cfg_path}: release_seeds= names seeds not in seeds=: {' '.join(map(str, unknown))}")
-        if self.top and not [seed for seed in self.seeds if seed not in self.release_seeds]:
+        if self.release_only and not self.top:
+            raise ValueError(f"{cfg_path}: release_only= needs top=")
+        if self.top and not self.release_only and not [seed for seed in self.seeds if seed not in self.release_seeds]:
             raise ValueError(f"{cfg_path}: release_seeds= leaves the test no seed in CI")
 
     def in_release(self, sim, seed):
         """Whether the release keys move this run out of CI into the release target."""
-        return bool(self.top) and (sim in self.release or seed in self.release_seeds)
+        return bool(self.top) and (bool(self.release_only) or sim in self.release or seed in self.release_seeds)
 
 
 def resolve_sims(names, simulators):
@@ -537,6 +541,8 @@ def main():
             release = f", release target on {' '.join(test.release)}" if test.top and test.release else ""
             if test.release_seeds:
                 release += f", release target for seeds {' '.join(map(str, test.release_seeds))}"
+            if test.release_only:
+                release = f", release target only ({test.release_only})"
             print(f"{test.name}: {kind}, seeds {' '.join(map(str, test.seeds))}{only}{release}")
         print(f"simulators: {' '.join(sims)}")
         return 1 if errors else 0
