@@ -1242,13 +1242,18 @@ The runs that stay in CI were chosen by these rules:
   time. ``top_mode_inflight``, ``top_tree_rate``, ``top_tree_warmup``,
   ``top_iso_mode``, ``top_tree_slow``, ``top_search_mix`` and
   ``top_tree_roots`` therefore run on the other simulator in CI and on
-  Verilator in the release target. The other simulator took about two thirds
+  Verilator in the release target, and so do ``top_search_sk``,
+  ``top_iso_config``, ``top_dump_tokens``, ``top_dump_faults``,
+  ``top_dump_span``, ``top_dump_edges``, ``top_iso_flood`` and
+  ``top_tree_iso``, whose ten CI runs took 530 s of processor time on the
+  other simulator (a run with four jobs beside other work) against about
+  1,220 s on Verilator in the run below. The other simulator took about two thirds
   of Verilator's processor time on them (149 against 230 s and 113 against
   163 s for the first two, one after the other on a quiet machine, and 643 s
   for the seven runs of the other five against about 960 s in Verilator on an
   idle machine). ``top_search_rate_4096`` runs on the other simulator only.
 * The other simulator runs ``top_smoke``, ``top_reset``, ``top_ring_fault``
-  (seed 1 each) and the eight tests above in CI, so that it checks the
+  (seed 1 each) and the sixteen tests above in CI, so that it checks the
   top-level assertions there as well as those of the unit tests. Every other
   run of a top-level test on it is in the release target.
 * A later seed of a top-level test runs in the release target when it
@@ -1328,8 +1333,8 @@ its runs takes 474 to 787 s of processor time.
      - Verilator seed 2, other simulator
    * - ``top_tree_iso``
      - 1 to 3
+     - other simulator (66, 33 and 65 s)
      - Verilator (122, 50 and 129 s)
-     - other simulator
    * - ``top_mode_inflight``
      - 1 to 3
      - other simulator seed 1 (149 s on a quiet machine)
@@ -1370,12 +1375,16 @@ its runs takes 474 to 787 s of processor time.
      - other simulator
    * - ``top_iso_config``, ``top_search_sk``,
        ``top_dump_tokens``, ``top_dump_span``, ``top_dump_faults``,
-       ``top_iso_flood``, ``top_dump_edges``, ``top_mode_search``,
-       ``top_search_reset``, ``top_search_history``, ``top_search_four``,
-       ``top_search_admission``, ``top_search_pins``, ``top_search_queue``
+       ``top_iso_flood``, ``top_dump_edges``
      - 1, 2
-     - Verilator seed 1 (132, 117, 114, 97, 90, 89, 88, 53, 52, 47, 44, 40,
-       40 and 34 s in this order)
+     - other simulator seed 1 (53, 66, 60, 47, 50, 47 and 43 s)
+     - Verilator (seed 1 132, 117, 114, 97, 90, 89 and 88 s), other
+       simulator seed 2
+   * - ``top_mode_search``, ``top_search_reset``, ``top_search_history``,
+       ``top_search_four``, ``top_search_admission``, ``top_search_pins``,
+       ``top_search_queue``
+     - 1, 2
+     - Verilator seed 1 (53, 52, 47, 44, 40, 40 and 34 s in this order)
      - Verilator seed 2, other simulator
    * - ``top_tree_refused``, ``top_tree_leaf_shift``
      - 1
@@ -1568,11 +1577,10 @@ coverage. The other simulator took 54 to 106% of Verilator's processor time
 on the top-level runs measured on both (``top_mode_change`` 33 against 61 s
 and ``top_output_drops`` 33 against 48 s in the run above, ``top_iso_config``
 99 and 109 against 132 s and ``top_search_queue`` 36 against 34 s at
-different loads, and the seven tests above). Running the longer ones among
-those tests in CI on the other simulator as well, such as ``top_tree_iso``,
-``top_iso_config``, ``top_search_sk`` and the dump tests, would save roughly
-300 s more on an idle machine, once each of them has been timed and seen to
-pass there. Of the runs in CI, only the Verilator runs of
+different loads, and the seven tests above). The longer ones among those
+tests, ``top_tree_iso``, ``top_iso_config``, ``top_search_sk``, the dump
+tests and ``top_iso_flood``, now run in CI on the other simulator, which
+saves about 700 s against the figures above. Of the runs in CI, only the Verilator runs of
 ``top_tree_charge`` reach a branch of ``cor_dedisp_accum``, so that test stays
 on Verilator. The mutation runner runs each named test once on the
 unchanged design before its rows, which repeats the other simulator's unit
