@@ -383,10 +383,11 @@ Formal proofs
 Mutants
 -------
 
-The mutation table ``dv/mutants/mutants.tsv`` holds 56 rows. Rows 8, 11,
+The mutation table ``dv/mutants/mutants.tsv`` holds 66 rows. Rows 8, 11,
 21, 22, 24 and 25 left the table because their lines are gone, and rows 23,
-31 and 54 because their faults do not build. Rows 45 to 50 and 53 to 67 were
-drawn over the RTL of the tree mode. Rows 53, 65 and 67 survive their tests
+31, 54 and 70 because their faults do not build. Rows 45 to 50 and 53 to 67
+were drawn over the RTL of the tree mode, and rows 68 to 78 over the
+full-Stokes units, the scheduler and the tree executor's issue stage. Rows 53, 65 and 67 survive their tests
 and are proved equivalent to the original by ``dv/mutants/prove.py``, which
 ``make mutants`` runs for them. Two rows are waived, each by an argument and
 not a proof.
@@ -414,6 +415,17 @@ not a proof.
   after such a move and checks that each new enable writes from the ring
   base, and the assertion ``a_inflight_wait`` fails first. The row is active
   and killed.
+* The late payment of ``cor_dedisp_sched`` and the write table count of
+  ``cor_dedisp_tree_issue`` changed without a row on their lines. Rows 76 and
+  77 were drawn over the whole of those two files, because
+  ``dv/mutants/draw.py`` has no filter for changed lines, and both fell
+  elsewhere. The table count statement spans two lines and cannot be drawn
+  at all, and it feeds only assertions.
+* Rows 68 to 78 were run alone with ``dv/mutants/run.py --id``, and every one
+  was killed. The whole table has not been run with them. Six of the eight
+  rows over the full-Stokes units (68 and 71 to 75) stopped at an assertion
+  of the design, so the bit-exact check script of ``stokes`` was not shown to
+  catch any of its five rows on its own.
 
 Verification
 ------------

@@ -1020,7 +1020,7 @@ Mutants
 
 ``make mutants`` (``dv/mutants/run.py``) applies each row of
 ``dv/mutants/mutants.tsv`` to a copy of the repository and runs the row's test
-on it. The table holds 56 rows, 28 of them in control logic by the table's
+on it. The table holds 66 rows, 33 of them in control logic by the table's
 rule, drawn by ``dv/mutants/draw.py``, which keeps the whole table half
 control. Rows 53 to 67 cover the RTL that changed for the tree mode: the
 scheduler (53 and 67), the engine's accumulator and drain (55 and 56), the
@@ -1039,9 +1039,9 @@ Equivalence proofs). Its test column still names the test that the fault
 survived.
 
 ``make mutants JOBS=2`` on the whole table gave the results below on a
-machine at a load average near 12. It took 827 s of wall time, and the rows
-took 931 s of job time, of which rows 53 to 67 took 467 s and their three
-proofs 364 s.
+machine at a load average near 12, before rows 68 to 78 were drawn. It took
+827 s of wall time, and the rows took 931 s of job time, of which rows 53 to
+67 took 467 s and their three proofs 364 s.
 
 ==========  =====  =========================================================
 Result      Rows   Which
@@ -1054,6 +1054,56 @@ waived      2      13 and 51, equivalent by argument (see the table)
 Row 66 (the trigger unit never reporting its span as held) first survived.
 ``ring_trig`` now requires the span to be held at every beat of its packets,
 and it kills the row.
+
+Full-Stokes rows
+~~~~~~~~~~~~~~~~
+
+Rows 68 to 78 were drawn when the full-Stokes units and their unit tests
+joined, each draw with a seed of its own, and the table was committed before
+any of them ran. Rows 68, 69 and 78 fault the cross multiplier and the Stokes
+term unit (test ``cross``), rows 71 to 75 the Stokes output unit (test
+``stokes``), row 76 the scheduler (test ``dedisp_tree``) and row 77 the tree
+executor's issue stage (test ``tree_exec``). Rows 76 and 77 were drawn over
+the whole of ``cor_dedisp_sched.sv`` and ``cor_dedisp_tree_issue.sv``,
+because ``draw.py`` cannot limit a draw to changed lines, so neither faults
+the late payment or the table count that changed with them. The new table
+count statement spans two lines, and ``draw.py`` draws only statements that
+fit on one. Row 70 (the compressor's first level filled with zero) left the
+table because the simulator refuses a fill literal on an unpacked array, and
+row 78 was drawn in its place with a seed of its own. Five of the ten rows
+are in control logic.
+
+``python3 dv/mutants/run.py -j 2`` with ``--id`` for each of the ten rows
+killed every one. It took 68 s of wall time at a load average near 4 and 116
+s of processor time, of which the baselines of ``dedisp_tree`` and
+``tree_exec``, which the whole table runs anyway, took 43 s, so the new rows
+and the baselines of ``cross`` and ``stokes`` add about 73 s of processor time
+to ``make mutants``.
+
+===  ================================  =======  ================  ===============  =================================  ====
+Row  Line                              Kind     Operator          Test             Caught by                          Time
+===  ================================  =======  ================  ===============  =================================  ====
+68   ``cor_detect_cross.sv:57``        control  off by one        ``cross``        assertion in ``cor_detect_cross``  2 s
+69   ``cor_detect_stokes_term.sv:71``  data     stuck value       ``cross``        check script                       3 s
+71   ``cor_stokes_merge.sv:99``        control  stuck value       ``stokes``       assertion in ``cor_stokes_merge``  7 s
+72   ``cor_stokes_merge.sv:180``       control  stuck value       ``stokes``       assertion in ``cor_stokes_merge``  7 s
+73   ``cor_stokes_merge.sv:175``       control  stuck value       ``stokes``       assertion in ``cor_stokes_merge``  5 s
+74   ``cor_stokes_merge.sv:189``       data     stuck value       ``stokes``       assertion in ``cor_stokes_merge``  6 s
+75   ``cor_stokes_pack.sv:114``        data     stuck value       ``stokes``       assertion in ``cor_stokes_pack``   6 s
+76   ``cor_dedisp_sched.sv:535``       data     stuck value       ``dedisp_tree``  check script, seed 2               9 s
+77   ``cor_dedisp_tree_issue.sv:489``  control  invert condition  ``tree_exec``    assertion in the issue stage       4 s
+78   ``cor_detect_stokes_term.sv:94``  data     drop term         ``cross``        check script                       4 s
+===  ================================  =======  ================  ===============  =================================  ====
+
+The time is the row's own time in that run. Seven of the ten rows stop at
+an assertion of the design before the test's check script runs, so whether
+the check of ``stokes`` alone catches its five rows was not measured.
+
+The earlier rows over the scheduler and the tree executor, whose files
+changed with the late payment and the table count, were run again alone
+(``run.py -j 2`` with ``--id`` for rows 45 to 50, 52, 53 and 67). Rows 45 to
+50 and 52 were killed, and the proofs of rows 53 and 67 passed in 19 s and 74
+s. That run took 123 s of wall time and 191 s of processor time.
 
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
