@@ -422,10 +422,13 @@ not a proof.
   elsewhere. The table count statement spans two lines and cannot be drawn
   at all, and it feeds only assertions.
 * Rows 68 to 78 were run alone with ``dv/mutants/run.py --id``, and every one
-  was killed. The whole table has not been run with them. Six of the eight
-  rows over the full-Stokes units (68 and 71 to 75) stopped at an assertion
-  of the design, so the bit-exact check script of ``stokes`` was not shown to
-  catch any of its five rows on its own.
+  was killed. The whole table has not been run with them.
+* Row 73 (the Stokes merge's close selects reset to all ones) is killed only
+  by assertions of ``cor_stokes_merge``. With the assertions left out it
+  passes every seed of ``stokes``, because the selects are set only in the
+  first clock after reset, when no instance is granted and no beat moves, so
+  no port differs. Run without assertions, the check scripts of ``cross`` and
+  ``stokes`` catch rows 68, 71, 72, 74 and 75 on their own.
 
 Verification
 ------------

@@ -1096,8 +1096,14 @@ Row  Line                              Kind     Operator          Test          
 ===  ================================  =======  ================  ===============  =================================  ====
 
 The time is the row's own time in that run. Seven of the ten rows stop at
-an assertion of the design before the test's check script runs, so whether
-the check of ``stokes`` alone catches its five rows was not measured.
+an assertion of the design before the test's check script runs. Rows 68 and
+71 to 75 were therefore run once more on copies that compile the full-Stokes
+units with ``SYNTHESIS`` defined, which leaves their assertions out. The
+check scripts of ``cross`` and ``stokes`` then caught rows 68, 71, 72, 74 and
+75 at seed 1. Row 73 passed all three seeds of ``stokes``. Its fault sets
+every close select in the first clock after reset, while no instance is
+granted, so no beat moves and no port differs. Only the assertions
+``a_select_idle`` and ``a_close_empty`` of ``cor_stokes_merge`` catch it.
 
 The earlier rows over the scheduler and the tree executor, whose files
 changed with the late payment and the table count, were run again alone
