@@ -119,11 +119,12 @@ there.
 | Full input rate at admitted load with ring writes | zero dropped samples | no frame, ring or sample drop, 1,808 of 1,808 frames | `top_search_rate` |
 | Full input rate at M = 4,096, four instances at 99.9% of the load limit, ring writes and dumps on | zero dropped samples | no frame or ring drop, 1,808 of 1,808 frames, every block searched | `top_search_rate_4096` |
 | One instance flooded at 100 times its candidate quota | others' candidate latency grows by at most one block, nothing lost | latency of the other three grows by at most 10 clocks against a block period of 16,384 clocks or more, nothing lost | `top_iso_flood` |
-| Tree mode: dispersed pulses at S/N 10, widths 1 to 128 frames on the grid rule, reference plans of C = 64 to 256 and N_DM = 32 to 192 | within one DM trial, integer S/N loss at most 5% against the floating-point tree | 26 of 28 pulses within one trial (worst of those 0.88 trials); two 1-frame pulses miss (one at 1.31 trials, one below the threshold), the same in the integer model; integer S/N within 0.3% of the floating-point tree; tree over direct S/N 0.88 to 1.12 | `top_tree_pulse` (seeds 2, 3 and 5 to 8 in `make release-test`) |
+| Tree mode: dispersed pulses at S/N 10, widths 1 to 128 frames on the grid rule, reference plans of C = 64 to 256 and N_DM = 32 to 192 | within one DM trial, integer S/N loss at most 5% against the floating-point tree | 26 of 28 pulses within one trial (worst of those 0.88 trials); two 1-frame pulses miss (one at 1.31 trials, one below the threshold), the same in the integer model; integer S/N within 0.3% of the floating-point tree; tree over direct S/N 0.88 to 1.12, and 0.77, 0.93, 0.94 and 0.95 for the four 1-frame pulses of seed 1; the plan's channel delays within 2 samples of the direct delays, RMS 0.60 | `top_tree_pulse` (seeds 2 to 8 in `make release-test`), `test_tree` |
+| Tree mode at the reference size, C = 1,024 and N_DM = 2,048 (R = 19,462), four blocks | within one DM trial, integer S/N loss at most 5% | two pulses at 0.30 and 0.60 trials, S/N within 0.6% of the floating-point tree, every trial's record written once per block and equal to the model's | `top_tree_refsize` (`make release-test` only) |
 | Tree and direct instances at full input rate, ring writes and dumps on | zero dropped samples | no frame or ring drop, no fault, every block searched, at 99.73% of the load limit at M = 256 and 99.82% at M = 4,096 | `top_tree_rate` (seed 2 in `make release-test`) |
 | Tree jobs against their nominal charge at 100 clocks of memory latency, four filterbank writers and dumps running | each block within the sum of its jobs' charges | 0.50 to 0.79 of the charge per block | `top_tree_charge` |
-| Tree executor alone, reference plans of C = 64 and 256 | within the nominal charge | 20.7 to 23.8 clocks per entry, each block at 0.50 to 0.63 of its charge | `tree_exec` seeds 7 and 8 |
-| Dump bandwidth beside a fetch-heavy search at the load limit | none stated | 0.447 beats a clock inside packets beside a window fetch of 0.379, 0.736 with no fetch beside them | `top_search_mix` |
+| Tree executor alone, reference plans of C = 64, 256 and 1,024 | within the nominal charge | 20.7 to 23.8 clocks per entry at C = 64 and 256, each block at 0.50 to 0.63 of its charge; at C = 1,024 and N_DM = 2,048 three blocks at 0.57 to 0.63, all 52,287 row writes and 24,576 root rows equal to the model | `tree_exec` seeds 7, 8 and 11 |
+| Dump bandwidth beside a fetch-heavy search at the load limit | none stated | 0.447 beats a clock inside packets beside a window fetch of 0.379, 0.736 with no fetch beside them; a dump through the whole search 0.475 beside a fetch of 0.342, and the search misses its block bound on a copy of the design without the dump reader's lower priority; at 250 clocks of memory latency 0.121 beats beside a fetch of 0.484 | `top_search_mix` seeds 1, 2, 4 and 5 |
 | Sifter event buffer | no overflow | worst level 1 of 32 entries | `top_iso_flood`, `top_search_mix` |
 | Boxcar drain rate | 16 clocks per DM trial | 16.00 clocks per trial at 100 clocks of memory latency | `boxcar` seed 9 |
 | Fetch-bound block (N_DM = 1, C = 128) | within its admission charge | 8,604.5 engine clocks against 10,340 charged | `dedisp` seed 19 |
