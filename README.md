@@ -89,11 +89,12 @@ make lint elab gen-check test coverage formal mutants
 ends with one line `N passed, N failed`. `make test` runs every unit and
 top-level test on fixed seeds, with line and branch coverage counted in the
 Verilator runs, and `make coverage` merges and checks that coverage. Every
-test runs in both simulators, except the runs kept for `make release-test`:
-the other simulator's runs of the 31 longest top-level tests
-(`release=` in their `test.cfg`) and the later seeds of the top-level tests
-whose seeds repeat a case that CI already runs (`release_seeds=`). Every unit
-test keeps every seed in CI. The runs of each test are listed in
+unit test runs every seed in both simulators. A top-level test runs in CI on
+one simulator, or on both for a few short ones, and its runs on the other
+simulator (`release=` in its `test.cfg`) and its later seeds that repeat a
+case CI already runs (`release_seeds=`) are kept for `make release-test`, as
+are both runs of `top_tree_refsize` (`release_only=`), which are too long for
+CI. The runs of each test are listed in
 `doc/test_plan.rst` under Run time. `make formal` runs the SymbiYosys proofs,
 and `make mutants` runs the mutation table in `dv/mutants/mutants.tsv` and
 proves the rows marked proved equal to the original.
