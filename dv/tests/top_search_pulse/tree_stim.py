@@ -410,6 +410,55 @@ def read_write_log(path):
     return beats
 
 
+def record_range(inst):
+    """First and last byte of a tree instance's boxcar records."""
+    return inst.record_address(0), inst.record_address(inst.plan.ndm) - 1
+
+
+def record_writes(log, inst):
+    """Values written to each beat of each trial's record, in store order."""
+    writes = {}
+    for _, address, data in log:
+        offset = address - inst.record_address(0)
+        d, beat = divmod(offset // search.BEAT_BYTES, RECORD_BEATS)
+        writes.setdefault((d, beat), []).append(data)
+    return writes
+
+
+def check_records(verdict, writes, records, inst, shown=40):
+    """Every trial's record once per block, each equal to the model's record of its own trial."""
+    ndm = inst.plan.ndm
+    blocks = len(records)
+    counts = {}
+    wrong = []
+    for d in range(ndm):
+        seen = [len(writes.get((d, beat), [])) for beat in range(RECORD_BEATS)]
+        counts[tuple(seen)] = counts.get(tuple(seen), 0) + 1
+        if seen != [blocks] * RECORD_BEATS:
+            wrong.append(f"trial {d}: {seen} writes of its five beats")
+            continue
+        for block in range(blocks):
+            got = record_fields([writes[(d, beat)][block] for beat in range(RECORD_BEATS)])
+            want = records[block][d]
+            if got == want:
+                continue
+            parts = []
+            if got[0] != want[0]:
+                first = next(k for k in range(len(want[0])) if got[0][k] != want[0][k])
+                parts.append(f"y differs from value {first} ({got[0][first]}, model {want[0][first]})")
+            if got[1] != want[1]:
+                parts.append(f"mean {got[1]}, model {want[1]}")
+            if got[2] != want[2]:
+                parts.append(f"variance {got[2]}, model {want[2]}")
+            held = [(k, e) for k in range(blocks) for e in range(ndm) if records[k][e] == got]
+            wrong.append(f"trial {d} block {block}: {', '.join(parts)}; the written record is the model's "
+                         f"record of (block, trial) {held[:3]}")
+    verdict.info(f"record beat write counts over the trials: {counts}")
+    verdict.extend(wrong[:shown])
+    verdict.check(not wrong, f"{ndm} trials: each record written once per block for {blocks} blocks and equal "
+                  f"to the model's record of its own trial ({len(wrong)} wrong)")
+
+
 def record_fields(beats):
     """(y values, mean, variance) of the five beats of one record."""
     values = np.frombuffer(b"".join(beats[:4]), dtype="<i2")

@@ -16,50 +16,6 @@ MAX_LOSS = 0.05
 MAX_TRIALS = 1.0
 
 
-def record_writes(log, inst):
-    """Values written to each beat of each trial's record, in store order."""
-    writes = {}
-    for _, address, data in log:
-        offset = address - inst.record_address(0)
-        d, beat = divmod(offset // search.BEAT_BYTES, ts.RECORD_BEATS)
-        writes.setdefault((d, beat), []).append(data)
-    return writes
-
-
-def check_records(verdict, writes, records, inst):
-    """Every trial's record once per block, each equal to the model's record of its own trial."""
-    ndm = inst.plan.ndm
-    blocks = len(records)
-    counts = {}
-    wrong = []
-    for d in range(ndm):
-        seen = [len(writes.get((d, beat), [])) for beat in range(ts.RECORD_BEATS)]
-        counts[tuple(seen)] = counts.get(tuple(seen), 0) + 1
-        if seen != [blocks] * ts.RECORD_BEATS:
-            wrong.append(f"trial {d}: {seen} writes of its five beats")
-            continue
-        for block in range(blocks):
-            got = ts.record_fields([writes[(d, beat)][block] for beat in range(ts.RECORD_BEATS)])
-            want = records[block][d]
-            if got == want:
-                continue
-            parts = []
-            if got[0] != want[0]:
-                first = next(k for k in range(len(want[0])) if got[0][k] != want[0][k])
-                parts.append(f"y differs from value {first} ({got[0][first]}, model {want[0][first]})")
-            if got[1] != want[1]:
-                parts.append(f"mean {got[1]}, model {want[1]}")
-            if got[2] != want[2]:
-                parts.append(f"variance {got[2]}, model {want[2]}")
-            held = [(k, e) for k in range(blocks) for e in range(ndm) if records[k][e] == got]
-            wrong.append(f"trial {d} block {block}: {', '.join(parts)}; the written record is the model's "
-                         f"record of (block, trial) {held[:3]}")
-    verdict.info(f"record beat write counts over the trials: {counts}")
-    verdict.extend(wrong[:40])
-    verdict.check(not wrong, f"{ndm} trials: each record written once per block for {blocks} blocks and equal "
-                  f"to the model's record of its own trial ({len(wrong)} wrong)")
-
-
 def main():
     outdir, seed = sys.argv[1], int(sys.argv[2])
     verdict = io.Verdict("top_tree_refsize")
@@ -107,7 +63,7 @@ def main():
         verdict.check(False, "no record write log")
         verdict.finish()
     verdict.info(f"{len(log)} record beats written")
-    check_records(verdict, record_writes(log, inst), exact.records, inst)
+    ts.check_records(verdict, ts.record_writes(log, inst), exact.records, inst)
 
     # Candidates against the integer model on the same ring samples
     found = ts.parse_candidates(regs, "cand0", gen.READS)

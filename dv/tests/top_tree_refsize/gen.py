@@ -119,10 +119,6 @@ def model_stream(stim, seed):
     return ts.model_stream(beats, stim.config), beats
 
 
-def record_range(inst):
-    return inst.record_address(0), inst.record_address(inst.plan.ndm) - 1
-
-
 def main():
     outdir, seed = sys.argv[1], int(sys.argv[2])
     stim = stimulus(seed)
@@ -141,16 +137,14 @@ def main():
     io.write_beats(os.path.join(outdir, "beats.txt"), beats)
 
     # Plan, and whatever the state area held before, which no defined read returns
-    count = ts.write_preload(os.path.join(outdir, "preload.txt"),
-                             [(inst.plan_address(), plan.image()),
-                              (inst.state_address(), ts.garbage(seed, plan.state_bytes))])
+    count = ts.write_preload(os.path.join(outdir, "preload.txt"), ts.plan_pieces(inst, seed))
     print(f"gen: {len(beats)} beats, {count} preload beats", flush=True)
 
     # Commit once CHAN_ACTIVE shows M, and log every record write
     script = ss.channel_setup(stim.config, stim.table)
     script.add("mem_latency", 100, 100, 8)
     script.add("mem_load", "preload.txt")
-    low, high = record_range(inst)
+    low, high = ts.record_range(inst)
     script.add("mem_write_log", f"{low:x}", f"{high:x}", "records.txt")
     ts.write_instance(script, INDEX, inst)
     script.add("adc", "beats.txt")
