@@ -12,4 +12,7 @@ rtl/cor_dedisp_tree_leaf.sv
 rtl/cor_dedisp_tree_add.sv
 rtl/cor_dedisp_tree_write.sv
 rtl/cor_dedisp_tree.sv
+dv/tb/cor_tb_pkg.sv
+dv/tb/cor_tb_mem_pkg.sv
+dv/tb/cor_tb_mem_client.sv
 dv/tests/tree_smoke/tb_tree_smoke.sv

@@ -4,6 +4,7 @@ module tb_tree_smoke;
   import cor_pkg::*;
   import cor_dedisp_pkg::*;
   import cor_tree_pkg::*;
+  import cor_tb_mem_pkg::*;
 
   localparam int LATENCY = 40;
   localparam int DECIDE_CLOCKS = 3;
@@ -16,22 +17,12 @@ module tb_tree_smoke;
   localparam int MAX_ROWS = 64;
   localparam int MAX_BLOCKS = 4;
 
-  typedef struct {
-    longint ready_at;
-    logic [AXI_ADDR_W-1:0] addr;
-    int beats;
-  } burst_t;
-
-  typedef struct {
-    longint ready_at;
-    logic refuse;
-  } decision_t;
-
   logic clk = 1'b0;
   logic rst_n;
   longint now;
   longint max_cycles;
   int errors;
+  int mem_errors;
   int leaf_mode;
   int seed;
 
@@ -56,6 +47,7 @@ module tb_tree_smoke;
   logic rd_data_valid;
   logic [AXI_DATA_W-1:0] rd_data;
   logic rd_last;
+  logic rd_err;
   logic rd_req_fault;
   logic rd_req_pass;
   logic wr_req_valid;
@@ -65,6 +57,7 @@ module tb_tree_smoke;
   logic wr_data_ready;
   logic [AXI_DATA_W-1:0] wr_data;
   logic wr_resp_valid;
+  logic wr_resp_err;
   logic wr_req_fault;
   logic wr_req_pass;
   logic leaf_load_valid;
@@ -112,7 +105,7 @@ module tb_tree_smoke;
       .i_rd_data_valid(rd_data_valid),
       .i_rd_data(rd_data),
       .i_rd_last(rd_last),
-      .i_rd_err(1'b0),
+      .i_rd_err(rd_err),
       .i_rd_req_fault(rd_req_fault),
       .i_rd_req_pass(rd_req_pass),
       .o_wr_req_valid(wr_req_valid),
@@ -122,7 +115,7 @@ module tb_tree_smoke;
       .i_wr_data_ready(wr_data_ready),
       .o_wr_data(wr_data),
       .i_wr_resp_valid(wr_resp_valid),
-      .i_wr_resp_err(1'b0),
+      .i_wr_resp_err(wr_resp_err),
       .i_wr_req_fault(wr_req_fault),
       .i_wr_req_pass(wr_req_pass),
       .o_leaf_load_valid(leaf_load_valid),
@@ -266,11 +259,6 @@ module tb_tree_smoke;
     end
   endtask
 
-  // Read client: decisions after a few clocks, data after the latency
-  decision_t rd_decisions[$];
-  burst_t rd_bursts[$];
-  int rd_beat;
-
   logic rd_ready_r;
   logic wr_ready_r;
   logic root_ready_r;
@@ -283,98 +271,65 @@ module tb_tree_smoke;
   end
 
   assign rd_req_ready = rst_n && rd_ready_r;
+  assign wr_req_ready = rst_n && wr_ready_r;
 
-  always_ff @(posedge clk) begin
-    rd_req_pass <= 1'b0;
-    rd_req_fault <= 1'b0;
-    rd_data_valid <= 1'b0;
-    rd_last <= 1'b0;
-    if (!rst_n) begin
-      rd_decisions.delete();
-      rd_bursts.delete();
-      rd_beat <= 0;
-    end else begin
-      if (rd_req_valid && rd_req_ready) begin
-        rd_decisions.push_back('{ready_at: now + DECIDE_CLOCKS, refuse: 1'b0});
-        rd_bursts.push_back('{ready_at: now + LATENCY, addr: rd_req.addr, beats: int'(rd_req.len) + 1});
-      end
-      if (rd_decisions.size() != 0 && rd_decisions[0].ready_at <= now) begin
-        void'(rd_decisions.pop_front());
-        rd_req_pass <= 1'b1;
-      end
-      if (rd_bursts.size() != 0 && rd_bursts[0].ready_at <= now) begin
-        rd_data_valid <= 1'b1;
-        rd_data <= mem_read(longint'(rd_bursts[0].addr >> 6) + rd_beat);
-        if (rd_beat == rd_bursts[0].beats - 1) begin
-          rd_last <= 1'b1;
-          rd_beat <= 0;
-          void'(rd_bursts.pop_front());
-        end else begin
-          rd_beat <= rd_beat + 1;
-        end
-      end
-    end
-  end
-
-  // Write client: decisions, data pulled after the decision, responses later
-  decision_t wr_decisions[$];
-  burst_t wr_passed[$];
-  longint wr_responses[$];
-  burst_t wr_waiting[$];
-  int wr_beat;
+  // Memory behind the read and write clients. A row write at or past
+  // refuse_from is refused.
   logic [AXI_ADDR_W-1:0] refuse_from;
 
-  int wr_passed_count;
+  class smoke_hooks extends cor_tb_mem_hooks #(AXI_DATA_W);
+    virtual function logic [AXI_DATA_W-1:0] read_beat(longint beat);
+      return mem_read(beat);
+    endfunction
 
-  assign wr_req_ready = rst_n && wr_ready_r;
-  assign wr_data_ready = rst_n && (wr_passed_count != 0) && wr_data_valid;
+    virtual function void write_beat(longint beat, logic [AXI_DATA_W-1:0] data);
+      mem[beat] = data;
+    endfunction
 
-  always_ff @(posedge clk) begin
-    wr_req_pass <= 1'b0;
-    wr_req_fault <= 1'b0;
-    wr_resp_valid <= 1'b0;
-    if (!rst_n) begin
-      wr_decisions.delete();
-      wr_passed.delete();
-      wr_responses.delete();
-      wr_waiting.delete();
-      wr_beat <= 0;
-      wr_passed_count <= 0;
-    end else begin
-      if (wr_req_valid && wr_req_ready) begin
-        wr_decisions.push_back('{ready_at: now + DECIDE_CLOCKS, refuse: (wr_req.addr >= refuse_from)});
-        wr_waiting.push_back('{ready_at: 0, addr: wr_req.addr, beats: int'(wr_req.len) + 1});
-      end
-      if (wr_decisions.size() != 0 && wr_decisions[0].ready_at <= now) begin
-        // A refused burst's data is still drained, so it stays in the data order
-        if (wr_decisions[0].refuse) begin
-          wr_req_fault <= 1'b1;
-          wr_waiting[0].ready_at = -1;
-        end else begin
-          wr_req_pass <= 1'b1;
-        end
-        void'(wr_decisions.pop_front());
-        wr_passed.push_back(wr_waiting.pop_front());
-      end
-      if (wr_data_ready) begin
-        if (wr_passed[0].ready_at >= 0) begin
-          mem[longint'(wr_passed[0].addr >> 6) + wr_beat] = wr_data;
-        end
-        if (wr_beat == wr_passed[0].beats - 1) begin
-          if (wr_passed[0].ready_at >= 0) wr_responses.push_back(now + LATENCY);
-          void'(wr_passed.pop_front());
-          wr_beat <= 0;
-        end else begin
-          wr_beat <= wr_beat + 1;
-        end
-      end
-      wr_passed_count <= wr_passed.size();
-      if (wr_responses.size() != 0 && wr_responses[0] <= now) begin
-        void'(wr_responses.pop_front());
-        wr_resp_valid <= 1'b1;
-      end
-    end
+    virtual function bit refuse(cor_mem_req_t req, int tag, bit write);
+      return write && req.addr >= refuse_from;
+    endfunction
+  endclass
+
+  initial begin
+    smoke_hooks hooks;
+    hooks = new();
+    u_mem.hooks = hooks;
   end
+
+  cor_tb_mem_client #(
+      .DECIDE_MIN(DECIDE_CLOCKS),
+      .DECIDE_MAX(DECIDE_CLOCKS)
+  ) u_mem (
+      .clk(clk),
+      .rst_n(rst_n),
+      .i_latency_min(LATENCY),
+      .i_latency_max(LATENCY),
+      .i_rd_req_valid(rd_req_valid),
+      .i_rd_req_ready(rd_req_ready),
+      .i_rd_req(rd_req),
+      .o_rd_req_pass(rd_req_pass),
+      .o_rd_req_fault(rd_req_fault),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_rd_decision_req(),
+      .o_rd_data_req(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .o_rd_data_valid(rd_data_valid),
+      .o_rd_data(rd_data),
+      .o_rd_last(rd_last),
+      .o_rd_err(rd_err),
+      .i_wr_req_valid(wr_req_valid),
+      .i_wr_req_ready(wr_req_ready),
+      .i_wr_req(wr_req),
+      .o_wr_req_pass(wr_req_pass),
+      .o_wr_req_fault(wr_req_fault),
+      .i_wr_data_valid(wr_data_valid),
+      .o_wr_data_ready(wr_data_ready),
+      .i_wr_data(wr_data),
+      .o_wr_resp_valid(wr_resp_valid),
+      .o_wr_resp_err(wr_resp_err),
+      .o_errors(mem_errors)
+  );
 
   // Window fetch and buffer: a load fills a half some clocks later
   cor_tree_leaf_load_t half_load[2];
@@ -795,6 +750,7 @@ module tb_tree_smoke;
       errors++;
     end
 
+    errors += mem_errors;
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
