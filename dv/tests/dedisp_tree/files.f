@@ -4,4 +4,7 @@ rtl/cor_ram_sp.sv
 rtl/cor_ram_1r1w.sv
 rtl/cor_fifo.sv
 -f rtl/cor_dedisp.f
+dv/tb/cor_tb_pkg.sv
+dv/tb/cor_tb_mem_pkg.sv
+dv/tb/cor_tb_mem_client.sv
 dv/tests/dedisp_tree/tb_dedisp_tree.sv

@@ -4,6 +4,7 @@ module tb_dedisp_tree;
   import cor_pkg::*;
   import cor_dedisp_pkg::*;
   import cor_tree_pkg::*;
+  import cor_tb_mem_pkg::*;
 
   localparam int DECIDE_CLOCKS = 3;
   localparam int READY_PERCENT = 80;
@@ -12,14 +13,6 @@ module tb_dedisp_tree;
   localparam int QUIET_CLOCKS = 3000;
   localparam int WINDOW_SHIFT = 28;
   localparam int M_SIZE = 256;
-
-  typedef struct {
-    longint ready_at;
-    logic [AXI_ADDR_W-1:0] addr;
-    int beats;
-    int inst;
-    int stream;
-  } burst_t;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -70,6 +63,8 @@ module tb_dedisp_tree;
   logic [1:0] rd_data_valid;
   logic [AXI_DATA_W-1:0] rd_data[2];
   logic [1:0] rd_last;
+  logic [1:0] rd_err;
+  logic [1:0] rd_req_fault;
   logic [1:0] rd_req_pass;
   logic wr_req_valid;
   logic wr_req_ready;
@@ -78,6 +73,8 @@ module tb_dedisp_tree;
   logic wr_data_ready;
   logic [AXI_DATA_W-1:0] wr_data;
   logic wr_resp_valid;
+  logic wr_resp_err;
+  logic wr_req_fault;
   logic wr_req_pass;
   logic plan_fault_valid;
   cor_tree_plan_fault_t plan_fault;
@@ -114,8 +111,8 @@ module tb_dedisp_tree;
       .i_rd_data_valid(rd_data_valid[0]),
       .i_rd_data(rd_data[0]),
       .i_rd_last(rd_last[0]),
-      .i_rd_err(1'b0),
-      .i_rd_req_fault(1'b0),
+      .i_rd_err(rd_err[0]),
+      .i_rd_req_fault(rd_req_fault[0]),
       .i_rd_req_pass(rd_req_pass[0]),
       .o_tree_rd_req_valid(rd_req_valid[1]),
       .i_tree_rd_req_ready(rd_req_ready[1]),
@@ -123,8 +120,8 @@ module tb_dedisp_tree;
       .i_tree_rd_data_valid(rd_data_valid[1]),
       .i_tree_rd_data(rd_data[1]),
       .i_tree_rd_last(rd_last[1]),
-      .i_tree_rd_err(1'b0),
-      .i_tree_rd_req_fault(1'b0),
+      .i_tree_rd_err(rd_err[1]),
+      .i_tree_rd_req_fault(rd_req_fault[1]),
       .i_tree_rd_req_pass(rd_req_pass[1]),
       .o_tree_wr_req_valid(wr_req_valid),
       .i_tree_wr_req_ready(wr_req_ready),
@@ -133,8 +130,8 @@ module tb_dedisp_tree;
       .i_tree_wr_data_ready(wr_data_ready),
       .o_tree_wr_data(wr_data),
       .i_tree_wr_resp_valid(wr_resp_valid),
-      .i_tree_wr_resp_err(1'b0),
-      .i_tree_wr_req_fault(1'b0),
+      .i_tree_wr_resp_err(wr_resp_err),
+      .i_tree_wr_req_fault(wr_req_fault),
       .i_tree_wr_req_pass(wr_req_pass),
       .o_plan_fault_valid(plan_fault_valid),
       .o_plan_fault(plan_fault),
@@ -225,105 +222,110 @@ module tb_dedisp_tree;
   assign wr_req_ready = rst_n && wr_ready_r && !write_stall;
   assign drain_ready = rst_n && drain_ready_r;
 
-  // Read clients: a window decision a few clocks after the request, data in
-  // request order after the latency
-  longint rd_decisions[2][$];
-  burst_t rd_bursts[2][$];
-  int rd_beat[2];
-
-  for (genvar k = 0; k < 2; k++) begin : g_read
-    always @(posedge clk) begin
-      rd_req_pass[k] <= 1'b0;
-      rd_data_valid[k] <= 1'b0;
-      rd_last[k] <= 1'b0;
-      if (!rst_n) begin
-        rd_decisions[k].delete();
-        rd_bursts[k].delete();
-        rd_beat[k] <= 0;
-      end else begin
-        if (rd_req_valid[k] && rd_req_ready[k]) begin
-          rd_decisions[k].push_back(cycle + DECIDE_CLOCKS);
-          rd_bursts[k].push_back('{ready_at: cycle + latency, addr: rd_req[k].addr,
-                                 beats: int'(rd_req[k].len) + 1, inst: int'(rd_req[k].owner),
-                                 stream: 0});
-        end
-        if (rd_decisions[k].size() != 0 && rd_decisions[k][0] <= cycle) begin
-          void'(rd_decisions[k].pop_front());
-          rd_req_pass[k] <= 1'b1;
-        end
-        if (rd_bursts[k].size() != 0 && rd_bursts[k][0].ready_at <= cycle) begin
-          rd_data_valid[k] <= 1'b1;
-          rd_data[k] <= mem_read(longint'(rd_bursts[k][0].addr >> 6) + rd_beat[k]);
-          if (rd_beat[k] == rd_bursts[k][0].beats - 1) begin
-            rd_last[k] <= 1'b1;
-            rd_beat[k] <= 0;
-            void'(rd_bursts[k].pop_front());
-          end else begin
-            rd_beat[k] <= rd_beat[k] + 1;
-          end
-        end
-      end
-    end
-  end
-
-  // Write client: decision, data pulled after it, response after the
-  // latency. Writes are counted per instance and stream.
-  longint wr_decisions[$];
-  burst_t wr_waiting[$];
-  burst_t wr_passed[$];
-  burst_t wr_answers[$];
-  int wr_beat;
+  // Window fetch (client 0) and tree reads and row writes (client 1), over
+  // one memory. Row writes are counted per instance and stream.
   int stream_of[NUM_INST];
   int writes_open[NUM_INST][2];
-  int wr_passed_count;
+  int mem_errors[2];
 
-  assign wr_data_ready = rst_n && (wr_passed_count != 0) && wr_data_valid;
+  class engine_hooks extends cor_tb_mem_hooks #(AXI_DATA_W);
+    virtual function logic [AXI_DATA_W-1:0] read_beat(longint beat);
+      return mem_read(beat);
+    endfunction
 
-  always @(posedge clk) begin
-    wr_req_pass   <= 1'b0;
-    wr_resp_valid <= 1'b0;
-    if (!rst_n) begin
-      wr_decisions.delete();
-      wr_waiting.delete();
-      wr_passed.delete();
-      wr_answers.delete();
-      wr_beat <= 0;
-      wr_passed_count <= 0;
-    end else begin
-      if (wr_req_valid && wr_req_ready) begin
-        int owner;
-        owner = int'(wr_req.owner);
-        wr_decisions.push_back(cycle + DECIDE_CLOCKS);
-        wr_waiting.push_back('{ready_at: 0, addr: wr_req.addr, beats: int'(wr_req.len) + 1,
-                             inst: owner, stream: stream_of[owner]});
-        writes_open[owner][stream_of[owner]%2]++;
-      end
-      if (wr_decisions.size() != 0 && wr_decisions[0] <= cycle) begin
-        void'(wr_decisions.pop_front());
-        wr_req_pass <= 1'b1;
-        wr_passed.push_back(wr_waiting.pop_front());
-      end
-      if (wr_data_ready) begin
-        mem[longint'(wr_passed[0].addr>>6)+wr_beat] = wr_data;
-        if (wr_beat == wr_passed[0].beats - 1) begin
-          burst_t done;
-          done = wr_passed.pop_front();
-          done.ready_at = cycle + latency;
-          wr_answers.push_back(done);
-          wr_beat <= 0;
-        end else begin
-          wr_beat <= wr_beat + 1;
-        end
-      end
-      if (wr_answers.size() != 0 && wr_answers[0].ready_at <= cycle) begin
-        burst_t answer;
-        answer = wr_answers.pop_front();
-        writes_open[answer.inst][answer.stream%2]--;
-        wr_resp_valid <= 1'b1;
-      end
-      wr_passed_count <= wr_passed.size();
-    end
+    virtual function void write_beat(longint beat, logic [AXI_DATA_W-1:0] data);
+      mem[beat] = data;
+    endfunction
+
+    virtual function int tag(cor_mem_req_t req, bit write);
+      int owner;
+      if (!write) return 0;
+      owner = int'(req.owner);
+      writes_open[owner][stream_of[owner]%2]++;
+      return stream_of[owner];
+    endfunction
+
+    virtual function bit write_error(cor_mem_req_t req, int tag);
+      writes_open[int'(req.owner)][tag%2]--;
+      return 1'b0;
+    endfunction
+  endclass
+
+  initial begin
+    engine_hooks hooks;
+    hooks = new();
+    u_fetch_mem.hooks = hooks;
+    u_tree_mem.hooks = hooks;
   end
+
+  cor_tb_mem_client #(
+      .DECIDE_MIN(DECIDE_CLOCKS),
+      .DECIDE_MAX(DECIDE_CLOCKS)
+  ) u_fetch_mem (
+      .clk(clk),
+      .rst_n(rst_n),
+      .i_latency_min(latency),
+      .i_latency_max(latency),
+      .i_rd_req_valid(rd_req_valid[0]),
+      .i_rd_req_ready(rd_req_ready[0]),
+      .i_rd_req(rd_req[0]),
+      .o_rd_req_pass(rd_req_pass[0]),
+      .o_rd_req_fault(rd_req_fault[0]),
+      .o_rd_data_valid(rd_data_valid[0]),
+      .o_rd_data(rd_data[0]),
+      .o_rd_last(rd_last[0]),
+      .o_rd_err(rd_err[0]),
+      .i_wr_req_valid(1'b0),
+      .i_wr_req_ready(1'b0),
+      .i_wr_req('0),
+      .i_wr_data_valid(1'b0),
+      .i_wr_data('0),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_rd_decision_req(),
+      .o_rd_data_req(),
+      .o_wr_req_pass(),
+      .o_wr_req_fault(),
+      .o_wr_data_ready(),
+      .o_wr_resp_valid(),
+      .o_wr_resp_err(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .o_errors(mem_errors[0])
+  );
+
+  cor_tb_mem_client #(
+      .DECIDE_MIN(DECIDE_CLOCKS),
+      .DECIDE_MAX(DECIDE_CLOCKS),
+      .SEED_SALT(32'h3E31)
+  ) u_tree_mem (
+      .clk(clk),
+      .rst_n(rst_n),
+      .i_latency_min(latency),
+      .i_latency_max(latency),
+      .i_rd_req_valid(rd_req_valid[1]),
+      .i_rd_req_ready(rd_req_ready[1]),
+      .i_rd_req(rd_req[1]),
+      .o_rd_req_pass(rd_req_pass[1]),
+      .o_rd_req_fault(rd_req_fault[1]),
+      .o_rd_data_valid(rd_data_valid[1]),
+      .o_rd_data(rd_data[1]),
+      .o_rd_last(rd_last[1]),
+      .o_rd_err(rd_err[1]),
+      .i_wr_req_valid(wr_req_valid),
+      .i_wr_req_ready(wr_req_ready),
+      .i_wr_req(wr_req),
+      .o_wr_req_pass(wr_req_pass),
+      .o_wr_req_fault(wr_req_fault),
+      .i_wr_data_valid(wr_data_valid),
+      .o_wr_data_ready(wr_data_ready),
+      .i_wr_data(wr_data),
+      .o_wr_resp_valid(wr_resp_valid),
+      .o_wr_resp_err(wr_resp_err),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_rd_decision_req(),
+      .o_rd_data_req(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .o_errors(mem_errors[1])
+  );
 
   // No read or write burst of a killed tree instance after the clock of its
   // kill, until a job of its new stream is taken, and no such job while a
@@ -605,6 +607,7 @@ module tb_dedisp_tree;
              blocks_done[2], blocks_done[3], cycle);
       errors++;
     end
+    errors += mem_errors[0] + mem_errors[1];
     $fdisplay(events, "X %0d", errors);
     $fclose(events);
     $display("tb_dedisp_tree: %0d cycles, %0d errors", cycle, errors);
