@@ -281,8 +281,8 @@ module tb_dedisp_tree;
       .i_wr_data_valid(1'b0),
       .i_wr_data('0),
       /* verilator lint_off PINCONNECTEMPTY */
-      .o_rd_decision_req(),
-      .o_rd_data_req(),
+      .o_rd_decision_tag(),
+      .o_rd_data_tag(),
       .o_wr_req_pass(),
       .o_wr_req_fault(),
       .o_wr_data_ready(),
@@ -321,8 +321,8 @@ module tb_dedisp_tree;
       .o_wr_resp_valid(wr_resp_valid),
       .o_wr_resp_err(wr_resp_err),
       /* verilator lint_off PINCONNECTEMPTY */
-      .o_rd_decision_req(),
-      .o_rd_data_req(),
+      .o_rd_decision_tag(),
+      .o_rd_data_tag(),
       /* verilator lint_on PINCONNECTEMPTY */
       .o_errors(mem_errors[1])
   );

@@ -311,8 +311,8 @@ module tb_tree_smoke;
       .o_rd_req_pass(rd_req_pass),
       .o_rd_req_fault(rd_req_fault),
       /* verilator lint_off PINCONNECTEMPTY */
-      .o_rd_decision_req(),
-      .o_rd_data_req(),
+      .o_rd_decision_tag(),
+      .o_rd_data_tag(),
       /* verilator lint_on PINCONNECTEMPTY */
       .o_rd_data_valid(rd_data_valid),
       .o_rd_data(rd_data),
