@@ -3,6 +3,7 @@
 module tb_dedisp;
   import cor_pkg::*;
   import cor_tb_pkg::*;
+  import cor_tb_mem_pkg::*;
 
   localparam int BEATS_PER_INST = 16384;
   localparam int INST_ADDR_SHIFT = 20;
@@ -196,19 +197,12 @@ module tb_dedisp;
   longint inst_first_grant[NUM_INST];
   longint inst_last_done[NUM_INST];
   int errors = 0;
-  // Read responder: bursts wait out the latency, then return one beat a clock
-  longint pend_due[$];
-  int pend_beat[$];
-  int pend_len[$];
-  int pend_owner[$];
-  int beat_index;
+  // Memory reads: the owner of the last refusal and error response, and the
+  // one refusal that a fault at a read decision takes
   int err_owner;
   int refuse_owner;
   bit refuse_taken;
-  longint decide_due[$];
-  bit decide_refuse[$];
-  int decide_owner[$];
-  longint decide_last;
+  int mem_errors;
   function automatic void read_config();
     int file;
     int fields;
@@ -616,35 +610,87 @@ module tb_dedisp;
     end
   end
 
-  // Memory read responder
+  // Memory reads, one instance a window. An instance that faults at a grant
+  // has its first read after the fault refused, or its beats answered with
+  // errors, as its scenario chooses.
+  class engine_hooks extends cor_tb_mem_hooks #(AXI_DATA_W);
+    virtual function logic [AXI_DATA_W-1:0] read_beat(longint beat);
+      return mem[beat];
+    endfunction
+
+    virtual function void write_beat(longint beat, logic [AXI_DATA_W-1:0] data);
+      $fatal(1, "write to the read-only ring at beat %0d", beat);
+    endfunction
+
+    virtual function int tag(cor_mem_req_t req, bit write);
+      return int'(req.addr >> INST_ADDR_SHIFT);
+    endfunction
+
+    virtual function bit refuse(cor_mem_req_t req, int tag, bit write);
+      if (fault_grant[tag] < 0 && fault_at[tag] >= 0 && cycle >= fault_at[tag] && faulted[tag] == 0 &&
+          !refuse_taken) begin
+        refuse_taken = 1;
+        return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    virtual function bit read_error(cor_mem_req_t req, int tag);
+      return fault_grant[tag] > 0 && fault_at[tag] >= 0 && cycle >= fault_at[tag] && faulted[tag] == 0;
+    endfunction
+  endclass
+
+  initial begin
+    engine_hooks hooks;
+    hooks = new();
+    u_mem.hooks = hooks;
+  end
+
+  cor_tb_mem_client #(
+      .DECIDE_MIN(1),
+      .DECIDE_MAX(3),
+      .MAX_READS(MAX_PENDING)
+  ) u_mem (
+      .clk(clk),
+      .rst_n(rst_n),
+      .i_latency_min(latency),
+      .i_latency_max(latency + 8),
+      .i_rd_req_valid(rd_req_valid),
+      .i_rd_req_ready(rd_req_ready),
+      .i_rd_req(rd_req),
+      .o_rd_req_pass(rd_req_pass),
+      .o_rd_req_fault(rd_req_fault),
+      .o_rd_decision_tag(refuse_owner),
+      .o_rd_data_valid(rd_data_valid),
+      .o_rd_data(rd_data),
+      .o_rd_last(rd_last),
+      .o_rd_err(rd_err),
+      .o_rd_data_tag(err_owner),
+      .i_wr_req_valid(1'b0),
+      .i_wr_req_ready(1'b0),
+      .i_wr_req('0),
+      .i_wr_data_valid(1'b0),
+      .i_wr_data('0),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_wr_req_pass(),
+      .o_wr_req_fault(),
+      .o_wr_data_ready(),
+      .o_wr_resp_valid(),
+      .o_wr_resp_err(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .o_errors(mem_errors)
+  );
+
+  // Read readiness, and each burst in its owner's window and page
   always @(posedge clk) begin
     if (!rst_n) begin
       rd_req_ready <= 1'b0;
-      rd_data_valid <= 1'b0;
-      rd_last <= 1'b0;
-      rd_err <= 1'b0;
-      rd_req_fault <= 1'b0;
-      rd_req_pass <= 1'b0;
-      err_owner <= 0;
-      refuse_owner <= 0;
       refuse_taken = 0;
-      decide_last  = 0;
-      decide_due.delete();
-      decide_refuse.delete();
-      decide_owner.delete();
-      beat_index = 0;
-      pend_due.delete();
-      pend_beat.delete();
-      pend_len.delete();
-      pend_owner.delete();
     end else begin
       rd_req_ready <= rng.chance(ready_percent);
       if (rd_req_valid && rd_req_ready) begin
         int unsigned inst;
-        int unsigned beat;
-        longint due;
         inst = 32'(rd_req.addr >> INST_ADDR_SHIFT);
-        beat = 32'(rd_req.addr[INST_ADDR_SHIFT-1:6]);
         if (inst >= NUM_INST || rd_req.owner != cor_owner_e'(inst)) begin
           $error("read outside the owner's window: addr %h owner %0d", rd_req.addr, rd_req.owner);
           errors <= errors + 1;
@@ -652,61 +698,6 @@ module tb_dedisp;
         if (32'(rd_req.addr[11:0]) + (32'(rd_req.len) + 1) * BEAT_BYTES > PAGE_BYTES) begin
           $error("burst crosses 4 KB: addr %h len %0d", rd_req.addr, rd_req.len);
           errors <= errors + 1;
-        end
-        if (pend_due.size() >= MAX_PENDING) begin
-          $error("more reads in flight than the cap");
-          errors <= errors + 1;
-        end
-
-        // Decide each burst 1 to 3 clocks after it is taken, in order. A
-        // refused burst is answered by a fault pulse, with no data.
-        due = cycle + longint'(rng.range(1, 3));
-        if (due <= decide_last) due = decide_last + 1;
-        decide_last = due;
-        decide_due.push_back(due);
-        decide_owner.push_back(int'(inst));
-        if (fault_grant[inst] < 0 && fault_at[inst] >= 0 && cycle >= fault_at[inst] &&
-            faulted[inst] == 0 && !refuse_taken) begin
-          refuse_taken = 1;
-          decide_refuse.push_back(1'b1);
-        end else begin
-          decide_refuse.push_back(1'b0);
-          pend_due.push_back(cycle + latency + rng.range(0, 8));
-          pend_beat.push_back(int'(inst) * BEATS_PER_INST + int'(beat));
-          pend_len.push_back(int'(rd_req.len) + 1);
-          pend_owner.push_back(int'(inst));
-        end
-      end
-      rd_data_valid <= 1'b0;
-      rd_last <= 1'b0;
-      rd_err <= 1'b0;
-      rd_req_fault <= 1'b0;
-      rd_req_pass <= 1'b0;
-      if (decide_due.size() > 0 && decide_due[0] == cycle) begin
-        rd_req_fault <= decide_refuse[0];
-        rd_req_pass  <= !decide_refuse[0];
-        refuse_owner <= decide_owner[0];
-        void'(decide_due.pop_front());
-        void'(decide_refuse.pop_front());
-        void'(decide_owner.pop_front());
-      end
-      if (pend_due.size() > 0 && pend_due[0] <= cycle) begin
-        rd_data_valid <= 1'b1;
-        err_owner <= pend_owner[0];
-        if (fault_grant[pend_owner[0]] > 0 && fault_at[pend_owner[0]] >= 0 &&
-            cycle >= fault_at[pend_owner[0]] &&
-            faulted[pend_owner[0]] == 0) begin
-          rd_err <= 1'b1;
-        end
-        rd_data <= mem[pend_beat[0]+beat_index];
-        beat_index++;
-        if (beat_index == pend_len[0]) begin
-          rd_last <= 1'b1;
-          beat_index = 0;
-          void'(pend_due.pop_front());
-          void'(pend_beat.pop_front());
-          void'(pend_len.pop_front());
-          void'(pend_owner.pop_front());
         end
       end
     end
@@ -936,10 +927,10 @@ module tb_dedisp;
     $fclose(rate_file);
     $fclose(drain_file);
     $fclose(grant_file);
-    if (errors == 0) begin
+    if (errors + mem_errors == 0) begin
       $display("TEST PASSED");
     end else begin
-      $display("TEST FAILED %0d errors", errors);
+      $display("TEST FAILED %0d errors", errors + mem_errors);
     end
     $finish;
   end
