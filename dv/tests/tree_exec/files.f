@@ -5,4 +5,5 @@ rtl/cor_ram_1r1w.sv
 rtl/cor_fifo.sv
 -f rtl/cor_dedisp.f
 dv/tb/cor_tb_pkg.sv
+dv/tb/cor_tb_mem_pkg.sv
 dv/tests/tree_exec/tb_tree_exec.sv

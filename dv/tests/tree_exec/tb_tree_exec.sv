@@ -5,6 +5,7 @@ module tb_tree_exec;
   import cor_dedisp_pkg::*;
   import cor_tree_pkg::*;
   import cor_tb_pkg::*;
+  import cor_tb_mem_pkg::*;
 
   localparam int MAX_PLANS = 16;
   localparam int MAX_STREAMS = 32;
@@ -245,36 +246,21 @@ module tb_tree_exec;
   int leaf_wait_inst;
   bit leaf_hold;
 
-  // Read client: decisions in order, then data after the latency
-  longint rdec_due[$];
-  bit rdec_pass[$];
-  longint rb_due[$];
-  int rb_len[$];
-  int rb_inst[$];
-  logic [AXI_DATA_W-1:0] rbeat_q[$];
-  int rb_beat;
-  longint rdec_last;
-
-  // Write client: accepted bursts, their decisions, data and responses
+  // Memory client, with the window decision of the bursts taken in this
+  // clock. Row writes are tagged with their index, reads with their owner.
   typedef struct packed {
     longint addr;
     int len;
     int inst;
     int stream;
     int idx;
-    int pass;
-    int beats;
   } wr_burst_t;
-  logic [AXI_DATA_W-1:0] wr_store[longint];
-  wr_burst_t wq[$];
-  longint wdec_due[$];
-  int wdec_idx[$];
-  longint wresp_due[$];
-  wr_burst_t wresp_q[$];
-  longint wdec_last;
-  longint wresp_last;
+  cor_tb_mem_model #(AXI_DATA_W) client;
+  bit rd_take_pass;
+  bit wr_take_pass;
   int wr_idx;
   wr_burst_t open_writes[$];
+  logic [AXI_DATA_W-1:0] wr_landed[$];
 
   // Window fetch: loads in order, each after its delay
   longint fetch_due[$];
@@ -306,6 +292,66 @@ module tb_tree_exec;
     $fdisplay(log_file, "! %0d %s", cycle, text);
     errors++;
   endfunction
+
+  function automatic int open_write(int idx);
+    foreach (open_writes[k]) begin
+      if (open_writes[k].idx == idx) return k;
+    end
+    return -1;
+  endfunction
+
+  // Memory, window decisions and error responses of the memory client.
+  // A read error goes to the first beat 20 clocks or more after the chosen
+  // grant, and a write error to the first response, and the write's data
+  // lands all the same.
+  class exec_hooks extends cor_tb_mem_hooks #(AXI_DATA_W);
+    virtual function logic [AXI_DATA_W-1:0] read_beat(longint beat);
+      return mem_read(beat);
+    endfunction
+
+    virtual function void write_beat(longint beat, logic [AXI_DATA_W-1:0] data);
+      mem[beat] = data;
+      wr_landed.push_back(data);
+    endfunction
+
+    virtual function int tag(cor_mem_req_t req, bit write);
+      return write ? wr_idx - 1 : int'(req.owner);
+    endfunction
+
+    virtual function bit refuse(cor_mem_req_t req, int tag, bit write);
+      return write ? !wr_take_pass : !rd_take_pass;
+    endfunction
+
+    virtual function bit read_error(cor_mem_req_t req, int tag);
+      int inst;
+      int s;
+      inst = tag;
+      s = inst_stream[inst];
+      if (s >= 0 && st_err_at[s] >= 0 && cycle >= st_err_at[s] && st_state[s] == ST_RUN) begin
+        st_err_at[s] = -1;
+        inst_fault_event[inst] = cycle;
+        $display("tb_tree_exec: read error for instance %0d at cycle %0d", inst, cycle);
+        $fdisplay(log_file, "e %0d %0d", cycle, inst);
+        schedule_kill(inst, "read error");
+        return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+
+    virtual function bit write_error(cor_mem_req_t req, int tag);
+      wr_burst_t burst;
+      burst = open_writes[open_write(tag)];
+      if (burst.stream >= 0 && st_werr_at[burst.stream] >= 0 && cycle >= st_werr_at[burst.stream] &&
+          st_state[burst.stream] == ST_RUN) begin
+        st_werr_at[burst.stream] = -1;
+        inst_fault_event[burst.inst] = cycle;
+        $display("tb_tree_exec: write error for instance %0d at cycle %0d", burst.inst, cycle);
+        schedule_kill(burst.inst, "write error");
+        return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+  endclass
 
   // Scenario files
   function automatic void read_config();
@@ -414,6 +460,18 @@ module tb_tree_exec;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2000000;
     rng = new(plusarg_seed(32'h7EEE));
     read_config();
+    begin
+      exec_hooks hooks;
+      hooks = new();
+      client = new(rng);
+      client.hooks = hooks;
+      client.data_first = 1'b1;
+      client.rd_latency_min = rd_lat_min;
+      client.rd_latency_max = rd_lat_max;
+      client.wr_latency_min = wr_lat_min;
+      client.wr_latency_max = wr_lat_max;
+      client.beat_percent = rd_beat_pct;
+    end
     $readmemh({outdir, "/leaf.hex"}, leaf_words);
     $readmemh({outdir, "/sk.hex"}, sk_words);
     log_file = $fopen({outdir, "/log.txt"}, "w");
@@ -542,32 +600,19 @@ module tb_tree_exec;
     if (job_valid && int'(job.inst) == inst) job_valid <= 1'b0;
   endtask
 
-  task automatic schedule_kill(int inst, string why);
+  function automatic void schedule_kill(int inst, string why);
     int s;
     s = inst_stream[inst];
     if (s >= 0 && st_state[s] == ST_RUN && st_granted[s] > 0 && inst_kill_due[inst] < 0) begin
       inst_kill_due[inst] = cycle + longint'(rng.range(kill_min, kill_max)) - 1;
       $fdisplay(log_file, "k %0d %0d %s", cycle, inst, why);
     end
-  endtask
+  endfunction
 
   task automatic clear_models();
-    rdec_due.delete();
-    rdec_pass.delete();
-    rb_due.delete();
-    rb_len.delete();
-    rb_inst.delete();
-    rbeat_q.delete();
-    rb_beat   = 0;
-    rdec_last = 0;
-    wq.delete();
-    wdec_due.delete();
-    wdec_idx.delete();
-    wresp_due.delete();
-    wresp_q.delete();
+    if (client != null) client.clear();
     open_writes.delete();
-    wdec_last  = 0;
-    wresp_last = 0;
+    wr_landed.delete();
     fetch_due.delete();
     fetch_q.delete();
     fetch_last = 0;
@@ -740,6 +785,7 @@ module tb_tree_exec;
     check_kill_window();
     memory_read();
     memory_write();
+    memory_clock();
     window_fetch();
     sink_root();
     watch_results();
@@ -846,10 +892,7 @@ module tb_tree_exec;
     wr_req_ready <= rng.chance(wr_ready_pct);
     leaf_load_ready <= rng.chance(leaf_ready_pct) && !leaf_hold;
     root_ready <= rng.chance(root_ready_pct);
-    wr_pull <= wq.size() > 0 && wq[wq.size()-1].beats < 8 || wr_req_valid && wr_req_ready ?
-        rng.chance(
-        wdata_ready_pct
-    ) : 1'b0;
+    wr_pull <= client.owed() != 0 || wr_req_valid && wr_req_ready ? rng.chance(wdata_ready_pct) : 1'b0;
   endtask
 
   // New requests of a killed instance before its next stream starts
@@ -900,7 +943,6 @@ module tb_tree_exec;
       longint addr;
       longint bytes;
       bit pass;
-      longint due;
       inst = int'(rd_req.owner);
       addr = longint'(rd_req.addr);
       bytes = 64 * (longint'(rd_req.len) + 1);
@@ -932,55 +974,12 @@ module tb_tree_exec;
       end
       pass = in_window(s, addr, bytes);
       $fdisplay(log_file, "r %0d %0d %h %0d %0d", cycle, inst, addr, rd_req.len, pass);
-      due = cycle + longint'(rng.range(1, 3));
-      if (due <= rdec_last) due = rdec_last + 1;
-      rdec_last = due;
-      rdec_due.push_back(due);
-      rdec_pass.push_back(pass);
-      if (pass) begin
-        rb_due.push_back(cycle + longint'(rng.range(rd_lat_min, rd_lat_max)));
-        rb_len.push_back(int'(rd_req.len) + 1);
-        rb_inst.push_back(inst);
-        for (int b = 0; b <= int'(rd_req.len); b = b + 1)
-        rbeat_q.push_back(mem_read((addr >> 6) + b));
-      end else begin
+      rd_take_pass = pass;
+      if (!pass) begin
         $display("tb_tree_exec: read at %h of instance %0d refused at cycle %0d", addr, inst,
                  cycle);
         if (live(inst)) inst_fault_event[inst] = cycle;
         schedule_kill(inst, "refused read");
-      end
-    end
-    if (rdec_due.size() > 0 && rdec_due[0] == cycle) begin
-      rd_req_pass  <= rdec_pass[0];
-      rd_req_fault <= !rdec_pass[0];
-      void'(rdec_due.pop_front());
-      void'(rdec_pass.pop_front());
-    end
-    if (rb_due.size() > 0 && rb_due[0] <= cycle && rng.chance(rd_beat_pct)) begin
-      int inst;
-      int s;
-      bit err;
-      inst = rb_inst[0];
-      s = inst_stream[inst];
-      err = 0;
-      if (s >= 0 && st_err_at[s] >= 0 && cycle >= st_err_at[s] && st_state[s] == ST_RUN) begin
-        err = 1;
-        st_err_at[s] = -1;
-        inst_fault_event[inst] = cycle;
-        $display("tb_tree_exec: read error for instance %0d at cycle %0d", inst, cycle);
-        $fdisplay(log_file, "e %0d %0d", cycle, inst);
-        schedule_kill(inst, "read error");
-      end
-      rd_data_valid <= 1'b1;
-      rd_data <= rbeat_q.pop_front();
-      rd_err <= err;
-      rb_beat++;
-      rd_last <= rb_beat == rb_len[0];
-      if (rb_beat == rb_len[0]) begin
-        rb_beat = 0;
-        void'(rb_due.pop_front());
-        void'(rb_len.pop_front());
-        void'(rb_inst.pop_front());
       end
     end
   endtask
@@ -990,12 +989,10 @@ module tb_tree_exec;
     if (wr_req_valid && wr_req_ready) begin
       wr_burst_t burst;
       int s;
-      longint due;
       burst.addr = longint'(wr_req.addr);
       burst.len = int'(wr_req.len) + 1;
       burst.inst = int'(wr_req.owner);
       burst.idx = wr_idx++;
-      burst.beats = 0;
       last_progress = cycle;
       s = (burst.inst < NUM_INST) ? stream_of(burst.inst) : -1;
       if (s < 0) begin
@@ -1010,116 +1007,57 @@ module tb_tree_exec;
           burst.addr + 512 > st_state_addr[s] + 512 * longint'(plan_slots[st_plan[s]])) begin
         fail($sformatf("row write at %h outside the state area of stream %0d", burst.addr, s));
       end
-      burst.pass = in_window(s, burst.addr, 64 * longint'(burst.len));
+      wr_take_pass = in_window(s, burst.addr, 64 * longint'(burst.len));
       $fdisplay(log_file, "A %0d %0d %0d %0d %h %0d", cycle, burst.idx, s, burst.inst, burst.addr,
-                burst.pass);
+                wr_take_pass);
       inst_outstanding[burst.inst] = inst_outstanding[burst.inst] + 1;
       open_writes.push_back(burst);
-      wq.push_back(burst);
-      due = cycle + longint'(rng.range(1, 3));
-      if (due <= wdec_last) due = wdec_last + 1;
-      wdec_last = due;
-      wdec_due.push_back(due);
-      wdec_idx.push_back(burst.idx);
     end
+    if (wr_data_valid && wr_data_ready) last_progress = cycle;
+  endtask
 
-    // Pull write data for the oldest burst still short of data
-    if (wr_data_valid && wr_data_ready) begin
-      int n;
-      n = -1;
-      foreach (wq[k]) begin
-        if (n < 0 && wq[k].beats < wq[k].len) n = k;
-      end
-      last_progress = cycle;
-      if (n < 0) begin
-        fail("write data beat with no burst taken");
-      end else begin
-        wr_store[longint'(wq[n].idx)*8+wq[n].beats] = wr_data;
-        wq[n].beats = wq[n].beats + 1;
-      end
-    end
+  // One clock of the memory client, then the refused row writes and the
+  // responses, the data landing in memory with them
+  task automatic memory_clock();
+    client.clock(cycle, rd_req_valid && rd_req_ready, rd_req, wr_req_valid && wr_req_ready, wr_req,
+                 wr_data_valid && wr_data_ready, wr_data);
+    rd_req_pass <= client.rd_pass;
+    rd_req_fault <= client.rd_fault;
+    rd_data_valid <= client.rd_data_valid;
+    if (client.rd_data_valid) rd_data <= client.rd_data;
+    rd_last <= client.rd_last;
+    rd_err <= client.rd_err;
+    wr_req_pass <= client.wr_pass;
+    wr_req_fault <= client.wr_fault;
+    wr_resp_valid <= client.wr_resp_valid;
+    wr_resp_err <= client.wr_resp_err;
 
-    // Window decisions in order
-    if (wdec_due.size() > 0 && wdec_due[0] == cycle) begin
-      int n;
-      n = -1;
-      foreach (wq[k]) if (wq[k].idx == wdec_idx[0]) n = k;
-      if (wq[n].pass) begin
-        wr_req_pass <= 1'b1;
-      end else begin
-        wr_req_fault <= 1'b1;
-        inst_outstanding[wq[n].inst] = inst_outstanding[wq[n].inst] - 1;
-        foreach (open_writes[k]) begin
-          if (open_writes[k].idx == wq[n].idx) begin
-            open_writes.delete(k);
-            break;
-          end
-        end
-        $display("tb_tree_exec: row write at %h of instance %0d refused at cycle %0d", wq[n].addr,
-                 wq[n].inst, cycle);
-        $fdisplay(log_file, "F %0d %0d %0d", cycle, wq[n].idx, wq[n].inst);
-        if (live(wq[n].inst)) inst_fault_event[wq[n].inst] = cycle;
-        schedule_kill(wq[n].inst, "refused write");
-      end
-      wq[n].pass = wq[n].pass ? 2 : 3;
-      void'(wdec_due.pop_front());
-      void'(wdec_idx.pop_front());
-    end
-
-    // Bursts with their data and their decision leave the queue in order
-    while (wq.size() > 0 && wq[0].beats == wq[0].len && wq[0].pass >= 2) begin
+    if (client.wr_fault) begin
       wr_burst_t burst;
-      burst = wq.pop_front();
-      if (burst.pass == 3) begin
-        for (int b = 0; b < ROW_SLOT_BEATS; b = b + 1) wr_store.delete(longint'(burst.idx) * 8 + b);
-      end
-      if (burst.pass == 2) begin
-        longint due;
-        due = cycle + longint'(rng.range(wr_lat_min, wr_lat_max));
-        if (due <= wresp_last) due = wresp_last + 1;
-        wresp_last = due;
-        wresp_due.push_back(due);
-        wresp_q.push_back(burst);
-      end
-    end
-
-    // Responses in order, the data landing in memory with them
-    if (wresp_due.size() > 0 && wresp_due[0] <= cycle) begin
-      wr_burst_t burst;
-      string text;
-      bit err;
-      burst = wresp_q.pop_front();
-      void'(wresp_due.pop_front());
-
-      // Answer the stream's first write 20 clocks or more after the chosen
-      // grant with an error, and land its data all the same
-      err = 0;
-      if (burst.stream >= 0 && st_werr_at[burst.stream] >= 0 && cycle >= st_werr_at[burst.stream] &&
-          st_state[burst.stream] == ST_RUN) begin
-        err = 1;
-        st_werr_at[burst.stream] = -1;
-        inst_fault_event[burst.inst] = cycle;
-        $display("tb_tree_exec: write error for instance %0d at cycle %0d", burst.inst, cycle);
-        schedule_kill(burst.inst, "write error");
-      end
-      wr_resp_valid <= 1'b1;
-      wr_resp_err   <= err;
-      for (int b = 0; b < ROW_SLOT_BEATS; b = b + 1)
-      mem[(burst.addr>>6)+b] = wr_store[longint'(burst.idx)*8+b];
+      int n;
+      n = open_write(client.wr_decision_tag);
+      burst = open_writes[n];
+      open_writes.delete(n);
       inst_outstanding[burst.inst] = inst_outstanding[burst.inst] - 1;
-      foreach (open_writes[k]) begin
-        if (open_writes[k].idx == burst.idx) begin
-          open_writes.delete(k);
-          break;
-        end
-      end
+      $display("tb_tree_exec: row write at %h of instance %0d refused at cycle %0d", burst.addr,
+               burst.inst, cycle);
+      $fdisplay(log_file, "F %0d %0d %0d", cycle, burst.idx, burst.inst);
+      if (live(burst.inst)) inst_fault_event[burst.inst] = cycle;
+      schedule_kill(burst.inst, "refused write");
+    end
+
+    if (client.wr_resp_valid) begin
+      wr_burst_t burst;
+      int n;
+      n = open_write(client.wr_resp_tag);
+      burst = open_writes[n];
+      open_writes.delete(n);
+      inst_outstanding[burst.inst] = inst_outstanding[burst.inst] - 1;
       $fwrite(log_file, "W %0d %0d %0d %0d %h", cycle, burst.idx, burst.stream, burst.inst,
               burst.addr);
-      for (int b = 0; b < ROW_SLOT_BEATS; b = b + 1) begin
-        $fwrite(log_file, " %h", wr_store[longint'(burst.idx)*8+b]);
-        wr_store.delete(longint'(burst.idx) * 8 + b);
-      end
+      foreach (wr_landed[b]) $fwrite(log_file, " %h", wr_landed[b]);
       $fwrite(log_file, "\n");
+      wr_landed.delete();
     end
   endtask
 
@@ -1266,7 +1204,7 @@ module tb_tree_exec;
       for (int i = 0; i < NUM_INST; i = i + 1) begin
         if (inst_outstanding[i] != 0 || write_busy[i] || inst_kill_due[i] >= 0) finished = 0;
       end
-      if (rb_due.size() != 0 || wq.size() != 0 || wresp_due.size() != 0) finished = 0;
+      if (client.busy()) finished = 0;
       if (cycle > max_cycles) begin
         fail($sformatf("watchdog: %0d cycles", max_cycles));
         finished = 1;
@@ -1287,6 +1225,7 @@ module tb_tree_exec;
       end
     end
     repeat (300) @(posedge clk);
+    if (client.errors != 0) fail($sformatf("%0d write data beats with no burst taken", client.errors));
     if (cycle - last_progress < 290 && errors == 0) fail("activity after every stream had ended");
     for (int h = 0; h < 2; h = h + 1) begin
       if (half_state[h] == HALF_LOADING) fail($sformatf("half %0d still loading at the end", h));
