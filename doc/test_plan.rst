@@ -2,16 +2,21 @@ Coriander-FRB test plan
 =======================
 
 Every test is self-checking and runs in both simulators on the fixed seeds
-of its ``test.cfg``, with assertions on. The other simulator's runs of the
-longest top-level tests run in ``make release-test`` instead of CI (see Run
-time). Expected values come from the
+of its ``test.cfg``, with assertions on. Some runs of the top-level tests
+run in ``make release-test`` instead of CI (see Run time). Expected values
+come from the
 transaction-level NumPy model in ``dv/model`` or from an independent
 implementation inside the test, never from the design. A test lives in
 ``dv/tests/<name>/`` and ``make test`` runs them all. A test that cannot run,
 or whose check cannot parse its input, fails. Tests that fail in the current
 tree are listed with their reasons in ``dv/known_failures.txt``.
 
-Every test below has its folder under ``dv/tests/``.
+Every test below has its folder under ``dv/tests/``. The engine and tree
+executor benches (``dedisp``, ``dedisp_tree``, ``tree_smoke`` and
+``tree_exec``) take their memory clients from one model,
+``cor_tb_mem_model`` in ``dv/tb/cor_tb_mem_pkg.sv``, with random decision
+delays and latencies, caps on bursts in flight, refusals and error
+responses. Each bench plugs its own refusal and error rules into it.
 
 Unit tests
 ----------
