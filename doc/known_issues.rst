@@ -18,10 +18,22 @@ Tree dedispersion mode
 Full-Stokes detection
 ---------------------
 
-* Only the cross products and the Q, U and V terms of one channel are built
-  (see Cross products for full Stokes in the interface). Their sums, the
-  Stokes output stream, its registers and its rate rule are not, so no
-  Stokes value reaches the ports.
+* Full-Stokes detection is not yet part of the block. The cross products
+  and the Q, U and V terms of one channel (``cor_detect_stokes_term``) and
+  the output unit ``cor_stokes`` are built and pass their unit tests
+  (``cross``, ``stokes`` and ``stokes_round``), but the detector's Q, U and
+  V sums, the port on ``cor_top``, the ``STOKES`` and counter registers, the
+  stream count and the rate rule are not, so no Stokes value reaches the
+  ports and no top-level test runs full Stokes.
+* ``cor_stokes`` expects a context to present no channels in the 16 clocks
+  after a cut (``CUT_QUIET_CLOCKS``), so that a closing beat never waits
+  behind a beat of the next sample. Its assertions check this. A stopped or
+  faulted instance starts again only after a commit and a new frame start,
+  which the detector integration must keep longer than that.
+* Neither new unit has been laid out. Synthesized alone, ``cor_stokes``
+  meets the clock by 29 ps on the layout estimate, and its packer's shift
+  stage misses by 64 ps before buffering, where the same logic came out
+  100 ps better in another run. The shift may need a stage of its own.
 * V follows the IEEE/IAU sign only when the receiver's mixing inverts the
   spectrum. With an upright spectrum a right-handed field gives negative V,
   and software must negate it.
