@@ -125,7 +125,6 @@ module tb_cross;
   int resets = 0;
   int redriven = 0;
   longint unsigned cycle = 0;
-  longint unsigned max_cycles = 1000000;
   logic [1:0] reset_history = '1;
   int reset_clocks = 0;
   bit first_after_reset = 1'b0;
@@ -223,18 +222,16 @@ module tb_cross;
         flight.push_back(beat);
       end
     end
-
-    if (cycle > max_cycles) begin
-      $error("tb: watchdog expired after %0d cycles", cycle);
-      $display("TEST FAILED watchdog");
-      $finish;
-    end
   end
+
+  // Stop a run that hangs
+  cor_tb_watchdog u_watchdog (
+      .clk(clk)
+  );
 
   initial begin
     int total;
     outdir = cor_tb_pkg::plusarg_outdir();
-    void'($value$plusargs("max_cycles=%d", max_cycles));
     rng = new(cor_tb_pkg::plusarg_seed(32'h5703));
     if (!read_cases({outdir, "/cross_cases.txt"}) || cases.size() == 0) begin
       $error("tb: no cases in %s/cross_cases.txt", outdir);

@@ -48,7 +48,6 @@ module tb_stokes;
   int truncations = 0;
   longint clock = -1;
   longint unsigned cycles = 0;
-  longint unsigned max_cycles = 1000000;
   logic in_reset_r = 1'b0;
   logic stalled_r = 1'b0;
   logic [STOKES_TDATA_W-1:0] stalled_data_r;
@@ -177,19 +176,15 @@ module tb_stokes;
     end
   end
 
-  always @(negedge clk) begin
-    if (cycles > max_cycles) begin
-      $error("tb: watchdog expired after %0d cycles", cycles);
-      $display("TEST FAILED watchdog");
-      $finish;
-    end
-  end
+  // Stop a run that hangs
+  cor_tb_watchdog u_watchdog (
+      .clk(clk)
+  );
 
   initial begin
     int summary;
     outdir = cor_tb_pkg::plusarg_outdir();
     rng = new(cor_tb_pkg::plusarg_seed(32'h5703));
-    void'($value$plusargs("max_cycles=%d", max_cycles));
     stim_file = $fopen({outdir, "/stim.txt"}, "r");
     if (stim_file == 0) begin
       $error("tb: cannot open %s/stim.txt", outdir);

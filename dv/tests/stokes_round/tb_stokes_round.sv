@@ -35,7 +35,6 @@ module tb_stokes_round;
   int beats = 0;
   int closes = 0;
   longint unsigned cycles = 0;
-  longint unsigned max_cycles = 100000;
   logic in_sample = 1'b0;
 
   // Read one clock of stimulus, returns 0 at the end of the file
@@ -89,17 +88,13 @@ module tb_stokes_round;
     end
   end
 
-  always @(negedge clk) begin
-    if (cycles > max_cycles) begin
-      $error("tb: watchdog expired after %0d cycles", cycles);
-      $display("TEST FAILED watchdog");
-      $finish;
-    end
-  end
+  // Stop a run that hangs
+  cor_tb_watchdog u_watchdog (
+      .clk(clk)
+  );
 
   initial begin
     outdir = cor_tb_pkg::plusarg_outdir();
-    void'($value$plusargs("max_cycles=%d", max_cycles));
     stim_file = $fopen({outdir, "/stim.txt"}, "r");
     if (stim_file == 0) begin
       $error("tb: cannot open %s/stim.txt", outdir);
