@@ -474,13 +474,16 @@ Verification
   ``top_tree_pulse`` seed 7 too. The 61 release runs of the other 21
   top-level tests passed on 01947e3 in 874 s with 8 jobs. The Verilator run
   of ``top_tree_pulse`` seed 8 was not run for release 1.1.
-* CI checks the search target of ``top_search_pulse`` on seeds 1 to 5 and 11
-  only, the mode change while the engine computes or drains
-  (``top_mode_inflight`` seeds 2 and 3) and the record read and window fetch
-  faults of ``top_iso_fault`` (seeds 2 and 4) only in ``make
-  release-test``, as well as the other moved seeds listed in
-  ``doc/test_plan.rst``. A fault that only those runs would catch is found
-  at a release, not in CI.
+* CI checks the search target of ``top_search_pulse`` on seeds 1 and 11
+  and that of ``top_tree_pulse`` on seed 1, and both tests are listed as
+  known failures because of seed 1, so CI reports a failure of either as
+  known. Their other pulse widths (``top_search_pulse`` seeds 2 to 5 and 12,
+  ``top_tree_pulse`` seeds 2 to 8), the mode change while the engine
+  computes or drains (``top_mode_inflight`` seeds 2 and 3), the record read
+  and window fetch faults of ``top_iso_fault`` (seeds 2 and 4), both runs
+  of ``top_tree_refsize`` and the other moved runs listed in
+  ``doc/test_plan.rst`` run only in ``make release-test``. A fault that only
+  those runs would catch is found at a release, not in CI.
 * ``make coverage`` reaches every cover point of the test plan except
   ``cover_credit_top`` and ``cover_credit_bottom``, which are listed with their
   reasons in ``dv/coverage_unreached.txt``. Whether an admitted mix can bring a
