@@ -410,6 +410,46 @@ def read_write_log(path):
     return beats
 
 
+def check_start(verdict, regs, inst, m, frames, nt):
+    """Instance 0's F0, plan load and block count, returned as (F0, samples, blocks)."""
+    start = regs.get("inst0_START_FRAME")
+    verdict.check(start is not None, f"START_FRAME read ({start})")
+    if start is None:
+        verdict.finish()
+    verdict.check(regs.get("inst0_LOAD") == inst.load(m),
+                  f"LOAD {regs.get('inst0_LOAD')}, plan load {inst.load(m)}")
+    samples = (frames - start) // nt
+    blocks = samples // search.BLOCK
+    verdict.check(regs.get("inst0_BLOCK_COUNT") == blocks,
+                  f"BLOCK_COUNT {regs.get('inst0_BLOCK_COUNT')}, expected {blocks} from F0 {start}")
+    return start, samples, blocks
+
+
+def check_candidates(verdict, regs, exact, cfg, reads, samples):
+    """Instance 0's candidates against the integer model on its own ring, returned as read."""
+    found = parse_candidates(regs, "cand0", reads)
+    if found is None:
+        verdict.check(False, "candidate reads missing from the log")
+        verdict.finish()
+    for item in found:
+        verdict.info(f"design candidate {ss.describe(item)} peaks {item.peaks} extent {item.dm_extent}")
+    verdict.check(len(exact.result.queued) < reads, f"{len(exact.result.queued)} model candidates, "
+                  f"fewer than the {reads} read")
+    match_exact(verdict, "candidates", found, exact.result.queued, cfg, exact.events)
+    check_times(verdict, "candidates", found, samples)
+    return found
+
+
+def check_record_log(verdict, outdir, inst, records):
+    """Instance 0's record write log against the model's records of every block."""
+    log = read_write_log(os.path.join(outdir, "records.txt"))
+    if log is None:
+        verdict.check(False, "no record write log")
+        verdict.finish()
+    verdict.info(f"{len(log)} record beats written")
+    check_records(verdict, record_writes(log, inst), records, inst)
+
+
 def record_range(inst):
     """First and last byte of a tree instance's boxcar records."""
     return inst.record_address(0), inst.record_address(inst.plan.ndm) - 1

@@ -39,16 +39,7 @@ def main():
     verdict.info(f"seed {seed}, width {setup.width} frames at M {setup.M}: {ts.describe(inst, setup.M)}")
 
     # Stream start, blocks and instance state
-    start = regs.get("inst0_START_FRAME")
-    verdict.check(start is not None, f"START_FRAME read ({start})")
-    if start is None:
-        verdict.finish()
-    verdict.check(regs.get("inst0_LOAD") == inst.load(setup.M),
-                  f"LOAD {regs.get('inst0_LOAD')}, plan load {inst.load(setup.M)}")
-    samples = (stim.frames - start) // setup.nt
-    blocks = samples // search.BLOCK
-    verdict.check(regs.get("inst0_BLOCK_COUNT") == blocks,
-                  f"BLOCK_COUNT {regs.get('inst0_BLOCK_COUNT')}, expected {blocks} from F0 {start}")
+    start, samples, blocks = ts.check_start(verdict, regs, inst, setup.M, stim.frames, setup.nt)
     blocks = min(blocks, stim.blocks)
 
     # Ring against the model's normalized samples
@@ -71,16 +62,7 @@ def main():
     ts.check_instance_state(verdict, "instance 0", regs, "inst0_", exact.saturated)
 
     # Candidates against the integer model on the same ring samples
-    found = ts.parse_candidates(regs, "cand0", READS)
-    if found is None:
-        verdict.check(False, "candidate reads missing from the log")
-        verdict.finish()
-    for item in found:
-        verdict.info(f"design candidate {ss.describe(item)} peaks {item.peaks} extent {item.dm_extent}")
-    verdict.check(len(exact.result.queued) < READS, f"{len(exact.result.queued)} model candidates, "
-                  f"fewer than the {READS} read")
-    ts.match_exact(verdict, "candidates", found, exact.result.queued, cfg, exact.events)
-    ts.check_times(verdict, "candidates", found, samples)
+    found = ts.check_candidates(verdict, regs, exact, cfg, READS, samples)
 
     # One recovery per pulse
     recovered = 0

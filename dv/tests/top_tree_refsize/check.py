@@ -27,16 +27,7 @@ def main():
     verdict.info(f"seed {seed}: {ts.describe(inst, gen.M)}")
 
     # Stream start, blocks and load
-    start = regs.get("inst0_START_FRAME")
-    verdict.check(start is not None, f"START_FRAME read ({start})")
-    if start is None:
-        verdict.finish()
-    verdict.check(regs.get("inst0_LOAD") == inst.load(gen.M),
-                  f"LOAD {regs.get('inst0_LOAD')}, plan load {inst.load(gen.M)}")
-    samples = (stim.frames - start) // stim.nt
-    blocks = samples // search.BLOCK
-    verdict.check(regs.get("inst0_BLOCK_COUNT") == blocks,
-                  f"BLOCK_COUNT {regs.get('inst0_BLOCK_COUNT')}, expected {blocks} from F0 {start}")
+    start, samples, blocks = ts.check_start(verdict, regs, inst, gen.M, stim.frames, stim.nt)
     verdict.check(blocks >= 3, f"{blocks} blocks searched, at least 3")
     blocks = min(blocks, stim.blocks)
 
@@ -58,24 +49,10 @@ def main():
     ts.check_instance_state(verdict, "instance 0", regs, "inst0_", exact.saturated)
 
     # Records of every trial after every block
-    log = ts.read_write_log(os.path.join(outdir, "records.txt"))
-    if log is None:
-        verdict.check(False, "no record write log")
-        verdict.finish()
-    verdict.info(f"{len(log)} record beats written")
-    ts.check_records(verdict, ts.record_writes(log, inst), exact.records, inst)
+    ts.check_record_log(verdict, outdir, inst, exact.records)
 
     # Candidates against the integer model on the same ring samples
-    found = ts.parse_candidates(regs, "cand0", gen.READS)
-    if found is None:
-        verdict.check(False, "candidate reads missing from the log")
-        verdict.finish()
-    for item in found:
-        verdict.info(f"design candidate {ss.describe(item)} peaks {item.peaks} extent {item.dm_extent}")
-    verdict.check(len(exact.result.queued) < gen.READS, f"{len(exact.result.queued)} model candidates, "
-                  f"fewer than the {gen.READS} read")
-    ts.match_exact(verdict, "candidates", found, exact.result.queued, cfg, exact.events)
-    ts.check_times(verdict, "candidates", found, samples)
+    found = ts.check_candidates(verdict, regs, exact, cfg, gen.READS, samples)
 
     # Each pulse within one trial of its position and 5% of the float tree
     span = 8
