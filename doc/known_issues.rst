@@ -463,17 +463,13 @@ Verification
   cores was made. From the processor time, 2 jobs would take about 106
   minutes, an estimate and not a measurement, close to the 120 minutes at
   which CI stops.
-* ``make release-test`` was run in parts. Its runs of ``top_mode_inflight``,
-  ``top_search_pulse``, ``top_tree_pulse`` (all but the Verilator runs of
-  seeds 7 and 8), ``top_tree_rate``, ``top_iso_mode``, ``top_search_rate``
-  and the ``top_search`` tests of admission, four instances, history, pins,
-  queue, reset and SK passed on 5019c64, or failed only as
-  ``dv/known_failures.txt`` lists. The runs of
-  ``top_search_mix``, ``top_chan_accuracy`` and ``top_reconstruct`` that
-  moved to it passed in the CI run before the move, and the Verilator run of
-  ``top_tree_pulse`` seed 7 too. The 61 release runs of the other 21
-  top-level tests passed on 01947e3 in 874 s with 8 jobs. The Verilator run
-  of ``top_tree_pulse`` seed 8 was not run for release 1.1.
+* ``make release-test`` was run in full on 7b68acf with 6 jobs on 6
+  cores, beside the 2-core CI measurement on the other two: 149 runs passed
+  and the two listed runs failed as ``dv/known_failures.txt`` gives
+  (``top_search_pulse`` and ``top_tree_pulse`` seed 1 on the product
+  simulator), in 1,773 s and 10,480 s of processor time. It includes both
+  runs of ``top_tree_refsize`` on both simulators and the Verilator run of
+  ``top_tree_pulse`` seed 8.
 * CI checks the search target of ``top_search_pulse`` on seeds 1 and 11
   and that of ``top_tree_pulse`` on seed 1, and both tests are listed as
   known failures because of seed 1, so CI reports a failure of either as
