@@ -455,14 +455,11 @@ not a proof.
 Verification
 ------------
 
-* ``.ci/run`` on a clean clone with an empty ``HOME`` passed in 2,046 s
-  (34.1 minutes) with 8 jobs on the otherwise idle 8-core machine, over the
-  30 minutes that CI aims at. ``make test`` took 1,450 s of it and ``make
-  mutants`` 388 s, and the whole run took 12,691 s of processor time. A run
-  before the last runs moved to the release target took 2,423 s. No run on 2
-  cores was made. From the processor time, 2 jobs would take about 106
-  minutes, an estimate and not a measurement, close to the 120 minutes at
-  which CI stops.
+* CI keeps its budget only by running many top-level tests on one simulator
+  and their later seeds in the release target (see Run time in the test
+  plan). ``.ci/run`` passed in 854 s on 8 cores and in 2,604 s (43.4
+  minutes) on 2 cores, so the full-Stokes tests have about a third of the
+  2-core budget left.
 * ``make release-test`` was run in full on 7b68acf with 6 jobs on 6
   cores, beside the 2-core CI measurement on the other two: 149 runs passed
   and the two listed runs failed as ``dv/known_failures.txt`` gives

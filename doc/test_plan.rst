@@ -1603,75 +1603,39 @@ and ``top_tree_rate`` took 293 and 213 s in Verilator in that run and 230
 and 163 s on the quiet machine after it, 22% less, so on an idle machine
 ``make test`` should take about 5,040 s.
 
-Estimates
-~~~~~~~~~
-
-These are estimates from the processor times above, not measured runs. The
-other targets of ``.ci/run`` took 1,953 s of processor time in the CI run
-before on an idle machine (12,691 s in all, of which 10,738 s in ``make
-test``), and about 400 s of wall time on 8 cores (``make lint`` 45 s, ``make
-elab``, ``make gen-check`` and ``make coverage`` 10 s in the run above,
-``make formal`` 104 s and ``make mutants`` 243 s on an idle machine). On an
-idle machine CI then takes about 5,040 + 1,950 = 6,990 s of processor time,
-above the 5,500 s aimed at.
-
-On 8 cores ``make test`` keeps about 7.5 jobs busy and takes about 5,040 /
-7.5 = 670 s. Its longest chain, the ``tb_main`` build (about 240 s of wall
-time on 4 threads on an idle machine) and then ``top_search_pulse`` seed 11
-(about 270 s idle), is about 510 s, shorter than that. With the other
-targets and about 80 s of start, ``.ci/run`` comes to about 1,150 s (19
-minutes), within the 30 minutes, and about 21 minutes with 20% more
-simulation.
-
-On 2 cores with ``JOBS=2``, ``make test`` takes about 5,040 / 2 = 2,520 s and
-the other targets about 1,950 / 2 plus the serial part of ``make lint``,
-about 1,050 s, so ``.ci/run`` comes to about 3,650 s (61 minutes), just over
-the 60 minutes, and about 68 minutes with 20% more simulation, within the 120
-minutes at which CI stops.
-
-The coverage of CI allows more. The unit runs and seven top-level runs alone
-(``top_cw_overflow``, ``top_reset``, ``top_search_pins``, ``top_iso_fault``
-seeds 3 and 5, ``top_tree_charge`` seed 3 and ``top_search_pulse`` seed 11,
-721 s in the run above) reach every line, branch and cover point that CI
-reaches, so the other 2,360 s of top-level Verilator runs in CI add no
-coverage. The other simulator took 54 to 106% of Verilator's processor time
-on the top-level runs measured on both (``top_mode_change`` 33 against 61 s
-and ``top_output_drops`` 33 against 48 s in the run above, ``top_iso_config``
-99 and 109 against 132 s and ``top_search_queue`` 36 against 34 s at
-different loads, and the seven tests above). The longer ones among those
-tests, ``top_tree_iso``, ``top_iso_config``, ``top_search_sk``, the dump
-tests and ``top_iso_flood``, now run in CI on the other simulator, which
-saves about 700 s against the figures above. Of the runs in CI, only the Verilator runs of
-``top_tree_charge`` reach a branch of ``cor_dedisp_accum``, so that test stays
-on Verilator. The mutation runner runs each named test once on the
-unchanged design before its rows, which repeats the other simulator's unit
-runs of ``make test``. In the run above those 14 runs took 330 s of
-processor time and the runs of the rows 496 s. The ten longest Verilator
-runs in CI take 1,548 s, so shorter streams in those tests would save the
-most simulation.
-
 Measured times
 ~~~~~~~~~~~~~~
 
-The whole runs are made on a clean clone with an empty ``HOME`` on an
-otherwise idle machine. You measure 8 cores with ``bash .ci/run`` on a
-machine of 8 cores, and 2 cores with ``taskset -c 0,1 env JOBS=2 bash
-.ci/run``, which keeps every job on two cores. ``python3 dv/run_times.py
-build/ci.log --jobs 8 --jobs 2`` sums the test runner's part of the log, per
-test and simulator. The figures of the moves and the compile cache are still
-to be measured and are not filled in below.
+The whole runs were made on a clean clone with an empty ``HOME``. You
+measure 8 cores with ``bash .ci/run`` on a machine of 8 cores, and 2 cores
+with ``taskset -c 0,1 env JOBS=2 bash .ci/run``, which keeps every job on two
+cores. ``python3 dv/run_times.py build/ci.log --jobs 8 --jobs 2`` sums the
+test runner's part of the log, per test and simulator. The 8-core run was
+made on 8061fdc on an otherwise idle machine. The 2-core run was made on
+7b68acf, whose tests differ from 8061fdc only in the cycle watchdog of the
+three full-Stokes unit benches, while ``make release-test`` ran on the other
+six cores, and its processor time was taken with ``/usr/bin/time``.
 
 ========================================  ==========================================
 Measurement                               Result
 ========================================  ==========================================
-``.ci/run`` on 8 cores                    to be measured
-``make test`` on 8 cores                  to be measured
-``.ci/run`` on 2 cores (``JOBS=2``)       to be measured
-``make test`` on 2 cores                  to be measured
-Processor time of ``make test``           to be measured (about 5,040 s estimated)
+``.ci/run`` on 8 cores                    854 s (14.2 minutes), 396 passed, 0 failed
+``make test`` on 8 cores                  588 s, 4,147 s of processor time (625 s
+                                          of builds, 3,515 s of runs)
+``make mutants``, ``make formal`` and     180 s, 49 s and 32 s
+``make lint`` on 8 cores
+``.ci/run`` on 2 cores (``JOBS=2``)       2,604 s (43.4 minutes), 396 passed,
+                                          0 failed, 4,883 s of processor time
+``make test`` on 2 cores                  2,145 s, 4,061 s of processor time
+``make mutants``, ``make formal`` and     337 s, 76 s and 38 s
+``make lint`` on 2 cores
 ``.ci/run`` on 8 cores before the moves   2,046 s on an idle machine, 12,691 s of
                                           processor time
 ========================================  ==========================================
+
+The 2-core run leaves about 16 minutes of the 60-minute budget, room for
+about a third more work of the same kind, and the 8-core run leaves about
+16 minutes of its 30.
 
 A test can run on some simulators only, through the key ``sims=`` of its
 ``test.cfg`` (for example ``sims=verilator``), which the runner announces at
