@@ -443,8 +443,6 @@ not a proof.
   ``dv/mutants/draw.py`` has no filter for changed lines, and both fell
   elsewhere. The table count statement spans two lines and cannot be drawn
   at all, and it feeds only assertions.
-* Rows 68 to 78 were run alone with ``dv/mutants/run.py --id``, and every one
-  was killed. The whole table has not been run with them.
 * Row 73 (the Stokes merge's close selects reset to all ones) is killed only
   by assertions of ``cor_stokes_merge``. With the assertions left out it
   passes every seed of ``stokes``, because the selects are set only in the

@@ -1033,9 +1033,11 @@ assertions (``cor_top_checks.sv``, for example) or are compiled by no
 coverage build, are named by the report.
 
 ``make coverage`` in the last ``.ci/run`` (see Run time), on the Verilator
-runs of ``make test`` with the tree tests and the close of a waiting leaf
-copy at a kill, measured 98.8% of lines (3,966 of 4,013) and 97.6% of
-branches (2,828 of 2,899). Every cover point of the table below was reached
+runs of ``make test`` with the full-Stokes unit tests, measured 98.8% of
+lines (4,192 of 4,244) and 97.6% of branches (2,947 of 3,020). The
+full-Stokes units reach 100% of lines and branches but for
+``cor_detect_cross`` (30 of 35 lines, 6 of 8 branches), whose misses lie in
+the elaboration functions that size its reduction. Every cover point of the table below was reached
 except ``cover_credit_top`` and ``cover_credit_bottom``, which are listed
 with their reasons in ``dv/coverage_unreached.txt``, and
 ``cover_tree_halved_sat``, which is listed there with the arithmetic that

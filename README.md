@@ -136,8 +136,8 @@ there.
 | Last old-mode sample at a mode change | written to the search ring | tiles 8 to 19 of the old stream and every new-stream tile match the model, the last one holding the last old-mode sample | `top_mode_search` |
 | Output FIFO at M = 4,096 with single-clock stalls | no drop | no drop | `top_output_drops` |
 | Formal proofs | the five acceptance properties, and the tree mode's write table, wait bound and time limit | 11 proofs and 9 cover tasks pass, every proof unbounded (the tree executor's write table at 4 entries, 16 shipped) | `make formal` |
-| Line and branch coverage | 90% each, every cover point | 98.8% of lines (3,966 of 4,013), 97.6% of branches (2,828 of 2,899) on the Verilator runs of CI; every cover point, the tree mode's included, but two credit bounds and the halved tree sum that clamps, listed with reasons (`formal_halve` proves the last unreachable) | `make coverage` |
-| Mutants | every one killed or proved equivalent, at most two waived | 61 of 66 killed, 3 proved equivalent by induction (rows 53, 65, 67), 2 waived by argument (deliberate test bugs, applied to copies); rows 68 to 78 were run alone, not yet in a run of the whole table | `make mutants` |
+| Line and branch coverage | 90% each, every cover point | 98.8% of lines (4,192 of 4,244), 97.6% of branches (2,947 of 3,020) on the Verilator runs of CI, the full-Stokes units included; every cover point, the tree mode's included, but two credit bounds and the halved tree sum that clamps, listed with reasons (`formal_halve` proves the last unreachable) | `make coverage` |
+| Mutants | every one killed or proved equivalent, at most two waived | 61 of 66 killed, 3 proved equivalent by induction (rows 53, 65, 67), 2 waived by argument (deliberate test bugs, applied to copies), the whole table in each CI run above | `make mutants` |
 | CI on 8 cores | 30 minutes | 854 s (14.2 minutes) on a clean clone with an empty HOME, 8 jobs on an otherwise idle machine, 4,147 s of processor time in `make test` | `.ci/run` |
 | CI on 2 cores | 60 minutes (CI stops at 120) | 2,604 s (43.4 minutes) with `taskset -c 0,1` and 2 jobs, 4,883 s of processor time | `.ci/run` |
 | Full-design synthesis at the slow corner | one 450 MHz clock (2,222 ps) | 1,203,508 cells, 245,447 registers, 2,912 macros, 1,020,256 um2 with the tree mode; worst slack +22 ps by the layout estimate, -1,020.5 ps before buffering, and the worst path of each unit in its summary (see `doc/known_issues.rst`) | `make synth` |
