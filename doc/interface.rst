@@ -1680,7 +1680,9 @@ against the same ``LOAD_LIMIT``. A block of the instance lasts 64 N_t M
 clocks and the engine spends (R - N_DM) K_row + N_DM K_root + K_block clocks
 on it, which gives the factor 2^24 / 64 = 2^20 / 4. For example C = 1,024,
 N_DM = 2,048, R = 21,493 and N_t = 4 at M = 4,096 give a load of
-11,856,384, about 71% of the engine. The tree load depends on M, so the mode commit rules
+11,856,384, about 71% of the engine. The reference builder's plan at that
+size has R = 19,477, a block charge of 676,512 clocks and a load of
+10,824,192, about 65%. The tree load depends on M, so the mode commit rules
 above keep a tree instance's load unchanged.
 
 Candidates and triggers
