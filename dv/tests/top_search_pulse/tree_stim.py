@@ -425,6 +425,21 @@ def check_start(verdict, regs, inst, m, frames, nt):
     return start, samples, blocks
 
 
+def check_ring(verdict, outdir, regs, inst, frames, start, count, blocks):
+    """Instance 0's excised samples and ring tiles against the model, returned as (ring, integer, float samples)."""
+    cfg = inst.cfg
+    model_int, _ = stream_samples(frames, start, cfg, integer=True)
+    model_float, _ = stream_samples(frames, start, cfg, integer=False)
+    verdict.check(regs.get("inst0_EXCISED_COUNT") == ss.model_excised(frames[:count], start, cfg),
+                  f"EXCISED_COUNT {regs.get('inst0_EXCISED_COUNT')}")
+    memory = io.read_memory(os.path.join(outdir, "ring.txt"), search.BEAT_BYTES)
+    ring, present = ring_samples(memory, inst.base, inst.channels, search.BLOCK * blocks)
+    verdict.check(present.all(), f"every ring tile of the {blocks} blocks present "
+                  f"({int(present.sum())} of {present.size})")
+    compare_ring(verdict, "ring", ring, present, model_int)
+    return ring, model_int, model_float
+
+
 def check_candidates(verdict, regs, exact, cfg, reads, samples):
     """Instance 0's candidates against the integer model on its own ring, returned as read."""
     found = parse_candidates(regs, "cand0", reads)

@@ -10,7 +10,7 @@ sys.path.insert(0, HERE)
 
 import gen  # noqa: E402
 import tree_stim as ts  # noqa: E402
-from tree_stim import io, search, ss  # noqa: E402
+from tree_stim import io, ss  # noqa: E402
 
 MAX_LOSS = 0.05
 MAX_TRIALS = 1.0
@@ -32,15 +32,7 @@ def main():
     blocks = min(blocks, stim.blocks)
 
     # Ring against the model's normalized samples
-    model_int, _ = ts.stream_samples(frames, start, cfg, integer=True)
-    model_float, _ = ts.stream_samples(frames, start, cfg, integer=False)
-    verdict.check(regs.get("inst0_EXCISED_COUNT") == ss.model_excised(frames[:stim.frames], start, cfg),
-                  f"EXCISED_COUNT {regs.get('inst0_EXCISED_COUNT')}")
-    memory = io.read_memory(os.path.join(outdir, "ring.txt"), search.BEAT_BYTES)
-    ring, present = ts.ring_samples(memory, inst.base, inst.channels, search.BLOCK * blocks)
-    verdict.check(present.all(), f"every ring tile of the {blocks} blocks present "
-                  f"({int(present.sum())} of {present.size})")
-    ts.compare_ring(verdict, "ring", ring, present, model_int)
+    ring, model_int, model_float = ts.check_ring(verdict, outdir, regs, inst, frames, start, stim.frames, blocks)
 
     # Integer model on the ring's samples, and the integer and float models on the stream
     exact = ts.tree_search(ring, inst.plan, cfg, blocks, integer=True)
