@@ -196,9 +196,9 @@ described at the end of this section.
 * Every running search instance restarts (see Restart) in the clock after
   the epoch changes.
 
-The registers show the change in two steps. One clock after the hop boundary
-at which the change takes effect, once the filter has finished the last old
-frame, ``CHAN_STATUS[0]`` falls and the mode change done interrupt is set.
+The registers show the change in two steps. ``CHAN_STATUS[0]`` falls in the
+sixth clock after the last beat of the hop row at which the change takes
+effect, and the mode change done interrupt is set.
 From then on coefficient data writes go to the new shadow bank. ``CHAN_ACTIVE``
 and the epoch in ``CHAN_STATUS[15:8]`` change later, when the first new-mode
 frame enters the FFT, so between the two steps ``CHAN_ACTIVE`` still shows the
@@ -247,8 +247,9 @@ delays         channel c, 0 to M - 1         u(c) x 2^16, 16-bit unsigned
 
 M is the channel count in ``CHAN_MODE`` when the data is written, so the mode
 must be written before its tables. A coefficient data write at an address of
-6M or more is ignored. A gain or delay data write at channel M or above stores
-an entry that no channel of that M uses. Each address register reads the
+6M or more stores nothing, and the address still increments. A gain or delay
+data write at channel M or above stores an entry that no channel of that M
+uses. Each address register reads the
 address of the next data write and wraps at its width. A data write issued while a mode commit is pending is
 held without a response until ``CHAN_STATUS[0]`` falls, and a held coefficient
 write then goes to the new shadow bank. Gain and delay data writes are held
@@ -332,6 +333,7 @@ dump read is a ring fault. It sets
 ``RING_STATUS[2]`` and the ring fault interrupt, and stops the ring like a
 write of 0 does, while ``RING_CTRL`` still reads 1. The fault bit stays set
 until you write 0 to ``RING_CTRL``, after which you can enable the ring again.
+A write of 1 while ``RING_STATUS[2]`` is set has no effect.
 The instances are not affected by a ring fault, except that their pinned spans
 are released.
 
@@ -558,7 +560,9 @@ not depend on M, so a mode commit leaves them unchanged.
 Configuration changes
 ~~~~~~~~~~~~~~~~~~~~~
 
-An accepted commit of a running instance takes effect field by field.
+An accepted commit of a running instance takes effect field by field. A
+DM-grid change is a commit that changes N_DM, DM0 or DMSTEP. A commit that
+writes the same values keeps the boxcar history and the warm-up.
 
 ==============================================  ================================
 Fields                                          Take effect
@@ -597,7 +601,8 @@ Restart
 An instance's stream restarts when it starts from idle, when an accepted
 commit changes a field marked restart above, and at every channelizer mode
 change. A commit restart happens at the stream's next block boundary, after
-the last sample of the block in progress has been written to the ring. Until
+the last sample of the block in progress has been written to the ring. A
+stream that has no sample yet restarts at once. Until
 then the old stream keeps its N_t, N_f, N_sk code and window, while the other
 fields of the commit take effect as listed above. A stop, a fault or a mode
 change before that boundary ends the wait, and the new values apply at once.
@@ -696,9 +701,11 @@ outputs X and Y, before the requantizer gain. The exact power is::
    E_k(f) = |X_k(f)|^2 + |Y_k(f)|^2
 
 Each of its four squares (of X.I, X.Q, Y.I and Y.Q) comes from a truncated
-partial-product array that keeps columns 8 to 35 and counts column 7 twice. A
-truncated square differs from the exact square by -233 to +199, so the sum
-Q_k(f) of the four differs from E_k(f) by less than 932. The power is
+partial-product array that keeps columns 8 to 35 and counts column 7 twice.
+Each square is that of the magnitude of a, from the folded array with bit a_i
+at column 2i and each pair a_i a_j (i < j) at column i + j + 1, with no
+correction constant. A truncated square differs from the exact square by
+-233 to +199, so the sum Q_k(f) of the four differs from E_k(f) by less than 932. The power is
 
    P_k(f) = floor(Q_k(f) / 2^12),
 
@@ -1013,7 +1020,8 @@ covering them are closed. After a restart only the new stream's samples count,
 so the engine starts no block of the new stream until the normalizer has
 restarted the instance's ring, some clocks after the restart. The engine
 searches a ready block in ceil(N_DM / 64) jobs of consecutive trials, in DM
-order, and the blocks of one instance in order.
+order, and the blocks of one instance in order. Rows reach the boxcar stage
+trial by trial in DM order, and each trial's rows in time order.
 
 The accumulators are split by row parity into single-port halves. Their row
 parity follows a free-running clock phase, so after a window fetch stall the
@@ -1082,7 +1090,9 @@ and is scaled to 16 bits,
    y_d(t) = sat16((256 x_d(t) - m_d + 2^(BOX_SHIFT+7)) >> (BOX_SHIFT + 8)),
 
 with ``BOX_SHIFT`` from ``BOXCAR[4:0]`` and m_d the trial's running mean with
-8 fraction bits, so y_d is (x_d - m_d / 256) / 2^BOX_SHIFT rounded. With the
+8 fraction bits, so y_d is (x_d - m_d / 256) / 2^BOX_SHIFT rounded. In a
+trial's first block after a restart or a DM-grid change, y_d is formed with
+m_d = 0. With the
 trial's previous 127 values prepended (zero at a stream start or DM-grid
 change), the boxcar sums
 
@@ -2375,7 +2385,10 @@ Offset  Name                 Type  Fields
 
 Counters are 32 bits and saturate at all ones, except ``FRAME_COUNT``, which
 is the low word of the frame number and wraps. A counter shows its event two
-clocks after the event.
+clocks after the event. The event of a gap, and of a dropped
+one-polarization beat, is the second clock after its beat at the sample
+input, so ``IRQ_STATUS[0]`` (or ``[1]``) is set from the third clock after the
+beat and ``GAP_COUNT`` (or ``ONEPOL_COUNT``) shows it from the fourth.
 
 Ring configuration registers are writable only while ``RING_CTRL`` is 0 and
 ``RING_STATUS[0]`` is 0. A write while the ring runs is ignored. A write to
@@ -2419,9 +2432,7 @@ Offset  Name                 Type  Fields
 0x44    TOKEN                RW    [15:0] rate, [26:16] depth (segments)
 0x48    DUMP_SPAN            RW    [15:0] pre frames, [31:16] post frames
 0x4C    LOAD                 RO    load of the last accepted configuration
-                                   (see Admission), equal to
-                                   ceil(2^20 N_DM / (N_f N_t)) when compute
-                                   dominates
+                                   (see Admission)
 0x50    START_FRAME          RO    frame number F0 of the stream's first frame
 0x60    CAND_LEVEL           RO    [8:0] candidates queued
 0x64    CAND_HEAD0..3        RO    head candidate, four words
@@ -2528,8 +2539,10 @@ write or is being written                          fills the other half of the c
                                                    is complete first (see Restart).
 stop or fault while a complete row tile waits      the tile is dropped, and a tile whose write has
 for its ring write                                 started is completed
-fault or stop while a commit of the instance is    applied at once, and the pending commit is then
-pending                                            refused with ``COMMIT_BUSY``
+fault or stop of a running instance while a        applied at once, and the pending commit is then
+commit of the instance is pending                  refused with ``COMMIT_BUSY``. A stop of an idle
+                                                   instance is ignored and its pending commit is
+                                                   decided as usual
 pop of an empty queue                              ignored, answered OKAY, nothing counted
 read or pop right after a pop                      held until the new head shows, two clocks after
                                                    the pop's write response, whatever the address
