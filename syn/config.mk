@@ -56,8 +56,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan. Pins may take every track, and the memory manager, whose
 # two 512-bit buses give it about 5,800 pins, gets a die large enough for them.
-export CORE_UTILIZATION ?= $(if $(filter cor_mem,$(UNIT)),15,40)
-export PLACE_DENSITY ?= 0.60
+# The FFT is spread wider, because at 40% and a density of 0.60 the router
+# left 345 shorts and spacing violations on M5 and M6 in one congested region
+# of its die.
+SPREAD_UNITS := cor_fft
+export CORE_UTILIZATION ?= $(if $(filter cor_mem,$(UNIT)),15,$(if $(filter $(SPREAD_UNITS),$(UNIT)),35,40))
+export PLACE_DENSITY ?= $(if $(filter $(SPREAD_UNITS),$(UNIT)),0.50,0.60)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # The netlist comes from the project's synthesis step. The reset port is timed
