@@ -9,6 +9,9 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 
 from cor_model import channelizer, checker  # noqa: E402
 
+# Name of the checks of a verdict before its first section
+UNNAMED_CHECK = "unnamed"
+
 # Register addresses
 ID = 0x000
 VERSION = 0x004
@@ -239,31 +242,49 @@ def received_frames(outdir):
 
 
 class Verdict:
-    """Collects check failures and prints progress as a check runs."""
+    """Collects check failures by check name and prints progress as a check runs."""
 
     def __init__(self, name):
         self.name = name
         self.errors = []
+        self.failed = {}
+        self.group = UNNAMED_CHECK
+
+    def section(self, check):
+        """Name the checks that follow, until the next section."""
+        self.group = check
 
     def info(self, text):
         print(f"{self.name}: {text}", flush=True)
 
-    def check(self, condition, text):
+    def check(self, condition, text, name=None):
         if condition:
             print(f"{self.name}: ok, {text}", flush=True)
         else:
             print(f"{self.name}: FAIL, {text}", flush=True)
             self.errors.append(text)
+            self.count(name, 1)
 
-    def extend(self, errors, limit=20):
+    def extend(self, errors, limit=20, name=None):
         for error in errors[:limit]:
             print(f"{self.name}: FAIL, {error}", flush=True)
         if len(errors) > limit:
             print(f"{self.name}: ... {len(errors) - limit} more", flush=True)
         self.errors.extend(errors)
+        self.count(name, len(errors))
+
+    def count(self, name, failures):
+        if failures:
+            check = name or self.group
+            self.failed[check] = self.failed.get(check, 0) + failures
 
     def finish(self):
+        # Print one line per failed check name for the test runner, which
+        # matches them against the known failure list
         if self.errors:
+            self.count(UNNAMED_CHECK, len(self.errors) - sum(self.failed.values()))
+            for check, failures in self.failed.items():
+                print(f"{self.name}: check failed: {check} ({failures})", flush=True)
             print(f"{self.name}: {len(self.errors)} checks failed", flush=True)
             sys.exit(1)
         print(f"{self.name}: every check passed", flush=True)

@@ -22,6 +22,7 @@ def main():
     model, _ = ss.model_frames(seed, stim.config, stim.table, stim.pulses, stim.frames, stim.gains)
 
     # Stream start, block count and model runs of every instance
+    verdict.section("state")
     runs = []
     for index, inst in enumerate(stim.insts):
         cfg = inst.cfg
@@ -58,7 +59,7 @@ def main():
         near.update(chosen)
         if chosen[-1] // search.ROWS >= blocks:
             verdict.check(False, f"pulse {number} reaches block {chosen[-1] // search.ROWS} of instance "
-                          f"{owner}, past the searched blocks")
+                          f"{owner}, past the searched blocks", name="searched")
             continue
         snr_float, dm_float, t_float, w_float = ss.float_best(rows_float, chosen)
         verdict.info(f"pulse {number}: width {pulse.width}, instance {owner}, trial {trial:.2f}, t {sample}, "
@@ -66,7 +67,7 @@ def main():
         inside = [item for item in found if item.sample // search.ROW in chosen]
         if not inside:
             verdict.check(False, f"pulse {number}: no design candidate in rows {chosen.start} to "
-                          f"{chosen.stop - 1} of instance {owner}")
+                          f"{chosen.stop - 1} of instance {owner}", name=f"found:pulse{number}")
             continue
         best = max(inside, key=lambda item: item.snr)
         difference = best.snr / snr_float - 1.0
@@ -79,26 +80,29 @@ def main():
         verdict.check(trials <= MAX_TRIALS,
                       f"pulse {number}: DM {best.dm} is {trials:.2f} trials from the pulse's trial "
                       f"position {trial:.2f} (limit {MAX_TRIALS:.0f}, float model DM {dm_float} at "
-                      f"{abs(dm_float - trial):.2f})")
+                      f"{abs(dm_float - trial):.2f})", name=f"one_trial:pulse{number}")
         verdict.check(abs(best.sample - t_float) <= 1 << max(best.width_log2, w_float),
-                      f"pulse {number}: t {best.sample} near the float model's {t_float}")
+                      f"pulse {number}: t {best.sample} near the float model's {t_float}", name="time")
         verdict.check(abs(difference) <= MAX_DIFFERENCE,
                       f"pulse {number}: S/N {100 * difference:+.2f}% against the float model (limit "
-                      f"{100 * MAX_DIFFERENCE:.0f}% either way)")
+                      f"{100 * MAX_DIFFERENCE:.0f}% either way)", name="snr_loss")
     verdict.info(f"{recovered} of {len(stim.pulses)} pulses within one trial, worst DM offset "
                  f"{worst_trials:.2f} trials, worst S/N difference {100 * worst_difference:.2f}%")
 
     # Match every candidate, noise peaks included, with the integer model
+    verdict.section("candidates")
     for index, (start, _, _, result_int, found, near) in enumerate(runs):
         cfg = stim.insts[index].cfg
         stray = [item for item in found if item.sample // search.ROW not in near]
         verdict.info(f"instance {index}: {len(stray)} design candidates outside the rows of its pulses")
         ss.match_sets(verdict, f"instance {index} candidates", found, result_int.queued,
                       cfg.snr_thresh / (1 << search.SNR_FRAC_BITS))
-        verdict.check(regs.get(f"inst{index}_QUEUE_DROP_COUNT") == 0, f"instance {index}: no queue drops")
+        verdict.check(regs.get(f"inst{index}_QUEUE_DROP_COUNT") == 0, f"instance {index}: no queue drops",
+                      name="counters")
         excised = ss.model_excised(model, start, cfg)
         value = regs.get(f"inst{index}_EXCISED_COUNT")
-        verdict.check(value == excised, f"instance {index}: EXCISED_COUNT {value}, model {excised}")
+        verdict.check(value == excised, f"instance {index}: EXCISED_COUNT {value}, model {excised}",
+                      name="counters")
     verdict.finish()
 
 

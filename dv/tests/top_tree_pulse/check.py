@@ -39,10 +39,12 @@ def main():
     verdict.info(f"seed {seed}, width {setup.width} frames at M {setup.M}: {ts.describe(inst, setup.M)}")
 
     # Stream start, blocks and instance state
+    verdict.section("state")
     start, samples, blocks = ts.check_start(verdict, regs, inst, setup.M, stim.frames, setup.nt)
     blocks = min(blocks, stim.blocks)
 
     # Ring against the model's normalized samples
+    verdict.section("ring")
     ring, model_int, model_float = ts.check_ring(verdict, outdir, regs, inst, frames, start, stim.frames, blocks)
 
     # Integer model on the ring's samples, and the float and direct models on the stream
@@ -51,9 +53,11 @@ def main():
     tree_float = ts.tree_search(model_float, inst.plan, cfg, blocks, integer=False)
     direct_blocks = (model_int.shape[0] - search.delay_max(cfg)) // search.BLOCK
     _, direct_rows, _ = ts.direct_search(model_int, cfg, stim.table, direct_blocks, integer=True)
+    verdict.section("state")
     ts.check_instance_state(verdict, "instance 0", regs, "inst0_", exact.saturated)
 
     # Candidates against the integer model on the same ring samples
+    verdict.section("candidates")
     found = ts.check_candidates(verdict, regs, exact, cfg, READS, samples)
 
     # One recovery per pulse
@@ -72,7 +76,7 @@ def main():
         inside = [item for item in found if abs(item.sample - end) <= span]
         model_inside = [item for item in exact.result.queued if abs(item.sample - end) <= span]
         if best_float is None or best_int is None or best_direct is None:
-            verdict.check(False, f"pulse {number}: outside the searched blocks")
+            verdict.check(False, f"pulse {number}: outside the searched blocks", name="searched")
             continue
         verdict.info(f"pulse {number}: trial {trial:.2f}, t {end}, float tree DM {best_float[1]} t {best_float[2]} "
                      f"w {1 << best_float[3]} S/N {best_float[0]:.2f}, integer tree S/N {best_int[0]:.2f} DM "
@@ -84,13 +88,13 @@ def main():
                      f"{tree_snr / best_direct[0]:.3f}{'' if inside else ' (integer model, no design candidate)'}")
         if not inside and not model_inside:
             misses += 1
-            verdict.info(f"pulse {number}: TARGET MISS, no candidate within {span} samples of t {end} in the "
-                         f"design or in the integer model on the same ring, whose best S/N there is "
-                         f"{best_int[0]:.2f} at DM {best_int[1]}")
+            verdict.check(False, f"pulse {number}: target miss, no candidate within {span} samples of t {end} in "
+                          f"the design or in the integer model on the same ring, whose best S/N there is "
+                          f"{best_int[0]:.2f} at DM {best_int[1]}", name=f"found:pulse{number}")
             continue
         if not inside:
             verdict.check(False, f"pulse {number}: no design candidate within {span} samples of t {end}, the "
-                          f"model has {[ss.describe(item) for item in model_inside]}")
+                          f"model has {[ss.describe(item) for item in model_inside]}", name="candidates")
             continue
         best = max(inside, key=lambda item: item.snr)
         ratio = best.snr / best_direct[0]
@@ -103,7 +107,7 @@ def main():
                      f"S/N {100 * loss:+.2f}% below the float tree, {ratio:.3f} of the direct search's S/N")
         verdict.check(best.sample >= 0 and abs(best.sample - end) <= max(1 << best.width_log2, span // 2),
                       f"pulse {number}: t {best.sample} at the top of the band, pulse end {end}, direct "
-                      f"model t {best_direct[2]}")
+                      f"model t {best_direct[2]}", name="time")
 
         # A miss that the model on the design's own ring makes too is a target miss
         model_best = max(model_inside, key=lambda item: item.snr) if model_inside else None
@@ -114,27 +118,26 @@ def main():
             verdict.check(True, f"pulse {number}: DM {best.dm} within one trial of {trial:.2f}")
         elif model_trials is not None and model_trials > MAX_TRIALS:
             misses += 1
-            verdict.info(f"pulse {number}: TARGET MISS, DM {best.dm} is {trials:.2f} trials from {trial:.2f}, "
-                         f"and the integer model on the same ring finds DM {model_best.dm}")
+            verdict.check(False, f"pulse {number}: target miss, DM {best.dm} is {trials:.2f} trials from "
+                          f"{trial:.2f}, and the integer model on the same ring finds DM {model_best.dm}",
+                          name=f"one_trial:pulse{number}")
         else:
             verdict.check(False, f"pulse {number}: DM {best.dm} is {trials:.2f} trials from {trial:.2f}, "
-                          f"the model's DM {model_best.dm if model_best else None}")
+                          f"the model's DM {model_best.dm if model_best else None}", name="candidates")
         if loss <= MAX_LOSS:
             verdict.check(True, f"pulse {number}: S/N loss {100 * loss:.2f}% against the float tree")
         elif model_loss is not None and model_loss > MAX_LOSS:
             misses += 1
-            verdict.info(f"pulse {number}: TARGET MISS, S/N loss {100 * loss:.2f}% against the float tree, "
-                         f"the integer model's {100 * model_loss:.2f}%")
+            verdict.check(False, f"pulse {number}: target miss, S/N loss {100 * loss:.2f}% against the float "
+                          f"tree, the integer model's {100 * model_loss:.2f}%", name="snr_loss")
         else:
             verdict.check(False, f"pulse {number}: S/N loss {100 * loss:.2f}% against the float tree "
-                          f"(limit {100 * MAX_LOSS:.0f}%)")
+                          f"(limit {100 * MAX_LOSS:.0f}%)", name="snr_loss")
     mean_ratio = sum(ratios) / len(ratios) if ratios else 0.0
     verdict.info(f"width {setup.width}: {recovered} of {len(stim.pulses)} pulses found within one trial, worst "
                  f"{worst_trials:.2f} trials, worst S/N loss {100 * worst_loss:.2f}% against the float tree, "
                  f"tree over direct S/N {', '.join(f'{r:.3f}' for r in ratios)} (mean {mean_ratio:.3f}), "
-                 f"{misses} target misses")
-    verdict.check(misses == 0, f"width {setup.width}: every pulse within one trial and 5% of the float tree, "
-                  f"{misses} target misses that the integer model on the same ring makes too")
+                 f"{misses} target misses that the integer model on the same ring makes too")
     verdict.finish()
 
 
