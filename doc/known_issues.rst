@@ -1,9 +1,10 @@
 Coriander-FRB known issues
 ==========================
 
-Each entry gives an issue and its reason. The tests that fail in the current
-tree are listed, with their reasons, in ``dv/known_failures.txt``, which the
-test run reads.
+Each entry gives an issue and its reason. The checks that fail in the
+current tree are listed by test, seed and check name in
+``dv/known_failures.txt``, which the test run reads (see Known failures in the
+test plan).
 
 Tree dedispersion mode
 ----------------------
@@ -307,22 +308,25 @@ Search targets
 
 * The recovery of dispersed pulses at S/N 10 within one DM trial is met for
   25 of the 26 pulses of ``top_search_pulse``. A 1-frame pulse at trial
-  position 19.36 is found at DM 18, 1.36 trials away, in the floating-point
-  model exactly as in the design, because at S/N 10 the noise lets trial 18
-  at width 2 read 7.8 against 7.4 at trial 19. With the grid step at the
-  pulse width, as the interface prescribes, a pulse at S/N 10 is found within
-  one trial in most cases but not in every one. The integer pipeline's S/N
-  stays within 0.59% of the floating-point model on all 26 pulses.
+  position 19.36 (seed 1, check ``one_trial:pulse3`` in
+  ``dv/known_failures.txt``) is found at DM 18, 1.36 trials away, in the
+  floating-point model exactly as in the design, because at S/N 10 the noise
+  lets trial 18 at width 2 read 7.8 against 7.4 at trial 19. With the grid
+  step at the pulse width, as the interface prescribes, a pulse at S/N 10 is
+  found within one trial in most cases but not in every one. The integer
+  pipeline's S/N stays within 0.59% of the floating-point model on all 26
+  pulses.
 * In tree mode, ``top_tree_pulse`` seed 1 (1-frame pulses, C = 128 and
-  N_DM = 192 at M = 1,024) finds 2 of its 4 pulses within one trial. One is
-  found at 1.31 trials, and one is not found at all, because the tree's best
-  S/N there is 5.70 against the threshold of 6 (the model's direct search
-  reads 7.36 on the same samples). The integer model on the design's own
-  ring makes the same misses, and the design's S/N stays within 0.34% of the
+  N_DM = 192 at M = 1,024) finds 2 of its 4 pulses within one trial. The
+  pulse at trial position 127.69 is found at DM 129, 1.31 trials away, and
+  the one at 91.90 is not found at all, because the tree's best S/N there is
+  5.70 against the threshold of 6 (the model's direct search reads 7.36 on
+  the same samples). The integer model on the design's own ring makes the
+  same misses, and the design's S/N stays within 0.34% of the
   floating-point tree, so these are target misses of the tree mode, whose
-  per-channel timing error is larger than direct mode's. The test prints
-  them as target misses and fails on them, so it is listed in
-  ``dv/known_failures.txt``. Seeds 2 to 8 find every
+  per-channel timing error is larger than direct mode's. The check fails on
+  them as ``one_trial:pulse3`` and ``found:pulse2``, the two entries of seed
+  1 in ``dv/known_failures.txt``. Seeds 2 to 8 find every
   pulse within one trial, with seeds 2, 3 and 5 to 8 run by ``make
   release-test``.
 
@@ -466,10 +470,10 @@ Verification
   runs of ``top_tree_refsize`` on both simulators and the Verilator run of
   ``top_tree_pulse`` seed 8.
 * CI checks the search target of ``top_search_pulse`` on seeds 1 and 11
-  and that of ``top_tree_pulse`` on seed 1, and both tests are listed as
-  known failures because of seed 1, so CI reports a failure of either as
-  known. Their other pulse widths (``top_search_pulse`` seeds 2 to 5 and 12,
-  ``top_tree_pulse`` seeds 2 to 8), the mode change while the engine
+  and that of ``top_tree_pulse`` on seed 1. Only the one-trial misses of
+  seed 1 are known failures, so a failure of any other check of those runs,
+  or of seed 11, fails CI. Their other pulse widths (``top_search_pulse``
+  seeds 2 to 5 and 12, ``top_tree_pulse`` seeds 2 to 8), the mode change while the engine
   computes or drains (``top_mode_inflight`` seeds 2 and 3), the record read
   and window fetch faults of ``top_iso_fault`` (seeds 2 and 4), both runs
   of ``top_tree_refsize`` and the other moved runs listed in

@@ -8,8 +8,9 @@ come from the
 transaction-level NumPy model in ``dv/model`` or from an independent
 implementation inside the test, never from the design. A test lives in
 ``dv/tests/<name>/`` and ``make test`` runs them all. A test that cannot run,
-or whose check cannot parse its input, fails. Tests that fail in the current
-tree are listed with their reasons in ``dv/known_failures.txt``.
+or whose check cannot parse its input, fails. The checks that fail in the
+current tree are listed by test, seed and check name in
+``dv/known_failures.txt`` (see Known failures).
 
 Every test below has its folder under ``dv/tests/``. The engine and tree
 executor benches (``dedisp``, ``dedisp_tree``, ``tree_smoke`` and
@@ -985,6 +986,85 @@ Target              Check                                                       
                                                                                    mode
 ==================  =============================================================  ==============
 
+Known failures
+--------------
+
+A check script ends a failing run with one line per failed check,
+``check failed: NAME (count)``, and a last line with the number of failed
+checks, which the counts must add up to. ``dv/known_failures.txt`` lists the
+checks that fail in the current tree, one line per test, seed and check name,
+each with its reason. An entry holds on every simulator. The runner reports a
+failing run as a known failure, which adds nothing to the failed count, only
+when the simulator passed, the check script exited 1 with its closing lines,
+and every check that failed is listed for that test and seed. Any other
+failed check, a seed without an entry, a build, generator or simulator
+failure (an error, an assertion or the watchdog), a time-out, a crash and a
+check script that ends without its closing lines fail the run. A malformed
+line, an entry listed twice, and an entry whose test or seed does not exist
+fail it as well. At its end the runner names every entry whose check failed
+in none of the runs of its seed that passed or named their failed checks,
+without failing the run, so that you can remove the entry once its miss is
+gone. The mutation runner reads no list, so every failure is a kill there.
+
+The check names of ``top_search_pulse`` and ``top_tree_pulse`` are given
+below. Other check scripts name no checks, so each of their failures is
+named ``unnamed``.
+
+======================  =========================================================
+Check                   Fails when
+======================  =========================================================
+``state``               the instance's start frame, block count or state, or in
+                        tree mode its load, plan fault, saturation count or drop
+                        counts, differ from the model
+``ring``                (tree) a ring tile is missing, more than 0.1% of the ring
+                        samples differ from the model's normalized samples by
+                        more than the tolerance, or the excised count differs
+``candidates``          the design's candidates differ from the integer model's,
+                        or (tree) a pulse's design candidate is missing or more
+                        than one trial away where the integer model on the same
+                        ring is not
+``counters``            (search) an instance drops candidates or its excised
+                        count differs from the model
+``searched``            a pulse lies outside the searched blocks
+``found:pulseN``        pulse N has no design candidate, in tree mode where the
+                        integer model on the same ring has none either
+``one_trial:pulseN``    pulse N's strongest candidate lies more than one DM trial
+                        from its trial position, in tree mode where the integer
+                        model on the same ring misses too
+``time``                a pulse's candidate time is off the model's
+``snr_loss``            a pulse's S/N differs from the floating-point model by
+                        more than 5%
+======================  =========================================================
+
+The rule was checked with the CI runs of both tests in Verilator (seeds 1
+and 11 of ``top_search_pulse`` and seed 1 of ``top_tree_pulse``), and with
+seed 1 of both in the other simulator as ``make release-test`` runs it, in a
+clean checkout with this runner and these check scripts. The faults were
+planted in copies of the check scripts in that checkout, never in the
+product, and each run simulated the design again.
+
+==================================================  ==============================================
+Run                                                 Result
+==================================================  ==============================================
+Both tests as they are                              seed 1 of both known failures
+                                                    (``one_trial:pulse3``, and ``found:pulse2``
+                                                    with ``one_trial:pulse3``), seed 11 passed,
+                                                    1 passed and 0 failed
+Seed 1 of both tests in the other simulator         both known failures with the same checks,
+                                                    0 failed
+Search check comparing the design's candidates      search seed 1 failed on ``candidates`` beside
+without their first one with the integer model,     its listed miss, seed 11 failed on
+tree check adding 4 to every second ring channel    ``candidates`` (3), tree seed 1 failed on
+                                                    ``ring`` beside its two listed misses, 0 passed
+                                                    and 3 failed
+Both checks of seed 1 without simulator output      both runs failed on the crash of the check
+(check-only copies of the tests)                    script, 0 passed and 2 failed
+An extra entry for ``ring`` of tree seed 1          known failure, the ``ring`` entry named as not
+                                                    seen failing, 0 failed
+A list with a line without a seed, a duplicate      four faults named, the runner exits 1
+entry and entries for a missing test and seed
+==================================================  ==============================================
+
 Coverage
 --------
 
@@ -1342,9 +1422,9 @@ The runs that stay in CI were chosen by these rules:
 ``top_search_pulse`` keeps seed 1 (pulses of 1 frame) and seed 11 (32 to 128
 frames) in CI, and ``top_tree_pulse`` seed 1 (1 frame). Seeds 2 to 5 of the
 search (2 to 16 frames) and the other tree widths run in the release target.
-Both tests are listed in ``dv/known_failures.txt`` because of seed 1, so a
-failure of their runs in CI is reported as known, and their other widths are
-checked as passing only in the release target. ``top_mode_inflight`` keeps
+Only the one-trial misses of seed 1 of both tests are listed in
+``dv/known_failures.txt``, so any other failure of those runs, or of seed 11,
+fails CI, and their other widths are checked only in the release target. ``top_mode_inflight`` keeps
 seed 1 (the mode change while the job still fetches) in CI. Seed 2 (while it
 computes its last channel blocks) and seed 3 (while it drains) run in the
 release target. Seed 1 alone reaches every line, branch and cover point that

@@ -19,11 +19,14 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent
 SIM_CONFIG = ROOT / "tools" / "sim.cfg"
 KNOWN_FAILURES = ROOT / "dv" / "known_failures.txt"
+TESTS = ROOT / "dv" / "tests"
 CHECK_ONLY = "check"
 DEFAULT_TIMEOUT = 600
 COVERAGE_DATA = "coverage.dat"
 PASS_LINE = re.compile(r"^TEST PASSED\b", re.MULTILINE)
 FAIL_LINE = re.compile(r"TEST FAILED")
+CHECK_FAILED_LINE = re.compile(r"^(?:\S+: )?check failed: (\S+) \((\d+)\)$")
+CHECKS_FAILED_LINE = re.compile(r"^(?:\S+: )?(\d+) checks failed$")
 
 print_lock = threading.Lock()
 
@@ -125,15 +128,42 @@ def load_simulators(coverage=False):
 
 
 def load_known_failures(path):
+    """Read the list into {(test, seed): {check: reason}}, and return it with the faults of its lines."""
     known = {}
-    if path.is_file():
-        for line in path.read_text().splitlines():
-            line = line.strip()
-            if not line or line.startswith("#"):
-                continue
-            name, _, reason = line.partition(" ")
-            known[name] = reason.strip() or "no reason given"
-    return known
+    errors = []
+    if not path.is_file():
+        return known, errors
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        fields = line.split(None, 3)
+        where = f"{path.relative_to(ROOT) if path.is_relative_to(ROOT) else path}:{number}"
+        if len(fields) < 4 or not fields[1].isdigit():
+            errors.append(f"{where}: expected a test, a seed, a check name and a reason")
+            continue
+        name, seed, check, reason = fields[0], int(fields[1]), fields[2], fields[3]
+        if check in known.get((name, seed), {}):
+            errors.append(f"{where}: {name} seed {seed} {check} is listed twice")
+            continue
+        known.setdefault((name, seed), {})[check] = reason
+    return known, errors
+
+
+def failed_checks(text):
+    """Return {check: failures} from a check script's closing lines, or None if they do not add up."""
+    lines = [line.strip() for line in text.splitlines() if line.strip()]
+    total = CHECKS_FAILED_LINE.match(lines[-1]) if lines else None
+    if not total:
+        return None
+    checks = {}
+    for line in lines:
+        match = CHECK_FAILED_LINE.match(line)
+        if match:
+            checks[match.group(1)] = checks.get(match.group(1), 0) + int(match.group(2))
+    if not checks or sum(checks.values()) != int(total.group(1)):
+        return None
+    return checks
 
 
 def source_bytes(list_path, seen=None):
@@ -270,27 +300,39 @@ class Runner:
         self.skipped = []
         self.widest_build = 0
 
-    def record(self, test, sim, seed, passed, detail, log_path, seconds=0.0, cpu=0.0):
+    def record(self, test, sim, seed, passed, detail, log_path, seconds=0.0, cpu=0.0, checks=None):
+        """Report a run. checks holds the failed checks that its check script named, if that alone failed it."""
         label = f"{test.name} [{sim} seed {seed}]"
         where = os.path.relpath(log_path, ROOT) if log_path else "-"
+        listed = self.known.get((test.name, seed), {})
+        known = False
+        if checks:
+            names = ", ".join(f"{check} ({count})" for check, count in checks.items())
+            detail = f"{detail}, failed checks {names}"
         if passed:
             state = "PASS"
-            if test.name in self.known:
+            if listed:
                 state = "PASS (listed as known failure)"
-        elif test.name in self.known:
+        elif checks and listed and set(checks) <= set(listed):
             state = "KNOWN FAIL"
-            detail = f"{detail}; listed: {self.known[test.name]}"
+            known = True
+            detail += "; listed: " + " ".join(f"{check}: {listed[check]}" for check in checks)
         else:
             state = "FAIL"
+            unlisted = [check for check in checks or {} if check not in listed]
+            if listed and unlisted:
+                detail += f"; not listed for seed {seed}: {', '.join(unlisted)}"
+            elif listed:
+                detail += f"; seed {seed} is listed, but only checks named by the check script can be known failures"
         line = f"{state:<5} {label} {seconds:.0f} s, {cpu:.0f} s cpu"
         if not passed:
             line += f": {detail} (log {where})"
         report(line)
         with self.results_lock:
-            self.results.append((test.name, sim, seed, passed))
+            self.results.append((test.name, sim, seed, passed, known, set(checks or ()), passed or bool(checks)))
             self.seconds += seconds
             self.cpu += cpu
-            if not passed and test.name not in self.known:
+            if not passed and not known:
                 self.failed_tests.add(test.name)
 
     def skip_after_failure(self, test, sim, seed):
@@ -356,12 +398,14 @@ class Runner:
         return code, cpu
 
     def check(self, test, seed, outdir, log_dir):
-        """Run the seed's check script, return (passed, detail, processor seconds)."""
+        """Run the seed's check script, return (passed, detail, processor seconds, failed checks or None)."""
         if not test.check:
-            return True, "", 0.0
+            return True, "", 0.0, None
         command = f"{shlex.quote(sys.executable)} {shlex.quote(test.check)} {shlex.quote(str(outdir))} {seed}"
-        code, _, cpu = run_command(command, log_dir / "check.log", test.timeout, python_env())
-        return code == 0, f"check exited {code}", cpu
+        code, text, cpu = run_command(command, log_dir / "check.log", test.timeout, python_env())
+        # Only a check script that exits 1 after its closing lines names its failed checks
+        checks = failed_checks(text) if code == 1 else None
+        return code == 0, f"check exited {code}", cpu, checks
 
     def build_threads(self, test):
         """The widest build gets half the jobs, every other build --build-jobs threads."""
@@ -377,10 +421,12 @@ class Runner:
         outdir = self.build_root / test.name / CHECK_ONLY / f"seed{seed}"
         outdir.mkdir(parents=True, exist_ok=True)
         ok, detail, cpu = self.generate(test, seed, outdir, outdir)
+        checks = None
         if ok:
-            ok, detail, check_cpu = self.check(test, seed, outdir, outdir)
+            ok, detail, check_cpu, checks = self.check(test, seed, outdir, outdir)
             cpu += check_cpu
-        self.record(test, CHECK_ONLY, seed, ok, detail, outdir / "check.log", time.monotonic() - start, cpu)
+        self.record(test, CHECK_ONLY, seed, ok, detail, outdir / "check.log", time.monotonic() - start, cpu,
+                    checks)
 
     def build_dir(self, test, sim):
         """Tests with the same top and file list share one build per simulator."""
@@ -437,12 +483,13 @@ class Runner:
             if status_path and status_path.is_file():
                 status = status_path.read_text(errors="replace")
             ok, detail = self.judge(config, code, text, status)
+        checks = None
         if ok:
-            ok, detail, check_cpu = self.check(test, seed, outdir, outdir)
+            ok, detail, check_cpu, checks = self.check(test, seed, outdir, outdir)
             cpu += check_cpu
             if not ok:
                 log_path = outdir / "check.log"
-        self.record(test, sim, seed, ok, detail, log_path, time.monotonic() - start, cpu)
+        self.record(test, sim, seed, ok, detail, log_path, time.monotonic() - start, cpu, checks)
 
     @staticmethod
     def judge(config, code, text, status=None):
@@ -493,9 +540,11 @@ def main():
         print(f"error: {error}")
         print("0 passed, 1 failed")
         return 1
-    known = load_known_failures(ROOT / args.known_failures)
+    known, list_errors = load_known_failures(ROOT / args.known_failures)
+    for error in list_errors:
+        print(f"FAIL  {error}")
     tests = []
-    errors = 0
+    errors = len(list_errors)
     tests_dir = ROOT / args.tests_dir
     for cfg_path in sorted(tests_dir.glob("*/test.cfg")):
         name = cfg_path.parent.name
@@ -505,6 +554,15 @@ def main():
             tests.append(Test(name, cfg_path))
         except ValueError as error:
             print(f"FAIL  {name}: {error}")
+            errors += 1
+    # Check the list against the tests of the repository, whichever folder this run reads
+    for name, seed in sorted(known):
+        loaded = [test for test in tests if test.name == name]
+        if not (TESTS / name / "test.cfg").is_file():
+            print(f"FAIL  {args.known_failures}: {name} has no {TESTS.relative_to(ROOT)}/{name}/test.cfg")
+            errors += 1
+        elif loaded and seed not in loaded[0].seeds:
+            print(f"FAIL  {args.known_failures}: {name} has no seed {seed}")
             errors += 1
     if args.test:
         for name in set(args.test) - {test.name for test in tests}:
@@ -627,19 +685,28 @@ def main():
     # Summarize
     passed = sum(1 for result in runner.results if result[3])
     failed_runs = [result for result in runner.results if not result[3]]
-    known_runs = [result for result in failed_runs if result[0] in known]
+    known_runs = [result for result in failed_runs if result[4]]
     failed = len(failed_runs) - len(known_runs) + errors
-    failing_names = {result[0] for result in failed_runs}
-    fixed = sorted({result[0] for result in runner.results if result[0] in known and result[0] not in failing_names})
+    # Runs that passed or whose check script named its failed checks
+    seen = {}
+    for name, _, seed, _, _, checks, judged in runner.results:
+        if judged:
+            seen.setdefault((name, seed), [0, set()])
+            seen[(name, seed)][0] += 1
+            seen[(name, seed)][1] |= checks
     elapsed = time.monotonic() - start
     print(f"finished in {elapsed:.0f} s, {runner.seconds:.0f} s of builds and runs, "
           f"{runner.cpu:.0f} s of processor time")
     if release_runs:
         print(f"{release_runs} runs left to the release target (make release-test)")
-    for name in sorted({result[0] for result in known_runs}):
-        print(f"known failure: {name}: {known[name]}")
-    for name in fixed:
-        print(f"listed as known failure but passed every run: {name}")
+    for name, seed, check in sorted({(result[0], result[2], check) for result in known_runs for check in result[5]}):
+        print(f"known failure: {name} seed {seed} {check}: {known[(name, seed)][check]}")
+    # A listed check that no such run of its seed failed is reported, without failing the run
+    for (name, seed), (runs, checks) in sorted(seen.items()):
+        for check in known.get((name, seed), {}):
+            if check not in checks:
+                print(f"listed as known failure but not seen failing in {runs} run{'s' if runs > 1 else ''}: "
+                      f"{name} seed {seed} {check}")
     if known_runs:
         print(f"{len(known_runs)} known failures")
     if runner.skipped:

@@ -108,8 +108,9 @@ listed in `tools/README.rst`.
 ## Measured results
 
 Every figure below was printed by the make target or test named in its row.
-The tests listed in `dv/known_failures.txt` fail, each for the reason given
-there.
+The checks listed in `dv/known_failures.txt` fail, each for the reason given
+there. The list names each by test, seed and check, and any other failure of
+those tests fails the test run.
 
 | Target | Requirement | Measured | Measured by |
 |---|---|---|---|
