@@ -263,6 +263,22 @@ module cor_ring_sched
   end
 
 `ifndef SYNTHESIS
+  logic stop_owed_r;
+
+  // Follow a stop until its release
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stop_owed_r <= 1'b0;
+    end else begin
+      stop_owed_r <= (stop_owed_r || i_stop) && !o_release;
+    end
+  end
+
+  // A stop holds until every span is released, because a packet dropped at the stop
+  // is never sent
+  a_stop_until_release :
+  assert property (@(posedge clk) disable iff (!rst_n) stop_owed_r |-> i_stop);
+
   // A slot is taken only after it was pushed, and the last one only after the walk
   for (genvar inst = 0; inst < NUM_INST; inst++) begin : g_checks
     a_taken_behind :

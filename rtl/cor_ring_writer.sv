@@ -76,6 +76,9 @@ module cor_ring_writer
   ring_state_e state_r;
   logic fault_r;
   logic fault_set;
+  logic stop_held_r;
+  logic disabled_r;
+  logic quiet_r;
   logic stop_request;
   logic stop_now;
   logic clear_now;
@@ -156,7 +159,7 @@ module cor_ring_writer
   logic req_take;
 
   assign seg_bytes = SEG_BYTES_W'(1) << i_seg_log2;
-  assign stop_request = !i_enable || fault_r;
+  assign stop_request = !i_enable || fault_r || stop_held_r;
   assign seq_ready = i_seq_ready;
 
   // Decide what happens to this beat
@@ -191,7 +194,7 @@ module cor_ring_writer
   assign drop_now = take && burst_start && !admit && (i_req.sof || !frame_cut_r);
 
   // Run, clear, arm and stop the writer
-  assign clear_now = (state_r == RING_IDLE) && i_enable && !fault_r && res_idle &&
+  assign clear_now = (state_r == RING_IDLE) && i_enable && !fault_r && quiet_r && res_idle &&
       !close_pending_r && !i_seq_clearing && i_dump_idle;
   assign stop_now = (state_r == RING_RUN) && stop_request && !in_frame_r && !take;
 
@@ -226,6 +229,18 @@ module cor_ring_writer
     end
   end
 
+  // Hold a stop until the writer is idle, so that an enable written again
+  // meanwhile waits for the stop to complete and then clears the table
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stop_held_r <= 1'b0;
+    end else if (state_r == RING_IDLE) begin
+      stop_held_r <= 1'b0;
+    end else if (!i_enable || fault_r) begin
+      stop_held_r <= 1'b1;
+    end
+  end
+
   // Latch faults until the ring is disabled. A move that finds its reservation still in
   // progress drops the frame instead, which needs two moves within about ten clocks.
   assign fault_set = (i_wr_resp_valid && i_wr_resp_err) || i_wr_req_fault || res_fail || i_fault;
@@ -235,8 +250,20 @@ module cor_ring_writer
       fault_r <= 1'b0;
     end else if (fault_set) begin
       fault_r <= 1'b1;
-    end else if (state_r == RING_IDLE && !i_enable) begin
+    end else if (state_r == RING_IDLE && (!i_enable || disabled_r)) begin
       fault_r <= 1'b0;
+    end
+  end
+
+  // Remember a disable after the last fault, so that the fault clears when the
+  // writer is idle even if the ring was enabled again before that
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      disabled_r <= 1'b0;
+    end else if (!i_enable) begin
+      disabled_r <= 1'b1;
+    end else if (fault_set || (state_r == RING_IDLE)) begin
+      disabled_r <= 1'b0;
     end
   end
 
@@ -246,6 +273,15 @@ module cor_ring_writer
       outstanding_r <= '0;
     end else begin
       outstanding_r <= outstanding_r + OUT_W'(req_take) - OUT_W'(i_wr_resp_valid || i_wr_req_fault);
+    end
+  end
+
+  // Register the empty buffer and answered writes of the idle writer for the clear
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      quiet_r <= 1'b0;
+    end else begin
+      quiet_r <= (state_r == RING_IDLE) && !buffer_busy && (outstanding_r == '0);
     end
   end
 
@@ -370,7 +406,8 @@ module cor_ring_writer
   end
 
   assign req_take = o_wr_req_valid && i_wr_req_ready;
-  assign o_running = (state_r != RING_IDLE) || buffer_busy || (outstanding_r != '0) || !i_dump_idle;
+  assign o_running = (state_r != RING_IDLE) || buffer_busy || (outstanding_r != '0) ||
+      !i_dump_idle || (i_enable && (!fault_r || disabled_r));
   assign o_accepting = ((state_r == RING_ARMED) || (state_r == RING_RUN)) && !stop_request;
   assign o_segment = cur_seg_r;
   assign o_slot = slot_r;
@@ -541,6 +578,19 @@ module cor_ring_writer
   // Closes are taken in slot order
   a_close_order :
   assert property (@(posedge clk) disable iff (!rst_n) close_take |-> o_close_slot == closed_slots_r);
+
+  // A stop holds until the writer is idle
+  a_stop_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (state_r != RING_IDLE) && stop_request |=> (state_r == RING_IDLE) || stop_request);
+
+  // The table is cleared and slot 0 starts only with the buffer empty and every write answered
+  a_clear_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      clear_now |-> !buffer_busy && (outstanding_r == '0));
+  a_start_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_now |-> !buffer_busy && (outstanding_r == '0));
 
   // Every burst lies inside the ring
   a_burst_in_ring :

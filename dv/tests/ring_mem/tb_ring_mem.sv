@@ -357,6 +357,52 @@ module tb_ring_mem;
     end
   end
 
+  // Ring writes, table clears and the running status around an enable written again
+  bit again_count = 1'b0;
+  bit again_watch = 1'b0;
+  bit again_released = 1'b0;
+  int again_outstanding;
+  int again_clears;
+  int again_clear_outstanding;
+  bit again_clear_released;
+  longint unsigned again_clear_cycle;
+  int again_stray;
+  logic [AXI_ADDR_W-1:0] again_stray_addr;
+  int again_running_low;
+  bit again_first_seen;
+  logic [AXI_ADDR_W-1:0] again_first_addr;
+  longint unsigned again_first_cycle;
+  logic [AXI_ADDR_W-1:0] again_low;
+  logic [AXI_ADDR_W-1:0] again_high;
+
+  always @(posedge clk) begin
+    if (rst_n && again_watch) begin
+      if (!ring_running) again_running_low++;
+      if (u_ring.seq_clear) begin
+        again_clears++;
+        again_clear_cycle = cycle;
+        again_clear_outstanding = again_outstanding;
+        again_clear_released = again_released;
+      end
+      if (ring_req_valid && wr_req_ready[WR_RING]) begin
+        if (again_clears == 0) begin
+          if (ring_req.addr < again_low || ring_req.addr > again_high) begin
+            if (again_stray == 0) again_stray_addr = ring_req.addr;
+            again_stray++;
+          end
+        end else if (!again_first_seen) begin
+          again_first_seen  = 1'b1;
+          again_first_addr  = ring_req.addr;
+          again_first_cycle = cycle;
+        end
+      end
+    end
+    if (rst_n && again_count) begin
+      if (ring_req_valid && wr_req_ready[WR_RING]) again_outstanding++;
+      if (wr_resp_valid[WR_RING] || wr_req_fault[WR_RING]) again_outstanding--;
+    end
+  end
+
   // Clock count, watchdog and logs
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -918,6 +964,215 @@ module tb_ring_mem;
     table_clear <= 1'b0;
     do @(posedge clk); while (!table_wr_ready);
     expect_value("pins after a clear", $countones(table_pinned), 0);
+  endtask
+
+  // Phase 5, RING_CTRL written 0 and then 1 while the ring runs in its second slot
+  // and the memory holds the ring's write responses. The stop must complete first,
+  // then the table is cleared and slot 0 starts in segment 0.
+  task automatic enable_while_stopping(input int drop_beat, input int off_clocks, input int hold);
+    localparam int FRAME_BYTES = 4096;
+    localparam int FRAMES_BEFORE = 20;
+    localparam int FRAMES_AFTER = 18;
+    localparam int FIRST_FRAME = 5000;
+    localparam int BEATS_PER_WORD = AXI_DATA_W / CHAN_TDATA_W;
+    string name;
+    bit frame_whole;
+    name = $sformatf(
+        "enable again %0d clocks after a stop at beat %0d, responses held %0d",
+        off_clocks,
+        drop_beat,
+        hold
+    );
+    $display("tb: %s", name);
+
+    // Run into segment 1 with 4 KB frames
+    again_outstanding = 0;
+    again_count = 1'b1;
+    ring_enable <= 1'b1;
+    idle(1200);
+    for (int index = 0; index < FRAMES_BEFORE; index++) begin
+      send_frame(FIRST_FRAME + index, 10, 1024);
+    end
+    if (ring_slot != 1 || ring_segment != 1)
+      fail($sformatf(
+           "%s: slot %0d in segment %0d before the stop, expected slot 1 in segment 1",
+           name,
+           ring_slot,
+           ring_segment
+           ));
+
+    // Stop inside the next frame, hold the responses and enable again
+    again_low = RING_BASE + AXI_ADDR_W'(FRAMES_BEFORE * FRAME_BYTES);
+    again_high = again_low + AXI_ADDR_W'(FRAME_BYTES - 1024);
+    again_released = 1'b0;
+    again_clears = 0;
+    again_stray = 0;
+    again_running_low = 0;
+    again_first_seen = 1'b0;
+    fork
+      begin
+        for (int index = 0; index < FRAMES_AFTER; index++) begin
+          send_frame(FIRST_FRAME + FRAMES_BEFORE + index, 10, 1024);
+        end
+        req_valid <= 1'b0;
+      end
+      begin
+        repeat (drop_beat) @(posedge clk);
+        u_memory.set_backpressure(80, 0);
+        ring_enable <= 1'b0;
+        again_watch = 1'b1;
+        fork
+          begin
+            repeat (hold) @(posedge clk);
+            u_memory.set_backpressure(80, 90);
+            again_released = 1'b1;
+          end
+        join_none
+        repeat (off_clocks) @(posedge clk);
+        ring_enable <= 1'b1;
+      end
+    join
+    idle(400);
+    again_watch = 1'b0;
+
+    // The interrupted frame was written whole
+    frame_whole = 1'b1;
+    for (int word = 0; word < FRAME_BYTES / BEAT_BYTES; word++) begin
+      logic [AXI_DATA_W-1:0] expected;
+      for (int quarter = 0; quarter < BEATS_PER_WORD; quarter++) begin
+        expected[CHAN_TDATA_W*quarter+:CHAN_TDATA_W] =
+            beat_data(FIRST_FRAME + FRAMES_BEFORE, BEATS_PER_WORD * word + quarter);
+      end
+      if (u_memory.peek(again_low + AXI_ADDR_W'(word * BEAT_BYTES)) != expected) frame_whole = 1'b0;
+    end
+    if (!frame_whole) fail($sformatf("%s: the frame in progress at the stop is not whole", name));
+
+    // Nothing past that frame before the clear, one clear after the answers, slot 0 after it
+    if (again_stray != 0)
+      fail($sformatf(
+           "%s: %0d ring writes before the clear, the first at %h past the stopped frame",
+           name,
+           again_stray,
+           again_stray_addr
+           ));
+    if (again_clears != 1) fail($sformatf("%s: %0d table clears, expected 1", name, again_clears));
+    if (again_clears != 0 && (again_clear_outstanding != 0 || !again_clear_released))
+      fail($sformatf(
+           "%s: table clear with %0d ring writes unanswered, responses released %0d",
+           name,
+           again_clear_outstanding,
+           again_clear_released
+           ));
+    if (!again_first_seen) begin
+      fail($sformatf("%s: no ring write after the clear", name));
+    end else begin
+      if (again_first_addr != RING_BASE)
+        fail($sformatf(
+             "%s: first write after the clear at %h, expected the ring base", name, again_first_addr
+             ));
+      if (again_first_cycle < again_clear_cycle + 1024)
+        fail($sformatf(
+             "%s: first write %0d clocks after the clear started",
+             name,
+             again_first_cycle - again_clear_cycle
+             ));
+    end
+    if (ring_slot != 0 || ring_segment != 0)
+      fail($sformatf(
+           "%s: slot %0d in segment %0d after the clear, expected slot 0 in segment 0",
+           name,
+           ring_slot,
+           ring_segment
+           ));
+    if (again_running_low != 0)
+      fail($sformatf("%s: RING_STATUS[0] low for %0d clocks", name, again_running_low));
+    if (ring_fault) fail($sformatf("%s: ring fault", name));
+
+    // Stop for the next case
+    ring_enable <= 1'b0;
+    idle(800);
+    if (ring_running) fail($sformatf("%s: ring still running after the last stop", name));
+    again_count = 1'b0;
+  endtask
+
+  // Phase 5, a ring fault and then RING_CTRL written 0 and 1 while the faulted frame
+  // is still being written. The fault clears once the writer is idle, then the
+  // table is cleared and slot 0 starts in segment 0.
+  task automatic enable_after_fault();
+    localparam int FRAME_BYTES = 16384;
+    localparam int FIRST_FRAME = 6000;
+    string name;
+    name = "enable again after a fault inside a frame";
+    $display("tb: %s", name);
+    again_outstanding = 0;
+    again_count = 1'b1;
+    ring_enable <= 1'b1;
+    idle(1200);
+    send_frame(FIRST_FRAME, 11, 4096);
+    send_frame(FIRST_FRAME + 1, 11, 4096);
+    idle(400);
+
+    // Fail the first ring write of the third frame, and disable and enable on the fault
+    again_low = RING_BASE + AXI_ADDR_W'(2 * FRAME_BYTES);
+    again_high = again_low + AXI_ADDR_W'(FRAME_BYTES - 1024);
+    again_released = 1'b1;
+    again_clears = 0;
+    again_stray = 0;
+    again_running_low = 0;
+    again_first_seen = 1'b0;
+    u_memory.add_error_rule(1, 1 << AXI_ID_W, again_low, again_low + AXI_ADDR_W'(FRAME_BYTES - 1),
+                            2'b10, 0, 1);
+    fork
+      send_frame(FIRST_FRAME + 2, 11, 4096);
+      begin
+        while (!ring_fault) @(posedge clk);
+        if (!req_valid) fail($sformatf("%s: the fault came after the frame", name));
+        ring_enable <= 1'b0;
+        again_watch = 1'b1;
+        repeat (8) @(posedge clk);
+        ring_enable <= 1'b1;
+      end
+    join
+    idle(600);
+    u_memory.clear_error_rules();
+    if (ring_fault) fail($sformatf("%s: fault still set after the stop", name));
+    for (int index = 3; index < 8; index++) send_frame(FIRST_FRAME + index, 11, 4096);
+    idle(400);
+    again_watch = 1'b0;
+
+    if (again_stray != 0)
+      fail($sformatf(
+           "%s: %0d ring writes before the clear, the first at %h past the stopped frame",
+           name,
+           again_stray,
+           again_stray_addr
+           ));
+    if (again_clears != 1) fail($sformatf("%s: %0d table clears, expected 1", name, again_clears));
+    if (again_clears != 0 && again_clear_outstanding != 0)
+      fail($sformatf(
+           "%s: table clear with %0d ring writes unanswered", name, again_clear_outstanding));
+    if (!again_first_seen) begin
+      fail($sformatf("%s: no ring write after the clear", name));
+    end else if (again_first_addr != RING_BASE) begin
+      fail($sformatf(
+           "%s: first write after the clear at %h, expected the ring base", name, again_first_addr
+           ));
+    end
+    if (ring_slot != 0 || ring_segment != 0)
+      fail($sformatf(
+           "%s: slot %0d in segment %0d after the clear, expected slot 0 in segment 0",
+           name,
+           ring_slot,
+           ring_segment
+           ));
+    if (again_running_low != 0)
+      fail($sformatf("%s: RING_STATUS[0] low for %0d clocks", name, again_running_low));
+    if (ring_fault) fail($sformatf("%s: ring fault after the clear", name));
+
+    ring_enable <= 1'b0;
+    idle(800);
+    if (ring_running) fail($sformatf("%s: ring still running after the last stop", name));
+    again_count = 1'b0;
   endtask
 
   // Phase 6, the tree clients. IDs and caps are those of the interface's
@@ -1967,6 +2222,11 @@ module tb_ring_mem;
       if (ring_fault) fail($sformatf("ring fault after stop %0d", delay));
     end
     $display("tb: ring enabled again and wrote from its base after 13 stops");
+    enable_while_stopping(128, 8, 300);
+    enable_while_stopping(128, 8, 1500);
+    enable_while_stopping(250, 20, 300);
+    enable_while_stopping(250, 20, 1500);
+    enable_after_fault();
 
     tree_phase();
 

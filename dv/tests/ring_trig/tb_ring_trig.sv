@@ -532,9 +532,37 @@ module tb_ring_trig;
     end
   end
 
-  // Mild backpressure on the dump stream
+  // Mild backpressure on the dump stream, or a stall
+  bit dump_stall = 1'b0;
   always @(posedge clk) begin
-    dump_tready <= rng.chance(85);
+    dump_tready <= rng.chance(85) && !dump_stall;
+  end
+
+  // Table clears, ring writes, dump beats and the running status around an enable written again
+  bit again_watch = 1'b0;
+  int again_clears;
+  longint again_clear_cycle;
+  int again_running_low;
+  int again_beats_after_clear;
+  bit again_first_seen;
+  logic [AXI_ADDR_W-1:0] again_first_addr;
+  longint again_first_cycle;
+
+  always @(posedge clk) begin
+    if (rst_n && again_watch) begin
+      if (!ring_running) again_running_low++;
+      if (u_ring.seq_clear) begin
+        again_clears++;
+        again_clear_cycle = cycle;
+      end
+      if (again_clears != 0 && dump_tvalid && dump_tready) again_beats_after_clear++;
+      if (again_clears != 0 && !again_first_seen && wr_req_valid[WR_RING] &&
+          wr_req_ready[WR_RING]) begin
+        again_first_seen  = 1'b1;
+        again_first_addr  = wr_req[WR_RING].addr;
+        again_first_cycle = cycle;
+      end
+    end
   end
 
   // Token bucket model, checked every clock
@@ -927,7 +955,65 @@ module tb_ring_trig;
     expect_value("ring fault", ring_fault, 0);
     expect_value("frames dropped by the writer", ring_drops, 0);
 
-    $display("tb: phase 8, a dump read error after the ring is enabled again");
+    $display("tb: phase 8, an enable written again while a stalled dump packet holds the stop");
+    streaming <= 1'b0;
+    while (ring_running) @(posedge clk);
+    ring_enable <= 1'b1;
+    repeat (1200) @(posedge clk);
+    break_frame = 64'h7FFF_FFFF;
+    slot_base   = stream_frame;
+    streaming <= 1'b1;
+    wait_frame(int'(slot_base) + 3 * FRAMES_PER_SLOT + 10);
+    packets_before   = packets_seen[0];
+    done_before_stop = spans_done[0];
+    request(0, longint'(stream_frame - 4), 0, 0, 0, "span of at least three slots");
+    while (!(dump_tvalid && dump_tready && dump_tuser[0])) @(posedge clk);
+    dump_stall = 1'b1;
+    while (!(req_valid && req.sof)) @(posedge clk);
+    repeat (16) @(posedge clk);
+    again_clears = 0;
+    again_running_low = 0;
+    again_beats_after_clear = 0;
+    again_first_seen = 1'b0;
+    again_watch = 1'b1;
+    ring_enable <= 1'b0;
+    repeat (8) @(posedge clk);
+    ring_enable <= 1'b1;
+    repeat (300) @(posedge clk);
+    expect_value("table clears while the dump stream stalls", again_clears, 0);
+    dump_stall = 1'b0;
+    repeat (4 * DATA_BEATS) @(posedge clk);
+    if (packets_seen[0] - packets_before < 1 || packets_seen[0] - packets_before > 2) begin
+      fail($sformatf("%0d packets sent after the stop", packets_seen[0] - packets_before));
+    end
+    expect_value("spans ended after the stop", spans_done[0] - done_before_stop, 0);
+    expect_value("span held after the stop", span_busy[0], 0);
+    expect_value("pinned segments after the stop", $countones(u_ring.pinned), 0);
+    expect_value("segments counted after the stop", inst_pinned[0], 0);
+    span_open[0] = 1'b0;
+    expect_value("table clears after the stop", again_clears, 1);
+    repeat (1024 + 4 * FRAME_BEATS) @(posedge clk);
+    again_watch = 1'b0;
+    expect_value("dump beats after the clear", again_beats_after_clear, 0);
+    if (!again_first_seen) begin
+      fail("no ring write after the clear");
+    end else begin
+      if (again_first_addr != RING_BASE)
+        fail($sformatf("first write after the clear at %h, expected the ring base", again_first_addr
+             ));
+      if (again_first_cycle < again_clear_cycle + 1024)
+        fail($sformatf(
+             "first write %0d clocks after the clear started", again_first_cycle - again_clear_cycle
+             ));
+    end
+    expect_value("slot after the clear", ring_slot, 0);
+    expect_value("segment after the clear", ring_segment, 0);
+    expect_value("clocks with RING_STATUS[0] low", again_running_low, 0);
+    expect_value("ring fault", ring_fault, 0);
+    ring_enable <= 1'b0;
+    repeat (4 * FRAME_BEATS) @(posedge clk);
+
+    $display("tb: phase 9, a dump read error after the ring is enabled again");
     streaming <= 1'b0;
     while (ring_running) @(posedge clk);
     ring_enable <= 1'b1;
