@@ -123,6 +123,10 @@ module cor_axi_mem_model
   logic [ADDR_W-1:0] read_error_high[MAX_ERROR_RANGES];
   logic [1:0] read_error_resp[MAX_ERROR_RANGES];
 
+  // Write responses of one ID (or any) held back until a clock, none by default
+  int unsigned hold_id = 0;
+  longint unsigned hold_until = 0;
+
   // Error rules, each matching one direction, one ID (or any) and one address range, and
   // failing COUNT matching bursts (0 for all) after letting the first SKIP through
   int unsigned error_rules = 0;
@@ -311,6 +315,18 @@ module cor_axi_mem_model
     return resp;
   endfunction
 
+  // Hold the write responses of one ID (2^ID_W for any) for a number of clocks from now.
+  // Responses that fall due meanwhile keep their order and are given once the hold ends.
+  task automatic hold_write_responses(input int unsigned id, input int unsigned clocks);
+    hold_id = id;
+    hold_until = now + longint'(clocks);
+    $display("mem: write responses of ID %0d held until clock %0d", id, hold_until);
+  endtask
+
+  function automatic bit response_held(input logic [ID_W-1:0] id);
+    return now < hold_until && (hold_id == RULE_ANY_ID || hold_id == int'(id));
+  endfunction
+
   // Backdoor access
   task automatic poke(input logic [ADDR_W-1:0] addr, input logic [DATA_W-1:0] data);
     memory[beat_index_t'(addr>>BEAT_LOG2)] = data;
@@ -466,7 +482,9 @@ module cor_axi_mem_model
     for (int q = 0; q < bresp_queue.size(); q++) begin
       if (!seen.exists(bresp_queue[q].id)) begin
         seen[bresp_queue[q].id] = 1'b1;
-        if (bresp_queue[q].due <= now) candidates.push_back(q);
+        if (bresp_queue[q].due <= now && !response_held(bresp_queue[q].id)) begin
+          candidates.push_back(q);
+        end
       end
       if (!reorder) break;
     end
@@ -541,6 +559,7 @@ module cor_axi_mem_model
       writes_outstanding = 0;
       foreach (writes_of_id[id]) writes_of_id[id] = 0;
       now = 0;
+      hold_until = 0;
       o_awready <= 1'b0;
       o_wready <= 1'b0;
       o_arready <= 1'b0;

@@ -17,11 +17,13 @@ module cor_tb_adc_source
   longint unsigned clocks_sent;
   longint unsigned beats_sent;
   bit busy;
+  bit stop_request;
 
   initial begin
     clocks_sent = 0;
     beats_sent = 0;
     busy = 1'b0;
+    stop_request = 1'b0;
     o_x_valid = 1'b0;
     o_y_valid = 1'b0;
     o_x_data = '0;
@@ -46,8 +48,13 @@ module cor_tb_adc_source
       return;
     end
     busy = 1'b1;
+    stop_request = 1'b0;
     $display("adc: playing %s", path);
     forever begin
+      if (stop_request) begin
+        $display("adc: %s stopped early", path);
+        break;
+      end
       fields =
           $fscanf(fd, "%h %h %h %h %h %h\n", x_valid, y_valid, x_count, y_count, x_data, y_data);
       if (fields != 6) break;
@@ -67,6 +74,11 @@ module cor_tb_adc_source
     o_y_valid <= 1'b0;
     busy = 1'b0;
     $display("adc: %s done, %0d clocks, %0d beats", path, clocks_sent, beats_sent);
+  endtask
+
+  // End the playing file at the next clock, leaving its remaining lines unplayed
+  task automatic stop();
+    if (busy) stop_request = 1'b1;
   endtask
 
 endmodule

@@ -160,4 +160,139 @@ module cor_tb_axil_master
     o_rready  <= 1'b0;
   endtask
 
+  // Play a schedule file, one clock a line:
+  //   WRITE WADDR WDATA READ RADDR BREADY RREADY FULL (hex)
+  // WRITE 1 queues an address and its data, 2 an address alone and 3 data alone, and READ 1
+  // queues a read. Queued requests go out back to back, so the port sees no idle clock
+  // while any is queued. Every clock is logged into the trace file with the port's values
+  // at its edge. Once the file ends, both ready inputs stay high until every response is in.
+  task automatic play_schedule(input string path, input string trace_path);
+    int fd;
+    int trace_fd;
+    int fields;
+    bit file_done;
+    logic [31:0] write_kind;
+    logic [ADDR_W-1:0] write_addr;
+    logic [DATA_W-1:0] write_data;
+    logic [31:0] read_kind;
+    logic [ADDR_W-1:0] read_addr;
+    logic [31:0] bready_bit;
+    logic [31:0] rready_bit;
+    logic [31:0] full_bit;
+    logic [ADDR_W-1:0] aw_queue[$];
+    logic [DATA_W-1:0] w_queue[$];
+    logic [ADDR_W-1:0] ar_queue[$];
+    int unsigned writes_queued;
+    int unsigned reads_queued;
+    int unsigned b_count;
+    int unsigned r_count;
+    int unsigned clocks;
+
+    fd = $fopen(path, "r");
+    trace_fd = $fopen(trace_path, "w");
+    if (fd == 0 || trace_fd == 0) begin
+      error_count++;
+      $error("axil: cannot open schedule %s or trace %s", path, trace_path);
+      return;
+    end
+    file_done = 1'b0;
+    writes_queued = 0;
+    reads_queued = 0;
+    b_count = 0;
+    r_count = 0;
+    clocks = 0;
+    full_bit = 0;
+    $display("axil: playing schedule %s", path);
+
+    forever begin
+      // Queue this clock's requests
+      if (!file_done) begin
+        fields = $fscanf(
+            fd,
+            "%h %h %h %h %h %h %h %h\n",
+            write_kind,
+            write_addr,
+            write_data,
+            read_kind,
+            read_addr,
+            bready_bit,
+            rready_bit,
+            full_bit
+        );
+        if (fields != 8) file_done = 1'b1;
+      end
+      if (file_done) begin
+        write_kind = 0;
+        read_kind  = 0;
+        bready_bit = 1;
+        rready_bit = 1;
+        full_bit   = 0;
+      end
+      if (write_kind == 1 || write_kind == 2) aw_queue.push_back(write_addr);
+      if (write_kind == 1 || write_kind == 3) w_queue.push_back(write_data);
+      if (write_kind == 1 || write_kind == 2) writes_queued++;
+      if (read_kind == 1) begin
+        ar_queue.push_back(read_addr);
+        reads_queued++;
+      end
+
+      // Drive the queue heads
+      o_awvalid <= aw_queue.size() > 0;
+      o_awaddr  <= aw_queue.size() > 0 ? aw_queue[0] : '0;
+      o_wvalid  <= w_queue.size() > 0;
+      o_wdata   <= w_queue.size() > 0 ? w_queue[0] : '0;
+      o_wstrb   <= '1;
+      o_arvalid <= ar_queue.size() > 0;
+      o_araddr  <= ar_queue.size() > 0 ? ar_queue[0] : '0;
+      o_bready  <= bready_bit[0];
+      o_rready  <= rready_bit[0];
+      @(posedge clk);
+      clocks++;
+
+      // Log the edge, then take the handshakes
+      $fwrite(trace_fd, "%0d %b %b %h %b %b %h %b %b %h %b %b %h %b %b %h %h %0d\n", clocks,
+              o_awvalid, i_awready, o_awaddr, o_wvalid, i_wready, o_wdata, i_bvalid, o_bready,
+              i_bresp, o_arvalid, i_arready, o_araddr, i_rvalid, o_rready, i_rdata, i_rresp,
+              full_bit[0]);
+      if (o_awvalid && i_awready) void'(aw_queue.pop_front());
+      if (o_wvalid && i_wready) void'(w_queue.pop_front());
+      if (o_arvalid && i_arready) void'(ar_queue.pop_front());
+      if (i_bvalid && o_bready) begin
+        b_count++;
+        if (i_bresp != RESP_OKAY) begin
+          error_count++;
+          $error("axil: schedule write response %0d is %0d", b_count, i_bresp);
+        end
+      end
+      if (i_rvalid && o_rready) begin
+        r_count++;
+        if (i_rresp != RESP_OKAY) begin
+          error_count++;
+          $error("axil: schedule read response %0d is %0d", r_count, i_rresp);
+        end
+      end
+
+      if (file_done && aw_queue.size() == 0 && w_queue.size() == 0 && ar_queue.size() == 0 &&
+          b_count >= writes_queued && r_count >= reads_queued) begin
+        break;
+      end
+      if (clocks > timeout_clocks) begin
+        error_count++;
+        $error("axil: schedule timed out, %0d of %0d writes and %0d of %0d reads answered",
+               b_count, writes_queued, r_count, reads_queued);
+        break;
+      end
+    end
+
+    o_awvalid <= 1'b0;
+    o_wvalid  <= 1'b0;
+    o_arvalid <= 1'b0;
+    o_bready  <= 1'b0;
+    o_rready  <= 1'b0;
+    $fclose(fd);
+    $fclose(trace_fd);
+    $display("axil: schedule done in %0d clocks, %0d writes and %0d reads answered", clocks,
+             b_count, r_count);
+  endtask
+
 endmodule

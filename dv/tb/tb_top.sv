@@ -477,6 +477,33 @@ module tb_top
     $display("tb: reset of %0d clocks, first-clock access completed", clocks);
   endtask
 
+  // Read two registers in turn for a number of clocks, logging each value with its clocks
+  int reg_log_fd = 0;
+
+  task automatic reg_log(input longint unsigned clocks, input logic [AXIL_ADDR_W-1:0] addr_a,
+                         input logic [AXIL_ADDR_W-1:0] addr_b);
+    logic [31:0] data;
+    logic [AXIL_ADDR_W-1:0] addr;
+    longint unsigned start;
+    longint unsigned read_start;
+    int unsigned reads;
+    if (reg_log_fd == 0) reg_log_fd = $fopen({outdir, "/reg_log.txt"}, "w");
+    if (reg_log_fd == 0) begin
+      fail("cannot open reg_log.txt");
+      return;
+    end
+    start = clock_count;
+    reads = 0;
+    while (clock_count - start < clocks) begin
+      addr = (reads % 2 == 0) ? addr_a : addr_b;
+      read_start = clock_count;
+      u_axil.read(addr, data);
+      $fwrite(reg_log_fd, "%0d %0d %h %h\n", read_start, clock_count, addr, data);
+      reads++;
+    end
+    $display("tb: %0d register reads logged from clock %0d to %0d", reads, start, clock_count);
+  endtask
+
   // Take the pending interrupt rise of instance i: clear the candidate status bit, then read
   // and pop every queued candidate into the candidate log with the clock of the rise
   task automatic take_candidates(input int unsigned i);
@@ -544,10 +571,19 @@ module tb_top
   // Tree tests add: mem_load FILE (store its "address data" beats before the design reads
   // them), mem_write_log LOW HIGH FILE (log every stored write beat in the range with its
   // clock until the end of the run), traffic_watch LOW HIGH (log the bursts of one more
-  // address range into traffic.txt, up to four ranges).
+  // address range into traffic.txt, up to four ranges). Control port tests add:
+  // axil_schedule FILE TRACE (play a schedule of back-to-back control requests and log every
+  // clock of the port into TRACE). Reset tests add: adc_stop (end the playing ADC file at the
+  // next clock).
+  // Ring stop tests add: mem_hold_b ID CLOCKS (hold the write responses of ID, 16 for any, for
+  // CLOCKS clocks), wait_write_idle ID CLOCKS (wait until no write of ID is outstanding),
+  // reg_log CLOCKS ADDR ADDR (read the two registers in turn for CLOCKS clocks and log
+  // "start end address value" lines, the clocks of each read's start and end, into
+  // reg_log.txt).
   task automatic run_line(input string line);
     string command;
     string name;
+    string text;
     logic [63:0] arg0;
     logic [63:0] arg1;
     logic [63:0] arg2;
@@ -590,6 +626,8 @@ module tb_top
         u_adc.play({outdir, "/", name});
       join_none
       wait (u_adc.busy);
+    end else if (command == "adc_stop") begin
+      u_adc.stop();
     end else if (command == "wait_adc") begin
       while (u_adc.busy) service_watch();
       @(posedge clk);
@@ -675,6 +713,9 @@ module tb_top
     end else if (command == "dump") begin
       void'($sscanf(line, "%s %h %h %s", command, arg0, arg1, name));
       u_mem.dump_range(AXI_ADDR_W'(arg0), arg1, {outdir, "/", name});
+    end else if (command == "axil_schedule") begin
+      void'($sscanf(line, "%s %s %s", command, name, text));
+      u_axil.play_schedule({outdir, "/", name}, {outdir, "/", text});
     end else if (command == "axil_timing") begin
       void'($sscanf(line, "%s %d %d", command, arg0, arg1));
       u_axil.set_timing(32'(arg0), 32'(arg1));
@@ -787,6 +828,23 @@ module tb_top
         $display("tb: traffic range %0d is %h to %h", traffic_ranges, arg0, arg1);
         traffic_ranges++;
       end
+    end else if (command == "mem_hold_b") begin
+      void'($sscanf(line, "%s %d %d", command, arg0, arg1));
+      u_mem.hold_write_responses(32'(arg0), 32'(arg1));
+    end else if (command == "wait_write_idle") begin
+      void'($sscanf(line, "%s %d %d", command, arg0, target));
+      start = clock_count;
+      while (u_mem.writes_of_id[arg0[AXI_ID_W-1:0]] != 0) begin
+        @(posedge clk);
+        if (clock_count - start > target) begin
+          fail($sformatf("writes of ID %0d still outstanding after %0d clocks", arg0, target));
+          break;
+        end
+      end
+      $display("tb: no write of ID %0d outstanding at clock %0d", arg0, clock_count);
+    end else if (command == "reg_log") begin
+      void'($sscanf(line, "%s %d %h %h", command, target, arg0, arg1));
+      reg_log(target, AXIL_ADDR_W'(arg0), AXIL_ADDR_W'(arg1));
     end else if (command == "stats") begin
       for (int r = 0; r < int'(u_mem.error_rules); r++) begin
         $fwrite(regs_fd, "mem_rule%0d_hits %0d\n", r, u_mem.rule_hits(r));
@@ -863,6 +921,7 @@ module tb_top
     if (group_fd != 0) $fclose(group_fd);
     u_mem.close_write_log();
     if (traffic_fd != 0) $fclose(traffic_fd);
+    if (reg_log_fd != 0) $fclose(reg_log_fd);
 
     // Verdict from every checker
     if (script_errors == 0 && u_mem.error_count == 0 && u_axil.error_count == 0 &&
