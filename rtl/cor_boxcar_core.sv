@@ -47,6 +47,7 @@ module cor_boxcar_core
   localparam int SQ_W = 2 * ACC_W;
   localparam int SQ_BEAT_W = SQ_W + 4;
   localparam int ROUND_W = ACC_W + 8 + 13;
+  localparam int DROP_W = $clog2(ROUND_W);
   localparam logic signed [Y_W-1:0] Y_MAX = {1'b0, {(Y_W - 1) {1'b1}}};
   localparam logic signed [Y_W-1:0] Y_MIN = {1'b1, {(Y_W - 1) {1'b0}}};
 
@@ -186,12 +187,16 @@ module cor_boxcar_core
 
   // Stage 1: subtract the mean, scale, round and saturate
   always_ff @(posedge clk) begin
+    logic [DROP_W-1:0] half_bit;
+    logic [DROP_W-1:0] drop_bits;
     s1_tag_r <= restart_mark(in_tag_r, i_inst_restart);
+    half_bit  = DROP_W'(in_tag_r.shift) + DROP_W'(7);
+    drop_bits = DROP_W'(in_tag_r.shift) + DROP_W'(8);
     for (int lane = 0; lane < DRAIN_LANES; lane++) begin
       logic signed [ROUND_W-1:0] centred;
       logic signed [ROUND_W-1:0] scaled;
       centred = (ROUND_W'(in_x_r[lane]) <<< 8) - ROUND_W'(in_mean_r);
-      scaled  = (centred + (ROUND_W'(1) <<< (in_tag_r.shift + 5'd7))) >>> (in_tag_r.shift + 5'd8);
+      scaled  = (centred + (ROUND_W'(1) <<< half_bit)) >>> drop_bits;
       if (scaled > ROUND_W'(Y_MAX)) begin
         s1_y_r[lane] <= Y_MAX;
       end else if (scaled < ROUND_W'(Y_MIN)) begin

@@ -2,6 +2,7 @@
 """Check boxcar peaks, markers and records against the integer model."""
 
 import copy
+import dataclasses
 import json
 import sys
 from pathlib import Path
@@ -150,12 +151,21 @@ def run_model(cfg, rows, actions):
     return expected, interleaved, floats, records, early[0]
 
 
+def shift_in_force(cfg, inst, block):
+    """BOX_SHIFT of an instance's block, from the blocks where it changes."""
+    shift = cfg["shift"]
+    for first_block, value in cfg.get("shifts", {}).get(str(inst), []):
+        if block >= first_block:
+            shift = value
+    return shift
+
+
 def tree_model_check(cfg, rows, actions, got, stored):
-    """Check the peaks and the final statistics and history of every tree
-    trial against the project model's boxcar on tree roots, which takes the
-    warm-up and the time less the sweep from the specification. The model's
-    S/N takes the exact square root, so a peak within SNR_MARGIN of the
-    threshold may be on either side of it."""
+    """Check the peaks and the final statistics and history of every trial
+    that the seed gives sweeps for against the project model's boxcar on
+    tree roots, which takes the warm-up and the time less the sweep from the
+    specification. The model's S/N takes the exact square root, so a peak
+    within SNR_MARGIN of the threshold may be on either side of it."""
     failures = 0
     search_cfg = search.SearchConfig(ndm=cfg["ndm"], snr_thresh=cfg["thresh"], box_shift=cfg["shift"],
                                      warmup=cfg["warmup"])
@@ -194,7 +204,8 @@ def tree_model_check(cfg, rows, actions, got, stored):
         for (segment, block), values in sorted(series.items()):
             if (segment, block) in epochs or state is None:
                 state = search.boxcar_state(len(sweeps))
-            events, snr, sample, quiet = tree_exec.boxcar_block(values, block, search_cfg, sweeps, state)
+            block_cfg = dataclasses.replace(search_cfg, box_shift=shift_in_force(cfg, inst, block))
+            events, snr, sample, quiet = tree_exec.boxcar_block(values, block, block_cfg, sweeps, state)
             for dm in range(len(sweeps)):
                 for row in range(4):
                     row_snr[(segment, block, dm, row)] = snr[dm, row]

@@ -183,6 +183,42 @@ def tree_restart(rng):
     return cfg, beats, pulses, actions
 
 
+def wide_shifts(rng):
+    """Seed 13: shifts at the top of BOX_SHIFT beside a plain instance.
+    Instance 1 runs at 23 and then at 24, instance 2 at 27 and instance 3 at
+    31, each from a commit ahead of the block it first applies to. Their
+    samples span most of the 20-bit range, so that every y_d is 0 and their
+    pulses must make no peak. Instance 0 at shift 2 carries the pulses that
+    must be found."""
+    ndm, blocks, warmup = 3, 8, 2
+    insts = [0, 1, 2, 3]
+    shifts = {0: [[0, 2]], 1: [[0, 23], [4, 24]], 2: [[0, 27]], 3: [[0, 31]]}
+    thresh = 7 * 256
+    cfg = {"shift": 2, "thresh": thresh, "warmup": warmup, "ndm": ndm, "blocks": blocks, "insts": insts,
+           "sweeps": {str(inst): [0] * ndm for inst in insts},
+           "epochs": {str(inst): [[0, 0]] for inst in insts},
+           "shifts": {str(inst): value for inst, value in shifts.items()}}
+    sigma = {0: 90.0 * 4, 1: 60000.0, 2: 90000.0, 3: 120000.0}
+    offset = {0: 20.0, 1: -3000.0, 2: 150000.0, 3: -80000.0}
+    beats = []
+    actions = []
+    pulses = []
+    for block in range(blocks):
+        for inst in insts:
+            # Commit each shift ahead of the block start that takes it
+            for first_block, shift in shifts[inst]:
+                if (first_block == 0 and block == 0) or (first_block > 0 and block == first_block - 1):
+                    actions.append([len(beats), CONFIG, inst, ndm, 0, thresh, shift, warmup])
+            data, found = block_series(rng, ndm, sigma[inst], offset[inst], True if block >= warmup else None)
+            if found is not None and inst == 0:
+                dm0, start, width, snr = found
+                pulses.append((inst, 0, dm0, block * 256 + start, width, snr))
+            block_starts(actions, len(beats), inst, block, blocks)
+            values = np.clip(np.round(data), -(1 << 19), (1 << 19) - 1).astype(int)
+            append_block(beats, inst, block, values)
+    return cfg, beats, pulses, actions
+
+
 def append_block(beats, inst, block, values, sweeps=None):
     """Drain beats of every DM of one block, each trial with its sweep."""
     ndm = values.shape[0]
@@ -326,6 +362,8 @@ def main():
         cfg, beats, pulses, actions = tree_sweeps(np.random.default_rng(1100))
     elif seed == 12:
         cfg, beats, pulses, actions = tree_restart(np.random.default_rng(1200))
+    elif seed == 13:
+        cfg, beats, pulses, actions = wide_shifts(np.random.default_rng(1300))
     else:
         cfg, beats, pulses, actions = scenario(np.random.default_rng(700 + seed), seed)
     cfg["seed"] = seed
