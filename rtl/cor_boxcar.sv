@@ -168,7 +168,7 @@ module cor_boxcar
   // The drain head keeps its beat until taken, only its stale mark may rise
   a_drain_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      i_drain_valid && !o_drain_ready |=> i_drain_valid &&
+      rst_n && i_drain_valid && !o_drain_ready |=> i_drain_valid &&
       $stable(
       {i_drain.inst, i_drain.block, i_drain.dm, i_drain.row, i_drain.part, i_drain.sweep, i_drain.sum}
   ) && $stable(

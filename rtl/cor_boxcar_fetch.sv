@@ -526,7 +526,7 @@ module cor_boxcar_fetch
   // Request stays up until taken
   a_req_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      o_rd_req_valid && !i_rd_req_ready |=> o_rd_req_valid && $stable(
+      rst_n && o_rd_req_valid && !i_rd_req_ready |=> o_rd_req_valid && $stable(
       o_rd_req
   ));
 
@@ -538,7 +538,7 @@ module cor_boxcar_fetch
   // Record beats hold until the loader takes them
   a_rec_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      o_rec_valid && !i_rec_ready |=> o_rec_valid && $stable(
+      rst_n && o_rec_valid && !i_rec_ready |=> o_rec_valid && $stable(
       {o_rec_beat, o_rec_inst, o_rec_dm}
   ));
 

@@ -191,7 +191,7 @@ module cor_boxcar_hist
   // Record beats hold until taken
   a_rec_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      i_rec_valid && !o_rec_ready |=> i_rec_valid && $stable(
+      rst_n && i_rec_valid && !o_rec_ready |=> i_rec_valid && $stable(
       i_rec_beat
   ));
 `endif

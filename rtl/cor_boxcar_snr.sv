@@ -272,7 +272,7 @@ module cor_boxcar_snr
 
   // Events leave at most one per four clocks
   a_event_pace :
-  assert property (@(posedge clk) disable iff (!rst_n) o_event_valid |=> !o_event_valid [* 3]);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && o_event_valid |=> !o_event_valid [* 3]);
 `endif
 
 endmodule

@@ -264,7 +264,7 @@ module cor_boxcar_writer
   // Requests hold until taken
   a_req_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      o_wr_req_valid && !i_wr_req_ready |=> o_wr_req_valid && $stable(
+      rst_n && o_wr_req_valid && !i_wr_req_ready |=> o_wr_req_valid && $stable(
       o_wr_req
   ));
 

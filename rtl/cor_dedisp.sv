@@ -522,7 +522,7 @@ module cor_dedisp
 
   // No job is granted as a changed configuration reaches the scheduler
   a_no_grant_on_move :
-  assert property (@(posedge clk) disable iff (!rst_n) cfg_moved_r && !job_valid |=> !job_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && cfg_moved_r && !job_valid |=> !job_valid);
 
   // A kill is a restart or a held kill
   a_kill_parts :

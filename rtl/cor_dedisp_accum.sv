@@ -562,7 +562,7 @@ module cor_dedisp_accum
   // No root row of a killed instance is written into a bank after the kill
   a_root_live :
   assert property (@(posedge clk) disable iff (!rst_n)
-      i_kill[stage_r.inst] && stage_valid_r && !root_take |=> !root_write);
+      rst_n && i_kill[stage_r.inst] && stage_valid_r && !root_take |=> !root_write);
 
   a_done_one :
   assert property (@(posedge clk) disable iff (!rst_n) !(direct_done && (root_last || root_cut)));

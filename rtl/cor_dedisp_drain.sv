@@ -231,7 +231,7 @@ module cor_dedisp_drain
   // Beat held until taken, with only the stale mark free to rise
   a_drain_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      o_drain_valid && !i_drain_ready |=> o_drain_valid && $stable(
+      rst_n && o_drain_valid && !i_drain_ready |=> o_drain_valid && $stable(
       drain_unmarked
   ));
 
@@ -242,17 +242,17 @@ module cor_dedisp_drain
 
   a_stale_rises_only :
   assert property (@(posedge clk) disable iff (!rst_n)
-      o_drain_valid && !i_drain_ready && o_drain.stale |=> o_drain.stale);
+      rst_n && o_drain_valid && !i_drain_ready && o_drain.stale |=> o_drain.stale);
 
   // A job marked stale stays stale to its last beat
   a_stale_holds :
   assert property (@(posedge clk) disable iff (!rst_n)
-      o_drain_valid && o_drain.stale |=> state_r == ST_IDLE || draining_stale_r);
+      rst_n && o_drain_valid && o_drain.stale |=> state_r == ST_IDLE || draining_stale_r);
 
   // A stale job reports no block end
   a_stale_no_block_done :
   assert property (@(posedge clk) disable iff (!rst_n)
-      beat_take && o_drain.stale |=> o_block_done == '0);
+      rst_n && beat_take && o_drain.stale |=> o_block_done == '0);
 `endif
 
 endmodule

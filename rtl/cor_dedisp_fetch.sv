@@ -661,7 +661,7 @@ module cor_dedisp_fetch
   // Request held until taken, unless a killed leaf read is withdrawn
   a_req_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      o_rd_req_valid && !i_rd_req_ready && !req_drop |=> o_rd_req_valid && $stable(
+      rst_n && o_rd_req_valid && !i_rd_req_ready && !req_drop |=> o_rd_req_valid && $stable(
       o_rd_req
   ));
 

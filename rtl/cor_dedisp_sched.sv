@@ -674,7 +674,7 @@ module cor_dedisp_sched
     a_grant_writes_answered :
     assert property (@(posedge clk) disable iff (!rst_n) grant_onehot[i] && tree_r[i] |-> !tree_wait_r[i]);
     a_tree_wait_set :
-    assert property (@(posedge clk) disable iff (!rst_n) kill[i] |=> tree_wait_r[i]);
+    assert property (@(posedge clk) disable iff (!rst_n) rst_n && kill[i] |=> tree_wait_r[i]);
 
     a_grant_ring_restarted :
     assert property (@(posedge clk) disable iff (!rst_n) grant_onehot[i] |-> !ring_wait_r[i]);
@@ -686,11 +686,13 @@ module cor_dedisp_sched
       best_onehot
   ) && (best_found == (best_onehot != '0)));
 
-  // A stream keeps its delay bank from start to end
+  // A stream keeps its delay bank from start to end. The past clock must be
+  // out of reset too, because a reset of one clock clears the bank while
+  // $past(running) still holds the value from before it.
   for (genvar i = 0; i < NUM_INST; i++) begin : g_bank
     a_stream_bank_kept :
     assert property (@(posedge clk) disable iff (!rst_n) $past(
-        running[i] && !i_inst_restart[i]
+        rst_n && running[i] && !i_inst_restart[i]
     ) |-> $stable(
         stream_bank_r[i]
     ));
@@ -699,7 +701,7 @@ module cor_dedisp_sched
   // One job offered at a time
   a_job_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      o_job_valid && !i_job_taken && !kill[job_inst_r] |=> o_job_valid && $stable(
+      rst_n && o_job_valid && !i_job_taken && !kill[job_inst_r] |=> o_job_valid && $stable(
       o_job
   ) && $stable(
       tree_job_r

@@ -470,14 +470,14 @@ module cor_dedisp_tree
 
   a_root_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      o_root_valid && !i_root_ready |=> o_root_valid && $stable(
+      rst_n && o_root_valid && !i_root_ready |=> o_root_valid && $stable(
       root_unmarked
   ));
 
   // A root row once stale stays stale
   a_root_stale_holds :
   assert property (@(posedge clk) disable iff (!rst_n)
-      o_root_valid && !i_root_ready && o_root.stale |=> o_root.stale);
+      rst_n && o_root_valid && !i_root_ready && o_root.stale |=> o_root.stale);
   a_end_once :
   assert property (@(posedge clk) disable iff (!rst_n) o_job_end_valid |-> !$past(o_job_end_valid));
 

@@ -425,7 +425,7 @@ module cor_dedisp_tree_add
   // Root handshake
   a_root_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      o_root_valid && !i_root_ready |=> o_root_valid && $stable(
+      rst_n && o_root_valid && !i_root_ready |=> o_root_valid && $stable(
       o_root
   ));
 

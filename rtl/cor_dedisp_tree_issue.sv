@@ -760,13 +760,13 @@ module cor_dedisp_tree_issue
   for (genvar t = 0; t < TABLE_DEPTH; t++) begin : g_table
     a_kill_drops_entry :
     assert property (@(posedge clk) disable iff (!rst_n)
-        i_kill[tab_inst_r[t]] && !(go && tab_free == TABLE_IDX_W'(t)) |=> !tab_valid_r[t]);
+        rst_n && i_kill[tab_inst_r[t]] && !(go && tab_free == TABLE_IDX_W'(t)) |=> !tab_valid_r[t]);
     a_valid_busy :
     assert property (@(posedge clk) disable iff (!rst_n) tab_valid_r[t] |-> tab_busy_r[t]);
 
     // A released entry, answered, refused or dropped, is gone a clock later
     a_release_leaves :
-    assert property (@(posedge clk) disable iff (!rst_n) i_table_release[t] |=> !tab_busy_r[t] && !tab_valid_r[t]);
+    assert property (@(posedge clk) disable iff (!rst_n) rst_n && i_table_release[t] |=> !tab_busy_r[t] && !tab_valid_r[t]);
   end
 
   // Released entries and slots were taken
@@ -803,13 +803,13 @@ module cor_dedisp_tree_issue
   // Load request held until taken or withdrawn
   a_load_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      o_leaf_load_valid && !i_leaf_load_ready && !load_withdraw |=> o_leaf_load_valid && $stable(
+      rst_n && o_leaf_load_valid && !i_leaf_load_ready && !load_withdraw |=> o_leaf_load_valid && $stable(
       o_leaf_load
   ));
 
   // No load of an ended job or a killed instance is handed on after the kill
   a_load_live :
-  assert property (@(posedge clk) disable iff (!rst_n) load_withdraw |=> !o_leaf_load_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && load_withdraw |=> !o_leaf_load_valid);
 `endif
 
 endmodule

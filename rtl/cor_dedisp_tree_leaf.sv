@@ -268,7 +268,7 @@ module cor_dedisp_tree_leaf
   assign stale_wait = active_r && i_slot_stale[copy_r.slot] && !i_leaf_loaded[copy_r.half];
 
   a_stale_copy_closes :
-  assert property (@(posedge clk) disable iff (!rst_n) stale_wait ##1 stale_wait |=> !stale_wait);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && stale_wait ##1 stale_wait |=> !stale_wait);
 
   // One copy reported done per clock
   a_done_single :

@@ -422,7 +422,7 @@ module cor_dedisp_tree_plan
   // Handshakes
   a_req_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      o_ent_req_valid && !i_ent_req_ready && !req_withdraw |=> o_ent_req_valid && $stable(
+      rst_n && o_ent_req_valid && !i_ent_req_ready && !req_withdraw |=> o_ent_req_valid && $stable(
       o_ent_req_addr
   ) && $stable(
       o_ent_req_len
@@ -430,7 +430,7 @@ module cor_dedisp_tree_plan
   // Entry held until taken, unless a kill or the time limit ends the job
   a_entry_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      o_entry_valid && !i_entry_ready && !i_kill[job_r.inst] && !job_limit |=> job_killed || (o_entry_valid && $stable(
+      rst_n && o_entry_valid && !i_entry_ready && !i_kill[job_r.inst] && !job_limit |=> job_killed || (o_entry_valid && $stable(
       o_entry
   )));
 
@@ -454,7 +454,7 @@ module cor_dedisp_tree_plan
   // time rule unless an entry fails in the same clock
   a_limit_fault :
   assert property (@(posedge clk) disable iff (!rst_n)
-      job_limit && !job_done |=> o_job_end_valid && o_job_end.limit && o_plan_fault_valid &&
+      rst_n && job_limit && !job_done |=> o_job_end_valid && o_job_end.limit && o_plan_fault_valid &&
       (o_plan_fault.inst == $past(
       job_r.inst
   )) && (o_plan_fault.rule != PLAN_OK));
@@ -462,12 +462,18 @@ module cor_dedisp_tree_plan
   // An entry read of an ended job is withdrawn in the clock after the end
   a_read_withdrawn :
   assert property (@(posedge clk) disable iff (!rst_n)
-      o_ent_req_valid && !i_ent_req_ready && !job_active_r |=> !o_ent_req_valid);
+      rst_n && o_ent_req_valid && !i_ent_req_ready && !job_active_r |=> !o_ent_req_valid);
 
-  // Every end is reported unchanged in the clock after it
+  // Every end is reported unchanged in the clock after it. A reset in the
+  // clock of the end clears the report instead.
   a_end_reported :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      o_job_end_valid == $past(o_job_ending_valid) && (!o_job_end_valid || o_job_end == $past(o_job_ending)));
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> o_job_end_valid == $past(
+      o_job_ending_valid
+  ) && (!o_job_end_valid || o_job_end == $past(
+      o_job_ending
+  )));
 `endif
 
 endmodule

@@ -310,7 +310,7 @@ module cor_dedisp_tree_read
   // Request held until taken
   a_req_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      o_rd_req_valid && !i_rd_req_ready && !drop_held |=> o_rd_req_valid && $stable(
+      rst_n && o_rd_req_valid && !i_rd_req_ready && !drop_held |=> o_rd_req_valid && $stable(
       o_rd_req
   ));
 
@@ -339,7 +339,7 @@ module cor_dedisp_tree_read
   assert property (@(posedge clk) disable iff (!rst_n)
       o_rd_req_valid |-> (req_tag_r.entry ? req_tag_r.seq == i_job_seq : !i_slot_stale[req_tag_r.slot]));
   a_dead_dropped :
-  assert property (@(posedge clk) disable iff (!rst_n) drop_held |=> !o_rd_req_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && drop_held |=> !o_rd_req_valid);
   a_skip_alone :
   assert property (@(posedge clk) disable iff (!rst_n) !(skip_source && drop_held));
 

@@ -249,13 +249,13 @@ module cor_dedisp_tree_write
   // A refused write leaves the table and faults its instance, and an
   // answered one leaves the table
   a_refuse_release :
-  assert property (@(posedge clk) disable iff (!rst_n) i_wr_req_fault |=> o_table_release[$past(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && i_wr_req_fault |=> o_table_release[$past(
       decide_head.table_idx
   )] && o_fault[$past(
       decide_head.inst
   )]);
   a_answer_release :
-  assert property (@(posedge clk) disable iff (!rst_n) i_wr_resp_valid |=> o_table_release[$past(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && i_wr_resp_valid |=> o_table_release[$past(
       answer_head.table_idx
   )]);
 
@@ -265,7 +265,7 @@ module cor_dedisp_tree_write
   // Request held until taken, or dropped once its row is cancelled
   a_req_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      o_wr_req_valid && !i_wr_req_ready |=> req_drop || (o_wr_req_valid && $stable(
+      rst_n && o_wr_req_valid && !i_wr_req_ready |=> req_drop || (o_wr_req_valid && $stable(
       o_wr_req
   )));
 
@@ -278,7 +278,7 @@ module cor_dedisp_tree_write
   assert property (@(posedge clk) disable iff (!rst_n) i_wr_data_ready |-> o_wr_data_valid);
   a_data_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      o_wr_data_valid && !i_wr_data_ready |=> o_wr_data_valid && $stable(
+      rst_n && o_wr_data_valid && !i_wr_data_ready |=> o_wr_data_valid && $stable(
       o_wr_data
   ));
 `endif

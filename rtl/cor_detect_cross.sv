@@ -162,10 +162,10 @@ module cor_detect_cross
 
   // Every beat leaves exactly CROSS_STAGES clocks after it entered
   a_valid_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) i_valid |-> ##CROSS_STAGES o_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && i_valid |-> ##CROSS_STAGES o_valid);
 
   a_gap_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) !i_valid |-> ##CROSS_STAGES !o_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && !i_valid |-> ##CROSS_STAGES !o_valid);
 
   // The truncated product stays within the array's error bound
   a_error_bound :

@@ -139,10 +139,10 @@ module cor_detect_stokes_term
 
   // Every beat leaves exactly STOKES_STAGES clocks after it entered
   a_valid_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) i_valid |-> ##STOKES_STAGES o_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && i_valid |-> ##STOKES_STAGES o_valid);
 
   a_gap_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) !i_valid |-> ##STOKES_STAGES !o_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && !i_valid |-> ##STOKES_STAGES !o_valid);
 
   // Scaled terms fit the output without wrapping
   function automatic bit fits(logic signed [STOKES_SUM_W-1:0] value, int shift);

@@ -404,7 +404,7 @@ module cor_fft
   assert property (@(posedge clk) disable iff (!rst_n) in_valid_r |-> in_sof_r == expect_sof_r);
 
   a_frame_whole :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid_r && !in_eof_r |=> in_valid_r);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && in_valid_r && !in_eof_r |=> in_valid_r);
 
   // Change the size only with the FFT empty
   a_mode_idle :

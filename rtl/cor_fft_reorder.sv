@@ -254,7 +254,7 @@ module cor_fft_reorder
   assert property (@(posedge clk) disable iff (!rst_n) i_sof |-> i_valid && i_pos == '0);
 
   a_sub_whole :
-  assert property (@(posedge clk) disable iff (!rst_n) i_valid && i_pos != last_pos |=> i_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && i_valid && i_pos != last_pos |=> i_valid);
 `endif
 
 endmodule

@@ -489,10 +489,10 @@ module cor_mem
 `ifndef SYNTHESIS
   // Data channel handshake
   a_w_held :
-  assert property (@(posedge clk) disable iff (!rst_n) o_m_axi_wvalid && !i_m_axi_wready |=> o_m_axi_wvalid);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && o_m_axi_wvalid && !i_m_axi_wready |=> o_m_axi_wvalid);
   a_w_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      o_m_axi_wvalid && !i_m_axi_wready |=> $stable(
+      rst_n && o_m_axi_wvalid && !i_m_axi_wready |=> $stable(
       o_m_axi_wdata
   ) && $stable(
       o_m_axi_wlast

@@ -116,7 +116,7 @@ module cor_mem_fifo #(
   assert property (@(posedge clk) disable iff (!rst_n)
       (wr_next_r == wr_ptr_r + 1'b1) && (rd_next_r == rd_ptr_r + 1'b1));
   a_output_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) o_valid && !i_ready |=> o_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && o_valid && !i_ready |=> o_valid && $stable(
       o_data
   ));
 `endif

@@ -379,9 +379,9 @@ module cor_mem_port
 `ifndef SYNTHESIS
   // Address channel handshake
   a_ax_held :
-  assert property (@(posedge clk) disable iff (!rst_n) o_ax_valid && !i_ax_ready |=> o_ax_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && o_ax_valid && !i_ax_ready |=> o_ax_valid);
   a_ax_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) o_ax_valid && !i_ax_ready |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && o_ax_valid && !i_ax_ready |=> $stable(
       o_ax_id
   ) && $stable(
       o_ax_addr

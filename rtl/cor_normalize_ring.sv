@@ -519,7 +519,7 @@ module cor_normalize_ring
   // The request holds until taken
   a_req_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      o_wr_req_valid && !i_wr_req_ready |=> o_wr_req_valid && $stable(
+      rst_n && o_wr_req_valid && !i_wr_req_ready |=> o_wr_req_valid && $stable(
       o_wr_req
   ));
 
@@ -555,7 +555,7 @@ module cor_normalize_ring
   // The restarted stream's first tile survives the end of the restart
   a_restart_new_tile :
   assert property (@(posedge clk) disable iff (!rst_n)
-      resolve && (overtake || overtaken_r) |=> ready_r[read_half_r] || (done_delay_r != '0));
+      rst_n && resolve && (overtake || overtaken_r) |=> ready_r[read_half_r] || (done_delay_r != '0));
 
   // An overrun is the first write at or past the oldest needed sample plus the ring
   a_overrun_limit :
@@ -566,7 +566,7 @@ module cor_normalize_ring
 
   // The overrun port follows the refused write by one clock
   a_overrun_port :
-  assert property (@(posedge clk) disable iff (!rst_n) overrun |=> o_overrun);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && overrun |=> o_overrun);
 
   a_overrun_cause :
   assert property (@(posedge clk) disable iff (!rst_n) o_overrun |-> $past(overrun));

@@ -425,7 +425,7 @@ module cor_normalize_sk_close
 
   // A lookup of another instance, or no lookup, answers zero
   a_lookup_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) !lookup_hit |-> ##2 o_sk_flags == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && !lookup_hit |-> ##2 o_sk_flags == '0);
 
   // A never goes negative, so its high limb fits
   a_spread_range :

@@ -586,7 +586,7 @@ module cor_pfb
 
   // Beats of a frame are contiguous
   assert property (@(posedge clk) disable iff (!rst_n)
-      (o_lane_valid && !o_lane.eof) |=> o_lane_valid && !o_lane.sof);
+      rst_n && (o_lane_valid && !o_lane.eof) |=> o_lane_valid && !o_lane.sof);
 
   // The active configuration follows the first frame of a new mode
   assert property (@(posedge clk) disable iff (!rst_n)

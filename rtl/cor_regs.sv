@@ -439,9 +439,9 @@ module cor_regs
 
   // No read is taken while a pop settles, and pops never overlap
   a_pop_read_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) pop_write |=> rd_hold [* 2]);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && pop_write |=> rd_hold [* 2]);
   a_pop_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) pop_write |=> !pop_write [* 2]);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && pop_write |=> !pop_write [* 2]);
   a_pop_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(o_cand_pop));
 `endif

@@ -170,10 +170,10 @@ module cor_regs_axil
   // Responses hold until taken
   a_b_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      o_s_axil_bvalid && !i_s_axil_bready |=> o_s_axil_bvalid);
+      rst_n && o_s_axil_bvalid && !i_s_axil_bready |=> o_s_axil_bvalid);
   a_r_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      o_s_axil_rvalid && !i_s_axil_rready |=> o_s_axil_rvalid && $stable(
+      rst_n && o_s_axil_rvalid && !i_s_axil_rready |=> o_s_axil_rvalid && $stable(
       o_s_axil_rdata
   ));
 

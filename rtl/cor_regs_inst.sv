@@ -590,7 +590,7 @@ module cor_regs_inst
   // A start from idle or faulted restarts at once
   a_restart :
   assert property (@(posedge clk) disable iff (!rst_n)
-      start_now |=> o_restart && (state_r == INST_RUNNING));
+      rst_n && start_now |=> o_restart && (state_r == INST_RUNNING));
 
   // Restart fields change only at a restart or outside a running stream
   a_restart_fields :
@@ -615,7 +615,7 @@ module cor_regs_inst
   // A faulted instance leaves only through clear fault or stays
   a_faulted_exit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (state_r == INST_FAULTED) && !clear_cmd |=> state_r == INST_FAULTED);
+      rst_n && (state_r == INST_FAULTED) && !clear_cmd |=> state_r == INST_FAULTED);
 
   // Restart only into a running stream
   a_restart_running :
@@ -623,7 +623,7 @@ module cor_regs_inst
 
   // A mode change restarts every instance that stays running
   a_mode_restart :
-  assert property (@(posedge clk) disable iff (!rst_n) mode_restart |=> o_restart);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && mode_restart |=> o_restart);
 
   // A pop leaves only for a queue that showed a candidate
   a_pop_nonempty :
@@ -632,7 +632,7 @@ module cor_regs_inst
   // A plan fault is recorded only as the cause of the fault it raises
   a_plan_record :
   assert property (@(posedge clk) disable iff (!rst_n)
-      plan_fault_taken |=> (cause_r == FAULT_PLAN) && (plan_rule_r == $past(
+      rst_n && plan_fault_taken |=> (cause_r == FAULT_PLAN) && (plan_rule_r == $past(
       i_plan_rule
   )) && (plan_entry_r == $past(
       i_plan_entry
@@ -640,7 +640,7 @@ module cor_regs_inst
 
   // The plan cause never wins over a memory fault of the same clock
   a_plan_rank :
-  assert property (@(posedge clk) disable iff (!rst_n) fault_taken && i_fault |=> (cause_r == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && fault_taken && i_fault |=> (cause_r == $past(
       i_fault_cause
   )) && $stable(
       {plan_rule_r, plan_entry_r}

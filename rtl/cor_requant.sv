@@ -302,9 +302,9 @@ module cor_requant
   // Stream rules
   a_tvalid_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      o_chan_tvalid && !i_chan_tready |=> o_chan_tvalid);
+      rst_n && o_chan_tvalid && !i_chan_tready |=> o_chan_tvalid);
   a_payload_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) o_chan_tvalid && !i_chan_tready |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && o_chan_tvalid && !i_chan_tready |=> $stable(
       o_chan_tdata
   ) && $stable(
       o_chan_tlast

@@ -580,7 +580,7 @@ module cor_sifter
   // A peak is placed in three clocks
   a_peak_clocks :
   assert property (@(posedge clk) disable iff (!rst_n)
-      state_r == SIFT_EVAL && event_r.kind == EVENT_PEAK |=>
+      rst_n && state_r == SIFT_EVAL && event_r.kind == EVENT_PEAK |=>
       state_r == SIFT_SELECT ##1 state_r == SIFT_APPLY);
 
   // The weakest slot is the one a scan in slot order keeps. Only a full set

@@ -280,7 +280,7 @@ module cor_top_checks
 
   // Streams: valid holds with a stable beat until ready
   a_chan_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) i_chan_tvalid && !i_chan_tready |=>
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && i_chan_tvalid && !i_chan_tready |=>
       i_chan_tvalid && $stable(
       i_chan_tdata
   ) && $stable(
@@ -289,7 +289,7 @@ module cor_top_checks
       i_chan_tuser
   ));
   a_dump_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) i_dump_tvalid && !i_dump_tready |=>
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && i_dump_tvalid && !i_dump_tready |=>
       i_dump_tvalid && $stable(
       i_dump_tdata
   ) && $stable(
@@ -311,7 +311,7 @@ module cor_top_checks
 
   // Write address: held stable until ready, full beats, INCR, within a 4 KB page
   a_aw_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) i_m_axi_awvalid && !i_m_axi_awready |=>
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && i_m_axi_awvalid && !i_m_axi_awready |=>
       i_m_axi_awvalid && $stable(
       i_m_axi_awid
   ) && $stable(
@@ -338,7 +338,7 @@ module cor_top_checks
 
   // Write data: held stable until ready, full strobes
   a_w_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) i_m_axi_wvalid && !i_m_axi_wready |=>
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && i_m_axi_wvalid && !i_m_axi_wready |=>
       i_m_axi_wvalid && $stable(
       i_m_axi_wdata
   ) && $stable(
@@ -367,7 +367,7 @@ module cor_top_checks
 
   // Write responses: only for an outstanding write of that ID whose data is complete
   a_b_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) i_m_axi_bvalid && !i_m_axi_bready |=>
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && i_m_axi_bvalid && !i_m_axi_bready |=>
       i_m_axi_bvalid && $stable(
       i_m_axi_bid
   ) && $stable(
@@ -395,7 +395,7 @@ module cor_top_checks
 
   // Read address: held stable until ready, full beats, INCR, within a 4 KB page
   a_ar_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) i_m_axi_arvalid && !i_m_axi_arready |=>
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && i_m_axi_arvalid && !i_m_axi_arready |=>
       i_m_axi_arvalid && $stable(
       i_m_axi_arid
   ) && $stable(
@@ -422,7 +422,7 @@ module cor_top_checks
 
   // Read data: only for an outstanding read of that ID, last on the burst's final beat
   a_r_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) i_m_axi_rvalid && !i_m_axi_rready |=>
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && i_m_axi_rvalid && !i_m_axi_rready |=>
       i_m_axi_rvalid && $stable(
       i_m_axi_rid
   ) && $stable(
@@ -449,29 +449,29 @@ module cor_top_checks
 
   // Control requests: the master holds each request stable until ready
   a_lite_aw_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) i_s_axil_awvalid && !i_s_axil_awready |=>
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && i_s_axil_awvalid && !i_s_axil_awready |=>
       i_s_axil_awvalid && $stable(
       i_s_axil_awaddr
   ));
   a_lite_w_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) i_s_axil_wvalid && !i_s_axil_wready |=>
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && i_s_axil_wvalid && !i_s_axil_wready |=>
       i_s_axil_wvalid && $stable(
       i_s_axil_wdata
   ));
   a_lite_ar_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) i_s_axil_arvalid && !i_s_axil_arready |=>
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && i_s_axil_arvalid && !i_s_axil_arready |=>
       i_s_axil_arvalid && $stable(
       i_s_axil_araddr
   ));
 
   // Control responses: held stable until ready, OKAY, one per accepted access
   a_lite_b_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) i_s_axil_bvalid && !i_s_axil_bready |=>
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && i_s_axil_bvalid && !i_s_axil_bready |=>
       i_s_axil_bvalid && $stable(
       i_s_axil_bresp
   ));
   a_lite_r_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) i_s_axil_rvalid && !i_s_axil_rready |=>
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && i_s_axil_rvalid && !i_s_axil_rready |=>
       i_s_axil_rvalid && $stable(
       i_s_axil_rdata
   ) && $stable(
@@ -487,11 +487,13 @@ module cor_top_checks
   a_lite_r_outstanding :
   assert property (@(posedge clk) disable iff (!rst_n)
       i_s_axil_rvalid |-> lite_ar_count_r != lite_r_count_r);
-  a_lite_one_each :
+
+  // Hold at most two writes and one read besides each waiting response
+  a_lite_capacity :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lite_ar_count_r - lite_r_count_r <= count_t'(1) &&
-      lite_aw_count_r - lite_b_count_r <= count_t'(1) &&
-      lite_w_count_r - lite_b_count_r <= count_t'(1));
+      lite_ar_count_r - lite_r_count_r <= count_t'(1) + count_t'(i_s_axil_rvalid) &&
+      lite_aw_count_r - lite_b_count_r <= count_t'(2) + count_t'(i_s_axil_bvalid) &&
+      lite_w_count_r - lite_b_count_r <= count_t'(2) + count_t'(i_s_axil_bvalid));
 
 endmodule
 `endif

@@ -68,6 +68,10 @@ BANK_SWAP = {22: (0, 3, 10, (1030, 0, 200, 600), "across"),
 # and the old stream's last tile write
 RING_LAG = {24: 60}
 
+# Engine reset of each seed: the grant it follows by 50 clocks, and its length
+# in clocks
+RESET = {8: (3, 3), 29: (3, 1)}
+
 
 def scenario(seed, rng):
     """Instances of each seed: ndm, dm0, step (samples x 2^8), nf, blocks, period, restart.
@@ -102,7 +106,7 @@ def scenario(seed, rng):
             1: inst(65, 2000, 1024, 8, 3, fault=2),
             2: inst(14, 100, 2048, 16, 3),
         }
-    if seed == 8:
+    if seed in (8, 29):
         return 768, False, {
             0: inst(14, 3000, 2048, 16, 2),
             3: inst(65, 100, 512, 16, 2),
@@ -289,8 +293,8 @@ def main():
     new_table = delay_table(mode, True, np.random.default_rng(5000 + seed)) if swap else table
     late_table = delay_table(mode, True, np.random.default_rng(6000 + seed)) if swap else table
 
-    reset_grant = 3 if seed == 8 else 0
-    lines = [f"{MODES[mode]} 100 80 {DRAIN_PERCENT.get(seed, 70)} {reset_grant}"]
+    reset_grant, reset_clocks = RESET.get(seed, (0, 0))
+    lines = [f"{MODES[mode]} 100 80 {DRAIN_PERCENT.get(seed, 70)} {reset_grant} {reset_clocks}"]
     hex_lines = []
     rings = {}
     # A separate generator keeps the other draws of each seed as they were
@@ -348,6 +352,8 @@ def main():
         np.save(outdir / "delay_new.npy", new_table)
         print(f"gen: delay bank swaps {offset} clocks after instance {index} takes its job {job}, "
               f"restarts " + ", ".join(f"{i} at +{lags[i]}" for i in sorted(instances)))
+    if reset_grant:
+        print(f"gen: engine reset of {reset_clocks} clocks, 50 clocks after grant {reset_grant}")
     if seed in RING_LAG:
         (outdir / "ring_lag.txt").write_text(f"{RING_LAG[seed]}\n")
         print(f"gen: ring counts restart {RING_LAG[seed]} clocks after each restart")

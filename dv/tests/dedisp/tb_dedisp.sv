@@ -124,6 +124,7 @@ module tb_dedisp;
   int ready_percent;
   int drain_percent;
   int reset_grant;
+  int reset_clocks;
   longint reset_at = -1;
   int resets_seen = 0;
   int active[NUM_INST];
@@ -210,9 +211,17 @@ module tb_dedisp;
     path = {outdir, "/config.txt"};
     file = $fopen(path, "r");
     if (file == 0) $fatal(1, "cannot open %s", path);
-    fields = $fscanf(file, "%d %d %d %d %d", mode_code, latency, ready_percent, drain_percent,
-                     reset_grant);
-    if (fields != 5) $fatal(1, "bad config header");
+    fields = $fscanf(
+        file,
+        "%d %d %d %d %d %d",
+        mode_code,
+        latency,
+        ready_percent,
+        drain_percent,
+        reset_grant,
+        reset_clocks
+    );
+    if (fields != 6) $fatal(1, "bad config header");
     for (int i = 0; i < NUM_INST; i++) begin
       fields = $fscanf(
           file,
@@ -364,11 +373,11 @@ module tb_dedisp;
     // Reset the engine in mid-traffic and start every instance again
     if (reset_grant > 0) begin
       wait (reset_at >= 0 && cycle >= reset_at);
-      $display("tb_dedisp: reset at cycle %0d", cycle);
+      $display("tb_dedisp: reset of %0d clocks at cycle %0d", reset_clocks, cycle);
       rst_n <= 1'b0;
       $fdisplay(drain_file, "X");
       $fdisplay(grant_file, "X");
-      repeat (3) @(posedge clk);
+      repeat (reset_clocks) @(posedge clk);
       rst_n <= 1'b1;
       resets_seen = 1;
       @(posedge clk);
@@ -649,7 +658,7 @@ module tb_dedisp;
   cor_tb_mem_client #(
       .DECIDE_MIN(1),
       .DECIDE_MAX(3),
-      .MAX_READS(MAX_PENDING)
+      .MAX_READS (MAX_PENDING)
   ) u_mem (
       .clk(clk),
       .rst_n(rst_n),
