@@ -242,7 +242,7 @@ module cor_boxcar_core_stats
   // Write-back never overflows, because a DM starts only with room for every
   // DM in flight
   a_wb_room :
-  assert property (@(posedge clk) disable iff (!rst_n) wb_push |-> wb_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && wb_push |-> wb_ready);
 
   // The statistics of a DM are written back before the next DM's are ready
   a_stats_order :

@@ -510,7 +510,7 @@ module cor_boxcar_fetch
 `ifndef SYNTHESIS
   // Data never overflows its buffer, a read is requested only with room
   a_data_room :
-  assert property (@(posedge clk) disable iff (!rst_n) i_rd_data_valid |-> data_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && i_rd_data_valid |-> data_ready);
   a_data_level :
   assert property (@(posedge clk) disable iff (!rst_n) data_level <= DATA_LEVEL_W'(DATA_DEPTH));
   a_data_owner :

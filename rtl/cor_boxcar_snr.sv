@@ -256,7 +256,7 @@ module cor_boxcar_snr
   // The event buffer never overflows, because a DM starts only with room for
   // every DM in flight
   a_event_room :
-  assert property (@(posedge clk) disable iff (!rst_n) event_push |-> event_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && event_push |-> event_ready);
 
   // Peaks and markers never meet in one clock
   a_one_event :

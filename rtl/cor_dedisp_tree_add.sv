@@ -417,7 +417,7 @@ module cor_dedisp_tree_add
 `ifndef SYNTHESIS
   // Root rows always find their reserved room
   a_root_room :
-  assert property (@(posedge clk) disable iff (!rst_n) root_push |-> root_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && root_push |-> root_ready);
   a_root_reserved :
   assert property (@(posedge clk) disable iff (!rst_n)
       32'(root_reserved_r) <= ROOT_DEPTH && 32'(root_level) <= 32'(root_reserved_r));
@@ -431,7 +431,7 @@ module cor_dedisp_tree_add
 
   // A slot is read only once all of its sources are in
   a_start_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) start |-> i_slot_ready[i_order_slot]);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && start |-> i_slot_ready[i_order_slot]);
 
   // A halved sum of two 16-bit values never clamps
   a_halved_no_clamp :

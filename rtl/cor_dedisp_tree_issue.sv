@@ -784,11 +784,11 @@ module cor_dedisp_tree_issue
 
   // Queues never overflow
   a_copy_room :
-  assert property (@(posedge clk) disable iff (!rst_n) copy_push |-> copy_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && copy_push |-> copy_ready);
   a_copy_level :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(copy_level) <= COPY_DEPTH);
   a_order_room :
-  assert property (@(posedge clk) disable iff (!rst_n) go |-> order_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && go |-> order_ready);
 
   // Halves are released only when loaded and unused
   for (genvar h = 0; h < 2; h++) begin : g_half

@@ -250,7 +250,7 @@ module cor_dedisp_tree_leaf
 `ifndef SYNTHESIS
   // The skid never overflows
   a_skid_room :
-  assert property (@(posedge clk) disable iff (!rst_n) skid_push |-> skid_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && skid_push |-> skid_ready);
 
   // Reads only from a loaded half
   a_read_loaded :

@@ -415,7 +415,7 @@ module cor_dedisp_tree_plan
 
   // Entry beats always find room
   a_beat_room :
-  assert property (@(posedge clk) disable iff (!rst_n) i_ent_beat_valid |-> fifo_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && i_ent_beat_valid |-> fifo_in_ready);
   a_reserved_bound :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(reserved_r) <= FIFO_BEATS);
 

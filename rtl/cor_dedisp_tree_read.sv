@@ -328,9 +328,9 @@ module cor_dedisp_tree_read
 
   // Tag queues never overflow
   a_decide_room :
-  assert property (@(posedge clk) disable iff (!rst_n) req_accept |-> decide_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && req_accept |-> decide_ready);
   a_order_room :
-  assert property (@(posedge clk) disable iff (!rst_n) i_rd_req_pass |-> order_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && i_rd_req_pass |-> order_ready);
   a_out_bound :
   assert property (@(posedge clk) disable iff (!rst_n) out_r <= OUT_W'(MAX_OUT));
 

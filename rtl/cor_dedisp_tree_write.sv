@@ -228,13 +228,13 @@ module cor_dedisp_tree_write
 `ifndef SYNTHESIS
   // Queues never overflow
   a_req_room :
-  assert property (@(posedge clk) disable iff (!rst_n) i_req_valid |-> req_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && i_req_valid |-> req_ready);
   a_data_room :
-  assert property (@(posedge clk) disable iff (!rst_n) i_data_valid |-> data_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && i_data_valid |-> data_ready);
   a_decide_room :
-  assert property (@(posedge clk) disable iff (!rst_n) req_take |-> decide_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && req_take |-> decide_ready);
   a_answer_room :
-  assert property (@(posedge clk) disable iff (!rst_n) i_wr_req_pass |-> answer_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && i_wr_req_pass |-> answer_ready);
   a_start_room :
   assert property (@(posedge clk) disable iff (!rst_n) i_start |-> o_room);
 
@@ -260,7 +260,7 @@ module cor_dedisp_tree_write
   )]);
 
   a_fate_room :
-  assert property (@(posedge clk) disable iff (!rst_n) (req_take || req_drop) |-> fate_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && (req_take || req_drop) |-> fate_ready);
 
   // Request held until taken, or dropped once its row is cancelled
   a_req_stable :

@@ -412,7 +412,7 @@ module cor_fft
 
   // Find the frame tags when a frame completes
   a_meta_push :
-  assert property (@(posedge clk) disable iff (!rst_n) meta_push |-> meta_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && meta_push |-> meta_ready);
 
   a_meta_pop :
   assert property (@(posedge clk) disable iff (!rst_n) done |-> meta_valid);

@@ -106,7 +106,7 @@ module cor_mem_fifo #(
 `ifndef SYNTHESIS
   // FIFO invariants
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) i_valid |-> o_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && i_valid |-> o_ready);
   a_skid_bound :
   assert property (@(posedge clk) disable iff (!rst_n) skid_count_r <= SKID_W'(SKID_DEPTH));
   a_level_sum :

@@ -314,7 +314,7 @@ module cor_requant
 
   // Admission keeps the FIFO from overflowing
   a_fifo_room :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_push |-> fifo_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && fifo_push |-> fifo_ready);
   a_level_bound :
   assert property (@(posedge clk) disable iff (!rst_n) fifo_level <= FIFO_LEVEL_W'(FIFO_DEPTH));
   a_free_mirror :

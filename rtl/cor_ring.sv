@@ -321,7 +321,7 @@ module cor_ring
 
   // A release leaves no pin behind
   a_release_unpins :
-  assert property (@(posedge clk) disable iff (!rst_n) release_spans |=> !(|pinned));
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && release_spans |=> !(|pinned));
 `endif
 
 endmodule

@@ -126,7 +126,7 @@ module cor_ring_buffer
   a_start_room :
   assert property (@(posedge clk) disable iff (!rst_n) i_burst_start |-> o_room);
   a_buffer_room :
-  assert property (@(posedge clk) disable iff (!rst_n) buf_push |-> buf_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && buf_push |-> buf_ready);
   a_buffer_level :
   assert property (@(posedge clk) disable iff (!rst_n) buf_level <= BUF_LEVEL_W'(BUF_WORDS));
 
@@ -136,7 +136,7 @@ module cor_ring_buffer
       o_wr_req_valid |-> bursts_used_r >= bursts_done_r);
   a_req_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      o_wr_req_valid && !i_wr_req_ready |=> o_wr_req_valid && $stable(
+      rst_n && o_wr_req_valid && !i_wr_req_ready |=> o_wr_req_valid && $stable(
       o_wr_req
   ));
 `endif

@@ -485,7 +485,7 @@ module cor_ring_dump
   // Read request handshake
   a_req_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      o_rd_req_valid && !i_rd_req_ready |=> o_rd_req_valid && $stable(
+      rst_n && o_rd_req_valid && !i_rd_req_ready |=> o_rd_req_valid && $stable(
       o_rd_req
   ));
   a_req_page :

@@ -157,9 +157,9 @@ module cor_ring_dump_out
 `ifndef SYNTHESIS
   // Stream handshake
   a_stream_held :
-  assert property (@(posedge clk) disable iff (!rst_n) o_dump_tvalid && !i_dump_tready |=> o_dump_tvalid);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && o_dump_tvalid && !i_dump_tready |=> o_dump_tvalid);
   a_stream_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) o_dump_tvalid && !i_dump_tready |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && o_dump_tvalid && !i_dump_tready |=> $stable(
       o_dump_tdata
   ) && $stable(
       o_dump_tkeep

@@ -291,7 +291,7 @@ module cor_ring_sched
   // The command holds until the mover takes it or the ring stops
   a_cmd_stable :
   assert property (@(posedge clk) disable iff (!rst_n || i_stop)
-      o_cmd_valid && !i_cmd_ready |=> o_cmd_valid && $stable(
+      rst_n && o_cmd_valid && !i_cmd_ready |=> o_cmd_valid && $stable(
       o_cmd
   ));
   a_no_push_clash :

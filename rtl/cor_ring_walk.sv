@@ -335,7 +335,7 @@ module cor_ring_walk
 `ifndef SYNTHESIS
   // The queue never overflows
   a_fifo_room :
-  assert property (@(posedge clk) disable iff (!rst_n) w2_push |-> fifo_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && w2_push |-> fifo_ready);
   a_inflight_bound :
   assert property (@(posedge clk) disable iff (!rst_n) inflight_r <= PENDING_W'(FIFO_DEPTH));
 

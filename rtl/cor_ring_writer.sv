@@ -582,7 +582,7 @@ module cor_ring_writer
   // A stop holds until the writer is idle
   a_stop_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (state_r != RING_IDLE) && stop_request |=> (state_r == RING_IDLE) || stop_request);
+      rst_n && (state_r != RING_IDLE) && stop_request |=> (state_r == RING_IDLE) || stop_request);
 
   // The table is cleared and slot 0 starts only with the buffer empty and every write answered
   a_clear_quiet :

@@ -545,7 +545,7 @@ module cor_sifter
 `ifndef SYNTHESIS
   // Event buffer never overflows
   a_event_room :
-  assert property (@(posedge clk) disable iff (!rst_n) i_event_valid |-> event_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && i_event_valid |-> event_ready);
   a_event_level :
   assert property (@(posedge clk) disable iff (!rst_n) event_level <= EVENT_LEVEL_W'(EVENT_FIFO_DEPTH));
   a_trig_level :

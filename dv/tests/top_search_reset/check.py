@@ -10,7 +10,10 @@ sys.path.insert(0, HERE)
 
 import gen  # noqa: E402
 import search_stim as ss  # noqa: E402
+from cor_model import checker  # noqa: E402
 from search_stim import io, search  # noqa: E402
+
+CHAN_TOLERANCE = 2
 
 
 def main():
@@ -26,7 +29,21 @@ def main():
     for name in ("RING_DROP_COUNT", "FRAME_DROP_COUNT"):
         verdict.check(regs.get(name) == 0, f"{name} {regs.get(name)}")
 
-    model, _ = ss.model_frames(seed, config, table, pulses, frames)
+    model, beats = ss.model_frames(seed, config, table, pulses, frames)
+
+    # Channel frames after the reset, from the first frame of the new stream on. The gain is
+    # unity with no shift, so each 8-bit output is an 18-bit FFT value, which is not bit-exact,
+    # and two LSBs are allowed. A stream without a reset before it deviates as often.
+    after = io.model_stream(beats, config)
+    received, trailing = checker.parse_chan_stream(
+        *checker.read_beats(os.path.join(outdir, "chan_after.txt")))
+    report = checker.check_frame_sequence(received, after.frames, tolerance=CHAN_TOLERANCE,
+                                          allow_drops=False, max_tail=0)
+    verdict.extend(report.errors)
+    verdict.check(not report.errors and len(report.matched) == len(after.frames),
+                  f"{len(report.matched)} of {len(after.frames)} channel frames after the reset "
+                  f"match the model")
+    verdict.check(trailing == 0, f"{trailing} channel beats after the last frame")
     for index, inst in enumerate(insts):
         cfg = inst.cfg
         prefix = f"inst{index}_"

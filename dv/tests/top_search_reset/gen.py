@@ -12,8 +12,11 @@ from search_stim import channelizer, io, search  # noqa: E402
 
 BLOCKS = 4
 SNR = 14.0
-RESET_CLOCKS = 64
-# Beats of the first stream left to play when the reset starts, all lost inside the reset
+# Reset length of each seed. Seeds 3 and 4 hold rst_n low for one and two clocks and end
+# the first stream at the reset, so that no beat of it reaches the block after the reset.
+RESET_CLOCKS = {1: 64, 2: 64, 3: 1, 4: 2}
+SHORT_RESET = 8
+# Beats of the first stream left to play when the reset starts, all lost inside a long reset
 TAIL_BEATS = 32
 SCRATCH_VALUE = 0x5A5A1234
 NSEG = 8
@@ -79,17 +82,31 @@ def main():
     script.poll(ss.inst_reg(0, ss.BLOCK_COUNT), 1, 0xFFFFFFFF, 200000)
     script.add("wait_beats", len(cut) - TAIL_BEATS)
     script.read(ss.inst_reg(0, ss.BLOCK_COUNT), "BLOCKS_BEFORE_RESET")
-    script.log("reset with the instances running")
-    script.add("reset_access", RESET_CLOCKS, f"{io.SCRATCH:x}", f"{SCRATCH_VALUE:x}")
+    reset_clocks = RESET_CLOCKS[seed]
+    script.log(f"reset of {reset_clocks} clock{'s' if reset_clocks > 1 else ''} with the instances "
+               "running")
+    if reset_clocks < SHORT_RESET:
+        script.add("adc_stop")
+    script.add("reset_access", reset_clocks, f"{io.SCRATCH:x}", f"{SCRATCH_VALUE:x}")
+    script.add("chan_record", "chan_after.txt")
     script.add("wait_adc")
 
     # Reset values
-    script.expect(io.CHAN_ACTIVE, 0, 0x707)
+    script.expect(io.CHAN_ACTIVE, 0)
+    script.expect(io.CHAN_STATUS, 0)
     script.expect(io.FRAME_COUNT, 0)
-    script.expect(io.RING_STATUS, 0, 0x7)
+    script.expect(io.GAP_COUNT, 0)
+    script.expect(io.FRAME_DROP_COUNT, 0)
+    script.expect(io.RING_DROP_COUNT, 0)
+    script.expect(io.IRQ_STATUS, 0)
+    script.expect(io.RING_STATUS, 0)
+    script.expect(io.RING_SLOT, 0)
     script.expect(io.RING_CTRL, 0)
+    script.expect(io.RING_SEG, 0)
+    script.expect(io.RING_BASE_HI, 0)
     for index in range(len(insts)):
-        for offset in (ss.STATE, ss.LOAD, ss.CAND_LEVEL, ss.BLOCK_COUNT, ss.QUEUE_DROP_COUNT,
+        for offset in (ss.STATE, ss.NDM, ss.WIN_BASE_HI, ss.LOAD, ss.START_FRAME, ss.CAND_LEVEL,
+                       ss.EXCISED_COUNT, ss.BLOCK_COUNT, ss.QUEUE_DROP_COUNT, ss.DUMP_COUNT,
                        ss.INST_IRQ_STATUS):
             script.expect(ss.inst_reg(index, offset), 0)
 
