@@ -1135,7 +1135,9 @@ The factor w^-1/2 is a shift when log2 w is even, and otherwise a shift of
 relative error below 2^-8. S/N is unsigned with 8 fraction bits and saturates
 at all ones. The detector and the S/N scaling are not bit-exact. The S/N
 reported for a pulse must not fall more than 5% below the value that these
-formulas give in floating point on the same input.
+formulas give in floating point on the same input, and not more than 1% above
+it. The reciprocal square root table gives the value at the lower end of
+each variance interval, so it reads up to 0.4% high.
 
 The threshold, the boxcar shift, the warm-up count and the DM grid of a block
 are those in force when the engine started it (see Configuration changes). A

@@ -10,7 +10,8 @@ import gen  # noqa: E402
 import search_stim as ss  # noqa: E402
 from search_stim import io, search  # noqa: E402
 
-MAX_DIFFERENCE = 0.05
+MAX_LOSS = 0.05
+MAX_GAIN = 0.01
 MAX_TRIALS = 1.0
 
 
@@ -83,9 +84,12 @@ def main():
                       f"{abs(dm_float - trial):.2f})", name=f"one_trial:pulse{number}")
         verdict.check(abs(best.sample - t_float) <= 1 << max(best.width_log2, w_float),
                       f"pulse {number}: t {best.sample} near the float model's {t_float}", name="time")
-        verdict.check(abs(difference) <= MAX_DIFFERENCE,
+        verdict.check(difference >= -MAX_LOSS,
                       f"pulse {number}: S/N {100 * difference:+.2f}% against the float model (limit "
-                      f"{100 * MAX_DIFFERENCE:.0f}% either way)", name="snr_loss")
+                      f"-{100 * MAX_LOSS:.0f}%)", name="snr_loss")
+        verdict.check(difference <= MAX_GAIN,
+                      f"pulse {number}: S/N {100 * difference:+.2f}% against the float model (limit "
+                      f"+{100 * MAX_GAIN:.0f}%)", name="snr_gain")
     verdict.info(f"{recovered} of {len(stim.pulses)} pulses within one trial, worst DM offset "
                  f"{worst_trials:.2f} trials, worst S/N difference {100 * worst_difference:.2f}%")
 

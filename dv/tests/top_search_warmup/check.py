@@ -11,7 +11,8 @@ import gen  # noqa: E402
 import search_stim as ss  # noqa: E402
 from search_stim import io, search  # noqa: E402
 
-MAX_DIFFERENCE = 0.05
+MAX_LOSS = 0.05
+MAX_GAIN = 0.01
 
 # A pulse injected at S/N 10 reads 10 less the search's losses, at most 30% with the grid step
 # at the pulse width, within three standard deviations of the noise
@@ -62,9 +63,9 @@ def main():
             continue
         best = max(inside, key=lambda item: item.snr)
         difference = best.snr / snr_float - 1.0
-        verdict.check(abs(difference) <= MAX_DIFFERENCE,
+        verdict.check(-MAX_LOSS <= difference <= MAX_GAIN,
                       f"pulse {number}: design {ss.describe(best)}, S/N {100 * difference:+.2f}% against the "
-                      f"float model's {snr_float:.2f} (limit {100 * MAX_DIFFERENCE:.0f}% either way)")
+                      f"float model's {snr_float:.2f} (limits -{100 * MAX_LOSS:.0f}% and +{100 * MAX_GAIN:.0f}%)")
         verdict.info(f"pulse {number}: DM {best.dm} is {abs(best.dm - trial):.2f} trials from {trial:.2f}")
 
     ss.match_sets(verdict, "candidates", found, result_int.queued, cfg.snr_thresh / (1 << search.SNR_FRAC_BITS))

@@ -13,6 +13,7 @@ import tree_stim as ts  # noqa: E402
 from tree_stim import io, search, ss  # noqa: E402
 
 MAX_LOSS = 0.05
+MAX_GAIN = 0.01
 MAX_TRIALS = 1.0
 READS = 40
 
@@ -133,6 +134,8 @@ def main():
         else:
             verdict.check(False, f"pulse {number}: S/N loss {100 * loss:.2f}% against the float tree "
                           f"(limit {100 * MAX_LOSS:.0f}%)", name="snr_loss")
+        verdict.check(loss >= -MAX_GAIN, f"pulse {number}: S/N {100 * -loss:+.2f}% above the float tree "
+                      f"(limit +{100 * MAX_GAIN:.0f}%)", name="snr_gain")
     mean_ratio = sum(ratios) / len(ratios) if ratios else 0.0
     verdict.info(f"width {setup.width}: {recovered} of {len(stim.pulses)} pulses found within one trial, worst "
                  f"{worst_trials:.2f} trials, worst S/N loss {100 * worst_loss:.2f}% against the float tree, "
