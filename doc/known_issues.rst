@@ -62,9 +62,16 @@ every one routed with no violation and proved equal to its RTL.
   setup on a net of 257 adder inputs that the resizer left unbuffered after
   placement, which a fanout limit of 32 in the SDC fixed. Units laid out on
   commits before 5410e3a were laid out without that limit.
-* ``cor_ingest``, ``cor_pfb``, ``cor_fft`` and ``cor_requant`` were not laid
-  out again for release 1.1. Their RTL did not change, and their unit
-  synthesis on 1d2b6d2 writes netlists identical to those of 5410e3a.
+* ``cor_ingest``, ``cor_pfb`` and ``cor_requant`` were not laid out again
+  for release 1.1. Their RTL did not change outside assertion sections, and
+  their unit synthesis on 1d2b6d2 writes netlists identical to those of
+  5410e3a.
+* ``cor_fft`` is laid out at 35% utilization and a placement density of 0.50,
+  where every other unit but the memory manager takes 40% and 0.60. Under the
+  shipped SDC (port delays from the unit's first register, fanout limit of 32)
+  its layout at 40% and 0.60 left 345 router violations after ten passes,
+  most of them shorts on M6 in one congested region. Its release 1.0 row
+  predated that SDC.
 * The layout reads copies of the platform's ``fakeregfile_*`` (1R1W)
   abstracts whose M4 obstruction covers the whole body, as the
   ``fakeram7_*`` abstracts' does (``syn/widen_obstructions.py`` writes them
@@ -253,6 +260,15 @@ Design shortfalls
   so a ring stop completes up to two packets rather than one. The round robin
   between instances is decided when a packet is handed to the mover, one
   packet ahead of the one on the stream.
+* ``RING_STATUS[0]`` can read 0 between a write of 1 to ``RING_CTRL`` and
+  the end of the enable's check (a few clocks, or up to about 360 behind
+  queued instance commits), if the stop of the previous ring completes
+  during that check. Once the enable is accepted the
+  bit reads 1 until the ring stops again. ``top_ring_reenable`` holds the
+  write responses for 300 clocks or more, so it does not reach this case.
+* The specification bounds the start of slot 0 after a stop only from below
+  (the clear takes 1,024 clocks). ``top_ring_reenable`` allows a frame
+  period, a burst and 128 clocks beyond that.
 * The dump mover keeps at most two reads of 4 KB outstanding, so at 100
   clocks of memory latency it streams 0.75 beats per clock (``ring_dump``).
   Dumps use the read bandwidth left by the search, and no requirement sets
@@ -287,8 +303,8 @@ Timing
 ------
 
 ``make synth`` meets the 2,222 ps clock at the slow corner only by the layout
-estimate of synthesis, with 22 ps to spare. Timed by ideal clock and fan-out
-wires before any buffering, the worst negative slack is -1,020.5 ps. Most
+estimate of synthesis, with 9 ps to spare. Timed by ideal clock and fan-out
+wires before any buffering, the worst negative slack is -1,019.7 ps. Most
 failing paths end behind nets of high fan-out that layout buffers, chiefly
 the address pins of the normalizers' SK close RAMs (a net of 48 loads ahead of
 36 macro pins), the engine's accumulator bank read row, and the ring's segment

@@ -92,7 +92,11 @@ Unit tests
        change, nothing dropped at 100 clocks of latency, window refusal, 4 KB
        rule, error response, reset in mid-traffic, a stop 0 to 12 clocks after
        a segment move followed by a new enable that writes from the ring
-       base. Every request of a direct client gets one decision, passed or
+       base. An enable written back while the ring is still stopping, with
+       the write responses held 300 and 1,500 clocks, written inside the
+       frame and just after its end, and after a fault inside a frame, must
+       wait for the stop, clear the table only with the buffer empty and
+       every write answered, and start slot 0 in segment 0. Every request of a direct client gets one decision, passed or
        refused. The tree clients: row writes and reads inside the window
        with the IDs of the port table, bursts past the window end, in another
        window, across 4 KB and in a disabled window refused, never issued and
@@ -120,7 +124,9 @@ Unit tests
        older than the ring, a span that follows the writer, a span that wraps
        the ring end, two instances on
        one segment, a scaled span with a trial delay, a span cut at its quota
-       by an early close at an epoch change, a ring stop in mid-span, a dump
+       by an early close at an epoch change, a ring stop in mid-span, a ring
+       enable written back while a stalled dump packet holds the stop, which
+       must still release the span and clear the table, a dump
        read error that faults the ring and releases the span,
        and a trigger whose slot the writer reserves next at each clock offset
        from 40 before to 4 after the segment end, with both outcomes required.
@@ -275,10 +281,12 @@ Unit tests
        table and every new-stream row against the new one, and write a third
        table into the old bank as soon as the engine's delay hold allows.
        Seed 24 restarts an instance while the engine still sees the old
-       stream's ring count. Seeds 25 to 28 are the charge cases below.
+       stream's ring count. Seeds 25 to 28 are the charge cases below. Seed
+       29 resets the engine for one clock in mid-search, and seed 8 for
+       three clocks.
      - engine, SK zeroing, delay bank at a mode change, review finding 4,
        second-review cases 1, 4 and 6
-     - 1 to 28
+     - 1 to 29
    * - ``dedisp_charge``
      - Every job run of the ``dedisp`` seeds against its admission charge,
        timed from the end of the job before it, leaving out clocks in which
@@ -420,9 +428,12 @@ Unit tests
        peaks and the final records are also checked against the boxcar on
        tree roots of ``dv/model/cor_model/tree_exec.py``, whose S/N may differ
        by 1% from the design's table, so a row on the threshold or on a width
-       tie is only counted.
-     - boxcar stage, second-review case 6, tree warm-up and peak time
-     - 1 to 12
+       tie is only counted. Seed 13 runs ``BOX_SHIFT`` 23, then 24 from a
+       commit, 27 and 31 beside an instance at shift 2, and checks the records
+       and events against the integer and project models.
+     - boxcar stage, second-review case 6, tree warm-up and peak time,
+       scale shifts of 24 and more
+     - 1 to 13
    * - ``sifter``
      - Queues, quota and queue drops and trigger requests against a
        clustering model, from a stream of peak events with per-instance
@@ -451,7 +462,8 @@ and a write response comes only after the data of its burst. Bursts are
 INCR of full beats, stay inside a 4 KB page and carry the IDs of the memory
 port table, and the outstanding reads and writes stay within the caps of the
 port and of each client. The control port answers OKAY, once per accepted
-access and one access of each kind at a time. A dump packet carries one
+access, and holds at most two writes and one read beyond each waiting
+response. A dump packet carries one
 instance ID and full byte enables.
 
 Where a test matches candidates against the model and states no rule of its
@@ -543,6 +555,26 @@ peak of its cluster within the tolerance of its S/N.
        and the memory written before the fault.
      - ring fault
      - 1
+   * - ``top_ring_reenable``
+     - ``RING_CTRL`` written 0 in the ring's second slot while the memory
+       holds the ring's write responses, then 1 while ``RING_STATUS[0]`` is
+       still 1, with the responses given 300 clocks (M = 1,024 and 256) or
+       1,500 clocks (M = 1,024 and 256) later. The enable is accepted and the
+       ring reads running throughout. The old ring only completes the frame
+       in progress. Slot 0 starts in segment 0 at offset 0 no sooner than
+       1,024 clocks after the last old response, ``RING_SLOT`` and the
+       current segment read 1 until then and 0 in slot 0, and the new ring
+       matches the model. Ring configuration writes right after the stop
+       completes are ignored.
+     - ring enable while stopping
+     - 1 to 4
+   * - ``top_lite_pipelined``
+     - Control requests back to back with and without response
+       backpressure: write apply timing and order, the two write slots and
+       the one-entry read slot, one read and one write a clock at full rate,
+       reset values and read values against the register map.
+     - control port
+     - 1, 2
    * - ``top_reset``
      - Reset in mid-traffic, an access in the first clock after reset not
        accepted, normal operation after, a random initial state.
@@ -554,15 +586,15 @@ peak of its cluster within the tolerance of its S/N.
        the interface). Each width is searched by an instance whose step
        moves the bottom of the band by the pulse's width, with N_t from 2 to
        16 for widths of 16 frames and more. Each recovered DM within one trial
-       of the pulse's trial position, and its S/N within 5% of the
-       floating-point model either way, printing the count within one trial
+       of the pulse's trial position, and its S/N from 5% below to 1% above
+       the floating-point model, printing the count within one trial
        and the worst of both. Every candidate matches the integer model.
      - search target
      - 1 to 5, 11, 12
    * - ``top_search_warmup``
      - Two pulses at S/N 10 in the first block searched after the shortest
        warm-up that covers the normalizer's blank samples (k_n = 8, two
-       blocks). The S/N within 5% of the floating-point model, which seeds
+       blocks). The S/N from 5% below to 1% above the floating-point model, which seeds
        the trial statistics at every warm-up block, and between 4 and 13.
      - statistics seeding
      - 1, 2, 3
@@ -716,10 +748,12 @@ peak of its cluster within the tolerance of its S/N.
      - candidate queue
      - 1, 2
    * - ``top_search_reset``
-     - Reset with instances running and an access right after it, then a
+     - Reset of 64 clocks (seeds 1 and 2), one clock (seed 3) and two clocks
+       (seed 4) with instances and the ring running, an access right after
+       it, the reset values, then the channel frames and the candidates of a
        normal run against the model.
      - reset rules
-     - 1, 2
+     - 1 to 4
    * - ``top_iso_fault``
      - Error responses on one instance's filterbank writes, record reads,
        record writes or window fetches in mid-stream, one kind per seed and
@@ -774,8 +808,8 @@ peak of its cluster within the tolerance of its S/N.
        candidate equal to the integer model run on the ring's own samples
        (time, DM, width, peaks and extent, S/N within 2%), every candidate
        time at the top of the band and not negative, each pulse within one
-       trial of its position and its S/N within 5% of the floating-point
-       tree. A miss that the integer model on the same ring makes too is
+       trial of its position and its S/N from 5% below to 1% above the
+       floating-point tree. A miss that the integer model on the same ring makes too is
        printed as a target miss. The check prints the count within one
        trial, the worst trial distance, the loss against the float tree and
        the S/N against the model's direct search on the same samples. Seed 1
@@ -1523,12 +1557,24 @@ its runs takes 474 to 787 s of processor time.
      - other simulator seed 1 (53, 66, 60, 47, 50, 47 and 43 s)
      - Verilator (seed 1 132, 117, 114, 97, 90, 89 and 88 s), other
        simulator seed 2
-   * - ``top_mode_search``, ``top_search_reset``, ``top_search_history``,
+   * - ``top_mode_search``, ``top_search_history``,
        ``top_search_four``, ``top_search_admission``, ``top_search_pins``,
        ``top_search_queue``
      - 1, 2
-     - Verilator seed 1 (53, 52, 47, 44, 40, 40 and 34 s in this order)
+     - Verilator seed 1 (53, 47, 44, 40, 40 and 34 s in this order)
      - Verilator seed 2, other simulator
+   * - ``top_search_reset``
+     - 1 to 4
+     - Verilator seeds 1 and 3 (52 s, and 50 to 90 s on a loaded machine)
+     - Verilator seeds 2 and 4, other simulator
+   * - ``top_ring_reenable``
+     - 1 to 4
+     - Verilator seeds 1 to 3 (14, 23 and 10 s)
+     - Verilator seed 4, other simulator
+   * - ``top_lite_pipelined``
+     - 1, 2
+     - both simulators, seed 1 (Verilator 2 s, other simulator 8 to 14 s)
+     - both simulators, seed 2
    * - ``top_tree_refused``, ``top_tree_leaf_shift``
      - 1
      - Verilator (68 and 54 s)

@@ -141,7 +141,7 @@ those tests fails the test run.
 | Mutants | every one killed or proved equivalent, at most two waived | 61 of 66 killed, 3 proved equivalent by induction (rows 53, 65, 67), 2 waived by argument (deliberate test bugs, applied to copies), the whole table in each CI run above | `make mutants` |
 | CI on 8 cores | 30 minutes | 854 s (14.2 minutes) on a clean clone with an empty HOME, 8 jobs on an otherwise idle machine, 4,147 s of processor time in `make test` | `.ci/run` |
 | CI on 2 cores | 60 minutes (CI stops at 120) | 2,604 s (43.4 minutes) with `taskset -c 0,1` and 2 jobs, 4,883 s of processor time | `.ci/run` |
-| Full-design synthesis at the slow corner | one 450 MHz clock (2,222 ps) | 1,203,508 cells, 245,447 registers, 2,912 macros, 1,020,256 um2 with the tree mode; worst slack +22 ps by the layout estimate, -1,020.5 ps before buffering, and the worst path of each unit in its summary (see `doc/known_issues.rst`) | `make synth` |
+| Full-design synthesis at the slow corner | one 450 MHz clock (2,222 ps) | 1,202,002 cells, 245,429 registers, 2,912 macros, 1,020,139 um2 with the tree mode; worst slack +9 ps by the layout estimate, -1,019.7 ps before buffering, and the worst path of each unit in its summary (see `doc/known_issues.rst`) | `make synth` |
 | Layout of every unit at WC and BC, routed netlist equal to its RTL | no violation, no negative slack | 12 of 12 units pass, each on the commit that its row names, routed with no violation and proved equal to their RTL (see Layout) | `make pnr` |
 | Synthesized top in the simulator, started from random flop and macro contents | `top_smoke` passes | passes in 79 s (seed 1) on the netlist with the tree mode: 17 frames, the 5 valid ones against the model, and the counters | `make gate-smoke` |
 | Synthesized top started from unknown values | every control output known after reset | passes on the netlist with the tree mode, 65 clocks checked, no unknown control output | `make gate-reset` |
@@ -160,7 +160,10 @@ are not negative at either corner, every port has a minimum and a maximum
 delay, the reset port is timed and the equivalence check passes.
 
 Each row was measured by `make pnr UNIT=<unit>` on the commit it names, whose
-RTL of that unit is the released one. Slacks are in picoseconds, from the
+RTL of that unit is the released one apart from assertion sections, which
+synthesis does not read. The FFT row ran on 8df1849 with the FFT's
+utilization of 35% and placement density of 0.50 given on the command line,
+the settings that ea65dab puts into `syn/config.mk`. Slacks are in picoseconds, from the
 flow's sign-off reports. The layout reads the platform's 1R1W register-file
 abstracts through copies whose M4 obstruction covers the whole body
 (`syn/widen_obstructions.py`), because the platform's abstracts leave open M4
@@ -172,15 +175,15 @@ routing room away. The engine's clock tree is built with a skew limit of
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `cor_ingest` | full | 2,036 / 3,164 | 0 | +483.8 | +15.7 | +1,301.9 | +9.9 | 0 | equivalent | pass | 5410e3a |
 | `cor_pfb` | full | 101,041 / 141,834 | 396 | +203.5 | +15.4 | +1,013.4 | +6.8 | 0 | equivalent | pass | 5410e3a |
-| `cor_fft` | full | 291,014 / 359,540 | 202 | +151.9 | +22.3 | +879.0 | +0.8 | 0 | equivalent | pass | 46e41dd |
+| `cor_fft` | full | 292,840 / 361,961 | 202 | +269.4 | +37.1 | +927.0 | +7.1 | 0 | equivalent | pass | 8df1849, floorplan of ea65dab |
 | `cor_requant` | full | 17,300 / 42,346 | 112 | +195.5 | +50.0 | +909.1 | +5.5 | 0 | equivalent | pass | 86bb5dd |
-| `cor_ring` | 64 segments | 45,290 / 69,252 | 24 | +71.9 | +25.5 | +684.2 | +5.5 | 0 | equivalent | pass | 1d2b6d2 |
+| `cor_ring` | 64 segments | 45,351 / 71,524 | 24 | +70.0 | +24.3 | +698.3 | +8.1 | 0 | equivalent | pass | db52521 |
 | `cor_mem` | full | 13,761 / 23,761 | 0 | +200.5 | +43.4 | +606.6 | +8.7 | 0 | equivalent | pass | 1d2b6d2 |
 | `cor_regs` | full | 42,323 / 52,024 | 0 | +120.1 | +29.5 | +880.5 | +7.7 | 0 | equivalent | pass | 1d2b6d2 |
 | `cor_detect` | full | 30,280 / 44,834 | 64 | +201.6 | +45.1 | +738.6 | +3.3 | 0 | equivalent | pass | 1d2b6d2 |
 | `cor_normalize` | full | 65,858 / 153,842 | 420 | +50.1 | +34.1 | +649.9 | +17.2 | 0 | equivalent | pass | 2b937e7 |
 | `cor_dedisp` | full | 191,263 / 334,532 | 350 | +257.3 | +72.8 | +747.1 | +20.5 | 0 | equivalent | pass | c3c6945 |
-| `cor_boxcar` | full | 118,360 / 162,594 | 20 | +100.1 | +38.0 | +601.4 | +7.8 | 0 | equivalent | pass | 1d2b6d2 |
+| `cor_boxcar` | full | 118,555 / 163,684 | 20 | +60.9 | +30.3 | +577.2 | +5.0 | 0 | equivalent | pass | 6026d10 |
 | `cor_sifter` | 4 clusters, 16-entry queues | 66,457 / 86,383 | 0 | +263.3 | +35.2 | +1,110.7 | +8.9 | 0 | equivalent | pass | 1d2b6d2 |
 
 The tools behind each step, and the versions used, are listed in
