@@ -143,8 +143,8 @@ those tests fails the test run.
 | CI on 2 cores | 60 minutes (CI stops at 120) | 2,604 s (43.4 minutes) with `taskset -c 0,1` and 2 jobs, 4,883 s of processor time | `.ci/run` |
 | Full-design synthesis at the slow corner | one 450 MHz clock (2,222 ps) | 1,202,002 cells, 245,429 registers, 2,912 macros, 1,020,139 um2 with the tree mode; worst slack +9 ps by the layout estimate, -1,019.7 ps before buffering, and the worst path of each unit in its summary (see `doc/known_issues.rst`) | `make synth` |
 | Layout of every unit at WC and BC, routed netlist equal to its RTL | no violation, no negative slack | 12 of 12 units pass, each on the commit that its row names, routed with no violation and proved equal to their RTL (see Layout) | `make pnr` |
-| Synthesized top in the simulator, started from random flop and macro contents | `top_smoke` passes | passes in 79 s (seed 1) on the netlist with the tree mode: 17 frames, the 5 valid ones against the model, and the counters | `make gate-smoke` |
-| Synthesized top started from unknown values | every control output known after reset | passes on the netlist with the tree mode, 65 clocks checked, no unknown control output | `make gate-reset` |
+| Synthesized top in the simulator, started from random flop and macro contents | `top_smoke` passes | passes in 43 s (seed 1) on the netlist of the synthesis row: 17 frames, the 5 valid ones against the model, and the counters | `make gate-smoke` |
+| Synthesized top started from unknown values | every control output known after reset | passes on the netlist of the synthesis row, 65 clocks checked, no unknown control output | `make gate-reset` |
 
 ## Layout
 
