@@ -122,6 +122,11 @@ other size is the shipped one.
      - write table of 16 entries, 4 instances
      - smtbmc bitwuzla
      - unbounded, k-induction at depth 4
+   * - ``formal_stokes``
+     - ``cor_formal_stokes``, ``cor_stokes_merge``
+     - shipped (4 instances, 4-beat buffers)
+     - smtbmc bitwuzla
+     - bounded, depth 16
 
 Every proof but ``formal_wait`` and ``formal_frames.hist`` also has a cover
 task, run by ``make formal`` as ``formal_frames.cover``,
@@ -581,3 +586,23 @@ Limits
   but are not composed in one model. The scheduler's grant, the take in
   ``cor_dedisp`` one clock later and the executor's end report are joined
   only by the assertions listed above, in simulation.
+
+Stokes merge buffers (``formal_stokes``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The wrapper drives the merge's beat and close ports as the packers do
+under the rate rule and checks that no formed beat arrives at a full merge
+buffer, that no buffer holds more than four beats, and that no beat arrives
+while its instance's closing beat still waits. The proof is bounded at
+depth 16 from reset, with the frame phase free at the start. The cover task
+reaches a full buffer of the N_f = 1 instance in 12 clocks. With buffers of
+three beats the bounded check fails at 11 clocks: three instances are cut
+one or two clocks after a beat, and each closing beat takes a move while the
+N_f = 1 instance forms a beat every other clock.
+
+Assumptions: each instance has one N_f of 1, 2, 3, 4, 6, 8, 12 or 16, or
+none, held for the whole trace, and the sum of 48/N_f is at most 96. Beats
+of an instance fall on the last clock of its beat periods of 2 N_f clocks on
+a frame grid that all instances share, and a close comes alone, after a beat
+of its packet. After a close the next beat comes at least 16 + 2 N_f clocks
+later. Beat contents, close flags and tready are free.

@@ -1853,12 +1853,14 @@ Flow control
 
 The detector never waits for the stream, so a stalled consumer costs Stokes
 packets and never the search. A beat is formed once its 8 channels have been
-summed, and it waits in its instance's merge buffer of two beats. The merge
+summed, and it waits in its instance's merge buffer of four beats. The merge
 moves at most one beat per clock into a FIFO of 32 beats, taking the
 instances in round-robin order from the one after the instance it moved
 last, and the port offers the FIFO's beats in order, each from the clock
 after it was moved at the earliest. The rate rule below keeps every merge
-buffer from overflowing. The last 8 places of the FIFO are
+buffer from overflowing, with any stops and faults. A closing beat takes a
+move of its own that the rule does not count, and an instance at N_f = 1
+can then hold four beats. The last 8 places of the FIFO are
 reserved, two for each instance. A packet holds one of its instance's
 reserved places from its first beat on, its last beat takes that place, and
 the place is free again once that beat has been accepted. Two places let a

@@ -72,43 +72,86 @@ module cor_stokes
   logic [TIME_W-1:0] sent_sample_r[NUM_INST];
   logic [CHAN_CNT_W-1:0] packet_beats_r[NUM_INST];
   logic [CHAN_CNT_W-1:0] expected_beats;
+  logic [CHAN_CNT_W-1:0] truncated_bound;
 
-  // Channels of the last whole sample of each stream. The channel count of an
-  // instance changes only at a restart, which steps its stream count.
+  // Channels of the whole samples and of the cut sample of each stream. A
+  // cut ends its stream, and the channel count of an instance changes only
+  // at a restart. Samples are told apart by stream count, so a packet that
+  // waits in the unit across 256 restarts of its instance would be checked
+  // against the newer stream.
   logic [NUM_INST-1:0] input_open_r;
+  logic [NUM_INST-1:0] input_known_r;
+  logic [NUM_INST-1:0] input_cut_r;
   logic [STREAM_W-1:0] input_stream_r[NUM_INST];
+  logic [TIME_W-1:0] input_sample_r[NUM_INST];
   logic [CHAN_CNT_W-1:0] input_channels_r[NUM_INST];
+  logic [STREAMS-1:0] stream_whole_r[NUM_INST];
   logic [CHAN_CNT_W-1:0] stream_channels_r[NUM_INST][STREAMS];
+  logic [STREAMS-1:0] stream_cut_r[NUM_INST];
+  logic [TIME_W-1:0] cut_sample_r[NUM_INST][STREAMS];
+  logic [CHAN_CNT_W-1:0] cut_channels_r[NUM_INST][STREAMS];
 
   assign user = o_stokes_tuser;
   assign accept = o_stokes_tvalid && i_stokes_tready;
   assign expected_beats = stream_channels_r[o_stokes_tid][sent_stream_r[o_stokes_tid]] >> BEAT_SLOT_W;
 
-  // Count the channels presented per sample
+  // Bound a truncated packet by its own sample: the beats formed before a
+  // cut and the closing beat, or C/8 beats of a whole sample
+  always_comb begin
+    logic [STREAM_W-1:0] stream;
+    stream = sent_stream_r[o_stokes_tid];
+    truncated_bound = '0;
+    if (stream_cut_r[o_stokes_tid][stream] &&
+        cut_sample_r[o_stokes_tid][stream] == sent_sample_r[o_stokes_tid]) begin
+      truncated_bound = (cut_channels_r[o_stokes_tid][stream] >> BEAT_SLOT_W) + 1'b1;
+    end else if (stream_whole_r[o_stokes_tid][stream]) begin
+      truncated_bound = expected_beats;
+    end
+  end
+
+  // Count the channels presented per sample. A stream starts with the first
+  // sample after a reset or a cut, or with a new stream count.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      input_open_r <= '0;
+      input_open_r  <= '0;
+      input_known_r <= '0;
+      input_cut_r   <= '0;
       for (int inst = 0; inst < NUM_INST; inst++) begin
         input_channels_r[inst] <= '0;
-        for (int stream = 0; stream < STREAMS; stream++) begin
-          stream_channels_r[inst][stream] <= '0;
-        end
+        stream_whole_r[inst] <= '0;
+        stream_cut_r[inst] <= '0;
       end
     end else begin
       for (int inst = 0; inst < NUM_INST; inst++) begin
         if (i_sums[inst].first) begin
+          if (!input_known_r[inst] || input_cut_r[inst] || (i_sums[inst].stream != input_stream_r[inst])) begin
+            stream_whole_r[inst][i_sums[inst].stream] <= 1'b0;
+            stream_cut_r[inst][i_sums[inst].stream]   <= 1'b0;
+          end
           input_open_r[inst] <= 1'b1;
+          input_known_r[inst] <= 1'b1;
+          input_cut_r[inst] <= 1'b0;
           input_stream_r[inst] <= i_sums[inst].stream;
+          input_sample_r[inst] <= i_sums[inst].sample;
           input_channels_r[inst] <= CHAN_CNT_W'(i_sums[inst].count);
         end else if (input_open_r[inst]) begin
           input_channels_r[inst] <= input_channels_r[inst] + CHAN_CNT_W'(i_sums[inst].count);
           if (i_sums[inst].last) begin
+            stream_whole_r[inst][input_stream_r[inst]] <= 1'b1;
             stream_channels_r[inst][input_stream_r[inst]] <=
                 input_channels_r[inst] + CHAN_CNT_W'(i_sums[inst].count);
+          end
+          if (i_sums[inst].cut) begin
+            stream_cut_r[inst][input_stream_r[inst]]   <= 1'b1;
+            cut_sample_r[inst][input_stream_r[inst]]   <= input_sample_r[inst];
+            cut_channels_r[inst][input_stream_r[inst]] <= input_channels_r[inst];
           end
         end
         if (i_sums[inst].last || i_sums[inst].cut) begin
           input_open_r[inst] <= 1'b0;
+        end
+        if (i_sums[inst].cut) begin
+          input_cut_r[inst] <= 1'b1;
         end
       end
     end
@@ -148,7 +191,7 @@ module cor_stokes
       accept && o_stokes_tlast && !user.truncated |-> packet_beats_r[o_stokes_tid] + 1'b1 == expected_beats);
   a_truncated_length :
   assert property (@(posedge clk) disable iff (!rst_n)
-      accept && o_stokes_tlast && user.truncated |-> packet_beats_r[o_stokes_tid] + 1'b1 <= expected_beats);
+      accept && o_stokes_tlast && user.truncated |-> packet_beats_r[o_stokes_tid] + 1'b1 <= truncated_bound);
 
   // Each instance's packets in sample order
   a_sample_order :
@@ -170,8 +213,15 @@ module cor_stokes
   // A stalled beat holds every field of the port
   a_stream_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      o_stokes_tvalid && !i_stokes_tready |=> o_stokes_tvalid && $stable(o_stokes_tdata) &&
-      $stable(o_stokes_tlast) && $stable(o_stokes_tid) && $stable(o_stokes_tuser));
+      o_stokes_tvalid && !i_stokes_tready |=> o_stokes_tvalid && $stable(
+      o_stokes_tdata
+  ) && $stable(
+      o_stokes_tlast
+  ) && $stable(
+      o_stokes_tid
+  ) && $stable(
+      o_stokes_tuser
+  ));
 
   // Nothing sent or counted in reset or in the first clock after it
   a_quiet_after_reset :

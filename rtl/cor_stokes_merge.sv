@@ -39,7 +39,8 @@ module cor_stokes_merge
   cor_stokes_beat_t buffer_r[NUM_INST][MERGE_BEATS];
   logic [MERGE_COUNT_W-1:0] buffer_count_r[NUM_INST];
   logic [MERGE_COUNT_W-1:0] buffer_count_nxt[NUM_INST];
-  logic [NUM_INST-1:0] buffer_head_r;
+  logic [MERGE_SLOT_W-1:0] buffer_head_r[NUM_INST];
+  logic [MERGE_SLOT_W-1:0] buffer_tail_r[NUM_INST];
   logic [NUM_INST-1:0] close_pending_r;
   logic [NUM_INST-1:0] close_pending_nxt;
   cor_stokes_close_t close_flags_r[NUM_INST];
@@ -47,7 +48,7 @@ module cor_stokes_merge
   logic [NUM_INST-1:0] beat_taken;
   logic [NUM_INST-1:0] request;
   logic [NUM_INST-1:0] request_nxt;
-  logic [NUM_INST-1:0] head_nxt;
+  logic [MERGE_SLOT_W-1:0] head_nxt[NUM_INST];
   logic [INST_W-1:0] last_inst_r;
   logic [INST_W-1:0] last_inst_nxt;
   logic [NUM_INST-1:0] grant_r;
@@ -79,32 +80,35 @@ module cor_stokes_merge
   logic [FIFO_LEVEL_W-1:0] level;
   logic [STOKES_WORD_W-1:0] head_bits;
 
-  // Keep formed beats in two-beat buffers
+  // Keep formed beats in four-beat buffers
   for (genvar inst = 0; inst < NUM_INST; inst++) begin : g_buffer
-    logic tail;
-
     assign beat_taken[inst] = grant_r[inst] && !close_select_r[inst];
     assign request[inst] = (buffer_count_r[inst] != '0) || close_pending_r[inst];
     assign buffer_count_nxt[inst] = buffer_count_r[inst] + MERGE_COUNT_W'(i_beat_valid[inst]) -
         MERGE_COUNT_W'(beat_taken[inst]);
     assign request_nxt[inst] = (buffer_count_nxt[inst] != '0) || close_pending_nxt[inst];
-    assign head_nxt[inst] = buffer_head_r[inst] ^ beat_taken[inst];
-    assign tail = buffer_head_r[inst] ^ (buffer_count_r[inst] == MERGE_COUNT_W'(1));
+    assign head_nxt[inst] = beat_taken[inst] ? merge_slot_step(
+        buffer_head_r[inst]
+    ) : buffer_head_r[inst];
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         buffer_count_r[inst] <= '0;
-        buffer_head_r[inst]  <= 1'b0;
+        buffer_head_r[inst]  <= '0;
+        buffer_tail_r[inst]  <= '0;
       end else begin
         buffer_count_r[inst] <= buffer_count_nxt[inst];
         buffer_head_r[inst]  <= head_nxt[inst];
+        if (i_beat_valid[inst]) begin
+          buffer_tail_r[inst] <= merge_slot_step(buffer_tail_r[inst]);
+        end
       end
     end
 
     // With the buffer full and its head taken, the tail is the head's slot
     always_ff @(posedge clk) begin
       if (i_beat_valid[inst]) begin
-        buffer_r[inst][tail] <= i_beat[inst];
+        buffer_r[inst][buffer_tail_r[inst]] <= i_beat[inst];
       end
     end
 
@@ -160,7 +164,7 @@ module cor_stokes_merge
     for (int inst = 0; inst < NUM_INST; inst++) begin
       for (int slot = 0; slot < MERGE_BEATS; slot++) begin
         select_nxt[inst][slot] = grant_nxt[inst] && (buffer_count_nxt[inst] != '0) &&
-            (head_nxt[inst] == slot[0]);
+            (head_nxt[inst] == MERGE_SLOT_W'(slot));
       end
       close_select_nxt[inst] = grant_nxt[inst] && (buffer_count_nxt[inst] == '0);
     end
@@ -244,7 +248,7 @@ module cor_stokes_merge
   end
 
   assign push_first = push && moved.user.first;
-  assign push_last = push && moved.last;
+  assign push_last  = push && moved.last;
 
   always_comb begin
     push_word = '{tid: grant_inst_r, beat: moved};
@@ -347,6 +351,9 @@ module cor_stokes_merge
 
     assign packet_open = (state_r[inst] == PACKET_SEND) || (state_r[inst] == PACKET_TRUNCATE);
 
+    a_buffer_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        buffer_count_r[inst] <= MERGE_COUNT_W'(MERGE_BEATS));
     a_buffer_room :
     assert property (@(posedge clk) disable iff (!rst_n)
         i_beat_valid[inst] |-> buffer_count_r[inst] < MERGE_COUNT_W'(MERGE_BEATS) || beat_taken[inst]);

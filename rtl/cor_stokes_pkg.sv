@@ -26,19 +26,25 @@ package cor_stokes_pkg;
   localparam int ROUNDED_W = SCALED_W + 1;
 
   // Flow control
-  localparam int MERGE_BEATS = 2;
+  localparam int MERGE_BEATS = 4;
   localparam int MERGE_COUNT_W = $clog2(MERGE_BEATS + 1);
+  localparam int MERGE_SLOT_W = $clog2(MERGE_BEATS);
   localparam int FIFO_BEATS = 32;
   localparam int FIFO_LEVEL_W = $clog2(FIFO_BEATS + 1);
   localparam int RESERVED_PER_INST = 2;
   localparam int RESERVED_W = $clog2(RESERVED_PER_INST + 1);
   localparam int GENERAL_BEATS = FIFO_BEATS - NUM_INST * RESERVED_PER_INST;
 
-  // Quiet clocks after a cut. A closing beat waits behind at most MERGE_BEATS
-  // beats of its instance, each moved within NUM_INST clocks, and must leave
-  // the merge before the next sample's first beat arrives.
+  // Quiet clocks after a cut. A closing beat waits behind the beats of its
+  // instance in the merge buffer and must leave before the first beat of the
+  // next sample, which needs 2 N_f more clocks of channels.
   localparam int CUT_QUIET_CLOCKS = 16;
   localparam int CUT_QUIET_W = $clog2(CUT_QUIET_CLOCKS + 1);
+
+  // Next slot of a merge buffer
+  function automatic logic [MERGE_SLOT_W-1:0] merge_slot_step(logic [MERGE_SLOT_W-1:0] slot);
+    return (slot == MERGE_SLOT_W'(MERGE_BEATS - 1)) ? '0 : slot + 1'b1;
+  endfunction
 
   // Finished sums of one channel
   typedef struct packed {
@@ -150,7 +156,7 @@ package cor_stokes_pkg;
   function automatic logic signed [ROUNDED_W-1:0] stokes_round(cor_stokes_scaled_t scaled);
     logic signed [ROUNDED_W-1:0] widened;
     logic increment;
-    widened = {scaled.value[SCALED_W-1], scaled.value};
+    widened   = {scaled.value[SCALED_W-1], scaled.value};
     increment = scaled.round && (!scaled.value[SCALED_W-1] || scaled.sticky);
     return widened + ROUNDED_W'(increment);
   endfunction

@@ -37,6 +37,8 @@ PROOFS = [
     ("formal_queue.cover", "queue/queue.sby", "cover"),
     ("formal_tree", "tree/tree.sby", "prove"),
     ("formal_tree.cover", "tree/tree.sby", "cover"),
+    ("formal_stokes", "stokes/stokes.sby", "bmc"),
+    ("formal_stokes.cover", "stokes/stokes.sby", "cover"),
 ]
 
 # Proofs too long for make formal, run only when named with --proof

@@ -371,6 +371,41 @@ def build(seed):
         detector.frames(3, tag, flags=stim.flags, cuts={(1, 0): 50})
     stim.case("cut_at_limit", False, True, cut_at_limit, ready=True)
 
+    # A closing beat three clocks after the N_f 4 context's eighth beat, in a
+    # frame in which every context sends (M = 512, sum 87): the N_f 1 context
+    # holds three beats
+    def cut_burst():
+        stim.start([(4, 1, 128), (2, 2, 256), (16, 2, 32), (1, 2, 512)])
+        detector.frames(3, tag, flags=stim.flags, cuts={(2, 0): 66})
+    stim.case("cut_burst", False, True, cut_burst, ready=True)
+
+    # Two contexts cut in consecutive clocks in mid-sample (M = 256, sum 78)
+    def cut_pair():
+        stim.start([(1, 1, 256), (2, 1, 128), (16, 1, 16), (16, 2, 16)])
+        detector.frames(4, tag, flags=stim.flags, cuts={(1, 1): 33, (1, 3): 34})
+    stim.case("cut_pair", False, True, cut_pair, ready=True)
+
+    # Cuts of a stream's first sample after one or more beats: the first
+    # stream after a reset, and streams whose count has wrapped onto that of
+    # an earlier stream with fewer channels
+    def cut_first_sample():
+        detector.reset(3)
+        detector.idle(4)
+        stim.start([(2, 1, 128), (16, 1, 16), (8, 1, 32), (4, 1, 64)])
+        detector.frames(1, tag, flags=stim.flags, cuts={(0, 0): 5, (0, 3): 9})
+        detector.stop(1)
+        detector.stop(2)
+        detector.idle(40)
+        stim.start([(16, 1, 16), None, None, (16, 1, 16)])
+        detector.frames(2, tag, flags=stim.flags)
+        stim.start([(8, 1, 32), None, None, (8, 1, 32)])
+        detector.frames(1, tag, flags=stim.flags)
+        detector.idle(40)
+        detector.start(0, ss.Context(1, 1, 256, stream=2))
+        detector.start(3, ss.Context(1, 1, 256, stream=2))
+        detector.frames(1, tag, flags=stim.flags, cuts={(0, 0): 13, (0, 3): 25})
+    stim.case("cut_first_sample", False, True, cut_first_sample, ready=True)
+
     return stim
 
 
