@@ -27,13 +27,23 @@ Full-Stokes detection
   stream count and the rate rule are not, so no Stokes value reaches the
   ports and no top-level test runs full Stokes.
 * ``cor_stokes`` expects a context to present no channels in the 16 clocks
-  after a cut (``CUT_QUIET_CLOCKS``), so that a closing beat never waits
-  behind a beat of the next sample. Its assertions check this. A stopped or
+  after a cut (``CUT_QUIET_CLOCKS``). Its assertions check this. A closing
+  beat can wait up to 20 clocks in the merge, while the next sample's first
+  beat can be formed 18 clocks after the cut. The bounded proof
+  (``formal_stokes``, depth 16) finds no beat of the next sample behind a
+  waiting closing beat, but no proof covers longer traces. A stopped or
   faulted instance starts again only after a commit and a new frame start,
   which the detector integration must keep longer than that.
-* Neither new unit has been laid out. Synthesized alone, ``cor_stokes``
-  meets the clock by 29 ps on the layout estimate, and its packer's shift
-  stage misses by 64 ps before buffering, where the same logic came out
+* The merge buffer bound of four beats is proved only to a depth of 16 clocks
+  from reset, with each instance's N_f held fixed, so an N_f change at a
+  restart is not covered. An unbounded proof by ``abc pdr`` did not finish in
+  15 minutes. The proof's cover task reaches a full buffer in 12 clocks, and
+  three beats overflow at 11.
+* Neither new unit has been laid out. Synthesized alone by the unit
+  synthesis of ``make pnr`` on the unit with four-beat merge buffers,
+  ``cor_stokes`` meets the clock by 59 ps on the layout estimate (72,016
+  cells). With two-beat buffers it met it by 29 ps, and its packer's shift
+  stage missed by 64 ps before buffering, where the same logic came out
   100 ps better in another run. The shift may need a stage of its own.
 * V follows the IEEE/IAU sign only when the receiver's mixing inverts the
   spectrum. With an upright spectrum a right-handed field gives negative V,

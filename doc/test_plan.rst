@@ -239,6 +239,18 @@ Unit tests
        random gaps and resets, every case checked once and in order.
      - full-Stokes cross products
      - 1, 2
+   * - ``stokes``
+     - The Stokes output unit against its cycle model
+       (``dv/model/cor_model/stokes_stream.py``), every beat and flag exact,
+       at the rate limit and beyond it, with stalls, cuts and restarts. The
+       case ``cut_burst`` (M = 512, N_f 4, 2, 16 and 1, the N_f = 4 context
+       cut 3 clocks after its eighth beat) fills the N_f = 1 merge buffer to
+       three beats, ``cut_pair`` (M = 256, N_f 1, 2, 16 and 16) cuts two
+       contexts in consecutive clocks in mid-sample, and ``cut_first_sample``
+       cuts a stream's first sample after one or more beats, after a reset
+       and on a stream count that an earlier stream with fewer channels had.
+     - full-Stokes output unit
+     - 1 to 3
    * - ``normalize``
      - Running statistics against the model and the ring tile layout in
        memory, with SK on and off over windows of 256, 512 and 1,024 samples,
@@ -1816,6 +1828,8 @@ Proof                    Property
                          pinned
 ``formal_pins.walk``     pins stay within the quota of their span
 ``formal_queue``         candidate queues lose, duplicate and reorder nothing
+``formal_stokes``        no Stokes merge buffer overflows under the rate rule
+                         with any cuts (bounded, depth 16)
 =======================  =======================================================
 
 Corner cases and their tests
