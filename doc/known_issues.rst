@@ -485,10 +485,21 @@ Verification
 
 * CI keeps its budget only by running many top-level tests on one simulator
   and their later seeds in the release target (see Run time in the test
-  plan). ``.ci/run`` passed in 854 s on 8 cores and in 2,604 s (43.4
-  minutes) on 2 cores, so the full-Stokes tests have about a third of the
-  2-core budget left.
-* ``make release-test`` was run in full on 7b68acf with 6 jobs on 6
+  plan). On the released tests ``.ci/run`` passed in 1,814 s on 8 cores
+  with 8 jobs, 14 s over the 30-minute aim, with 9,017 s of processor time
+  in ``make test``. The same tests had taken 854 s and 4,147 s on 8061fdc. A
+  run of ``top_dump_tokens`` alone takes 65 s on 8df1849 and 69 s on the
+  released tests, so the rise comes from the machine's speed under eight
+  jobs, not from the tests added since. The 2-core run (2,604 s on 7b68acf)
+  was not repeated. From the processor time of the 8-core run it could come
+  close to or exceed the 60-minute aim, below CI's limit of 120 minutes.
+* ``make release-test`` was not run on the released tests. Its runs of
+  ``top_search_reset`` seed 4, ``top_ring_reenable`` seed 4 and
+  ``top_lite_pipelined`` seed 2 and the product simulator's runs of
+  ``top_search_reset`` and ``top_ring_reenable`` passed on their own. Of the
+  two pulse tests, ``top_search_pulse`` seeds 1 to 5 and ``top_tree_pulse``
+  seeds 1 and 2 were run on Verilator and passed but for the listed checks.
+* ``make release-test`` was last run in full on 7b68acf with 6 jobs on 6
   cores, beside the 2-core CI measurement on the other two: 149 runs passed
   and the two listed runs failed as ``dv/known_failures.txt`` gives
   (``top_search_pulse`` and ``top_tree_pulse`` seed 1 on the product

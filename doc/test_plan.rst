@@ -1759,6 +1759,10 @@ six cores, and its processor time was taken with ``/usr/bin/time``.
 ========================================  ==========================================
 Measurement                               Result
 ========================================  ==========================================
+``.ci/run`` on 8 cores, released tests    1,814 s (30.2 minutes), 408 passed, 0 failed
+``make test`` on 8 cores, released tests  1,273 s, 9,017 s of processor time
+``make mutants`` and ``make formal`` on   359 s and 124 s
+8 cores, released tests
 ``.ci/run`` on 8 cores                    854 s (14.2 minutes), 396 passed, 0 failed
 ``make test`` on 8 cores                  588 s, 4,147 s of processor time (625 s
                                           of builds, 3,515 s of runs)
@@ -1773,9 +1777,12 @@ Measurement                               Result
                                           processor time
 ========================================  ==========================================
 
-The 2-core run leaves about 16 minutes of the 60-minute budget, room for
-about a third more work of the same kind, and the 8-core run leaves about
-16 minutes of its 30.
+The released tests were run on 8 cores only, on a machine idle but for a
+unit synthesis of a few minutes at the start of ``make test``, and took
+twice the processor time of the 8061fdc run. A single run of
+``top_dump_tokens`` takes 65 s on 8df1849 and 69 s on the released tests, so
+the difference lies in the machine under eight jobs. The 2-core run was not
+repeated (see the known issues).
 
 A test can run on some simulators only, through the key ``sims=`` of its
 ``test.cfg`` (for example ``sims=verilator``), which the runner announces at

@@ -136,11 +136,11 @@ those tests fails the test run.
 | Mode change while the engine searches an old-stream block | old blocks searched with the old table or stale as specified, new stream matches the model | 3 of 3 placements (job fetching, computing, draining) | `top_mode_inflight` (seeds 2 and 3 in `make release-test`) |
 | Last old-mode sample at a mode change | written to the search ring | tiles 8 to 19 of the old stream and every new-stream tile match the model, the last one holding the last old-mode sample | `top_mode_search` |
 | Output FIFO at M = 4,096 with single-clock stalls | no drop | no drop | `top_output_drops` |
-| Formal proofs | the five acceptance properties, and the tree mode's write table, wait bound and time limit | 11 proofs and 9 cover tasks pass, every proof unbounded (the tree executor's write table at 4 entries, 16 shipped) | `make formal` |
-| Line and branch coverage | 90% each, every cover point | 98.8% of lines (4,192 of 4,244), 97.6% of branches (2,947 of 3,020) on the Verilator runs of CI, the full-Stokes units included; every cover point, the tree mode's included, but two credit bounds and the halved tree sum that clamps, listed with reasons (`formal_halve` proves the last unreachable) | `make coverage` |
+| Formal proofs | the five acceptance properties, and the tree mode's write table, wait bound and time limit | 12 proofs and 10 cover tasks pass, 11 proofs unbounded (the tree executor's write table at 4 entries, 16 shipped) and the Stokes merge buffer bound to a depth of 16 | `make formal` |
+| Line and branch coverage | 90% each, every cover point | 98.8% of lines (4,218 of 4,270), 97.6% of branches (2,972 of 3,045) on the Verilator runs of CI, the full-Stokes units included; every cover point, the tree mode's included, but two credit bounds and the halved tree sum that clamps, listed with reasons (`formal_halve` proves the last unreachable) | `make coverage` |
 | Mutants | every one killed or proved equivalent, at most two waived | 61 of 66 killed, 3 proved equivalent by induction (rows 53, 65, 67), 2 waived by argument (deliberate test bugs, applied to copies), the whole table in each CI run above | `make mutants` |
-| CI on 8 cores | 30 minutes | 854 s (14.2 minutes) on a clean clone with an empty HOME, 8 jobs on an otherwise idle machine, 4,147 s of processor time in `make test` | `.ci/run` |
-| CI on 2 cores | 60 minutes (CI stops at 120) | 2,604 s (43.4 minutes) with `taskset -c 0,1` and 2 jobs, 4,883 s of processor time | `.ci/run` |
+| CI on 8 cores | 30 minutes | 1,814 s (30.2 minutes) on a clean clone with an empty HOME, 8 jobs on a machine idle but for a unit synthesis of a few minutes at the start, 9,017 s of processor time in `make test`, 408 passed, 0 failed (see `doc/known_issues.rst`) | `.ci/run` |
+| CI on 2 cores | 60 minutes (CI stops at 120) | 2,604 s (43.4 minutes) with `taskset -c 0,1` and 2 jobs, 4,883 s of processor time, on 7b68acf, not repeated on the released tests | `.ci/run` |
 | Full-design synthesis at the slow corner | one 450 MHz clock (2,222 ps) | 1,202,002 cells, 245,429 registers, 2,912 macros, 1,020,139 um2 with the tree mode; worst slack +9 ps by the layout estimate, -1,019.7 ps before buffering, and the worst path of each unit in its summary (see `doc/known_issues.rst`) | `make synth` |
 | Layout of every unit at WC and BC, routed netlist equal to its RTL | no violation, no negative slack | 12 of 12 units pass, each on the commit that its row names, routed with no violation and proved equal to their RTL (see Layout) | `make pnr` |
 | Synthesized top in the simulator, started from random flop and macro contents | `top_smoke` passes | passes in 43 s (seed 1) on the netlist of the synthesis row: 17 frames, the 5 valid ones against the model, and the counters | `make gate-smoke` |
