@@ -966,6 +966,55 @@ module tb_ring_mem;
     expect_value("pins after a clear", $countones(table_pinned), 0);
   endtask
 
+  // Check the stop, the clear and slot 0 of an enable written again, then stop the ring
+  task automatic check_enable_again(input string name);
+    if (again_stray != 0)
+      fail($sformatf(
+           "%s: %0d ring writes before the clear, the first at %h past the stopped frame",
+           name,
+           again_stray,
+           again_stray_addr
+           ));
+    if (again_clears != 1) fail($sformatf("%s: %0d table clears, expected 1", name, again_clears));
+    if (again_clears != 0 && (again_clear_outstanding != 0 || !again_clear_released))
+      fail($sformatf(
+           "%s: table clear with %0d ring writes unanswered, responses released %0d",
+           name,
+           again_clear_outstanding,
+           again_clear_released
+           ));
+    if (!again_first_seen) begin
+      fail($sformatf("%s: no ring write after the clear", name));
+    end else begin
+      if (again_first_addr != RING_BASE)
+        fail($sformatf(
+             "%s: first write after the clear at %h, expected the ring base", name, again_first_addr
+             ));
+      if (again_first_cycle < again_clear_cycle + 1024)
+        fail($sformatf(
+             "%s: first write %0d clocks after the clear started",
+             name,
+             again_first_cycle - again_clear_cycle
+             ));
+    end
+    if (ring_slot != 0 || ring_segment != 0)
+      fail($sformatf(
+           "%s: slot %0d in segment %0d after the clear, expected slot 0 in segment 0",
+           name,
+           ring_slot,
+           ring_segment
+           ));
+    if (again_running_low != 0)
+      fail($sformatf("%s: RING_STATUS[0] low for %0d clocks", name, again_running_low));
+    if (ring_fault) fail($sformatf("%s: ring fault", name));
+
+    // Stop for the next case
+    ring_enable <= 1'b0;
+    idle(800);
+    if (ring_running) fail($sformatf("%s: ring still running after the last stop", name));
+    again_count = 1'b0;
+  endtask
+
   // Phase 5, RING_CTRL written 0 and then 1 while the ring runs in its second slot
   // and the memory holds the ring's write responses. The stop must complete first,
   // then the table is cleared and slot 0 starts in segment 0.
@@ -1048,51 +1097,7 @@ module tb_ring_mem;
     if (!frame_whole) fail($sformatf("%s: the frame in progress at the stop is not whole", name));
 
     // Nothing past that frame before the clear, one clear after the answers, slot 0 after it
-    if (again_stray != 0)
-      fail($sformatf(
-           "%s: %0d ring writes before the clear, the first at %h past the stopped frame",
-           name,
-           again_stray,
-           again_stray_addr
-           ));
-    if (again_clears != 1) fail($sformatf("%s: %0d table clears, expected 1", name, again_clears));
-    if (again_clears != 0 && (again_clear_outstanding != 0 || !again_clear_released))
-      fail($sformatf(
-           "%s: table clear with %0d ring writes unanswered, responses released %0d",
-           name,
-           again_clear_outstanding,
-           again_clear_released
-           ));
-    if (!again_first_seen) begin
-      fail($sformatf("%s: no ring write after the clear", name));
-    end else begin
-      if (again_first_addr != RING_BASE)
-        fail($sformatf(
-             "%s: first write after the clear at %h, expected the ring base", name, again_first_addr
-             ));
-      if (again_first_cycle < again_clear_cycle + 1024)
-        fail($sformatf(
-             "%s: first write %0d clocks after the clear started",
-             name,
-             again_first_cycle - again_clear_cycle
-             ));
-    end
-    if (ring_slot != 0 || ring_segment != 0)
-      fail($sformatf(
-           "%s: slot %0d in segment %0d after the clear, expected slot 0 in segment 0",
-           name,
-           ring_slot,
-           ring_segment
-           ));
-    if (again_running_low != 0)
-      fail($sformatf("%s: RING_STATUS[0] low for %0d clocks", name, again_running_low));
-    if (ring_fault) fail($sformatf("%s: ring fault", name));
-
-    // Stop for the next case
-    ring_enable <= 1'b0;
-    idle(800);
-    if (ring_running) fail($sformatf("%s: ring still running after the last stop", name));
-    again_count = 1'b0;
+    check_enable_again(name);
   endtask
 
   // Phase 5, a ring fault and then RING_CTRL written 0 and 1 while the faulted frame
@@ -1140,39 +1145,7 @@ module tb_ring_mem;
     idle(400);
     again_watch = 1'b0;
 
-    if (again_stray != 0)
-      fail($sformatf(
-           "%s: %0d ring writes before the clear, the first at %h past the stopped frame",
-           name,
-           again_stray,
-           again_stray_addr
-           ));
-    if (again_clears != 1) fail($sformatf("%s: %0d table clears, expected 1", name, again_clears));
-    if (again_clears != 0 && again_clear_outstanding != 0)
-      fail($sformatf(
-           "%s: table clear with %0d ring writes unanswered", name, again_clear_outstanding));
-    if (!again_first_seen) begin
-      fail($sformatf("%s: no ring write after the clear", name));
-    end else if (again_first_addr != RING_BASE) begin
-      fail($sformatf(
-           "%s: first write after the clear at %h, expected the ring base", name, again_first_addr
-           ));
-    end
-    if (ring_slot != 0 || ring_segment != 0)
-      fail($sformatf(
-           "%s: slot %0d in segment %0d after the clear, expected slot 0 in segment 0",
-           name,
-           ring_slot,
-           ring_segment
-           ));
-    if (again_running_low != 0)
-      fail($sformatf("%s: RING_STATUS[0] low for %0d clocks", name, again_running_low));
-    if (ring_fault) fail($sformatf("%s: ring fault after the clear", name));
-
-    ring_enable <= 1'b0;
-    idle(800);
-    if (ring_running) fail($sformatf("%s: ring still running after the last stop", name));
-    again_count = 1'b0;
+    check_enable_again(name);
   endtask
 
   // Phase 6, the tree clients. IDs and caps are those of the interface's
