@@ -719,6 +719,22 @@ module tb_ring_trig;
     while (stream_frame < frame) @(posedge clk);
   endtask
 
+  // Enable the ring again, stream three slots and dump a span of instance 0 from its first beat
+  task automatic start_long_span(output int packets_before, output int done_before_stop);
+    streaming <= 1'b0;
+    while (ring_running) @(posedge clk);
+    ring_enable <= 1'b1;
+    repeat (1200) @(posedge clk);
+    break_frame = 64'h7FFF_FFFF;
+    slot_base   = stream_frame;
+    streaming <= 1'b1;
+    wait_frame(int'(slot_base) + 3 * FRAMES_PER_SLOT + 10);
+    packets_before   = packets_seen[0];
+    done_before_stop = spans_done[0];
+    request(0, longint'(stream_frame - 4), 0, 0, 0, "span of at least three slots");
+    while (!(dump_tvalid && dump_tready && dump_tuser[0])) @(posedge clk);
+  endtask
+
   task automatic configure(input int inst, input int quota, input int rate, input int depth);
     inst_cfg[inst].pin_quota   <= SEG_CNT_W'(quota);
     inst_cfg[inst].token_rate  <= 16'(rate);
@@ -956,18 +972,7 @@ module tb_ring_trig;
     expect_value("frames dropped by the writer", ring_drops, 0);
 
     $display("tb: phase 8, an enable written again while a stalled dump packet holds the stop");
-    streaming <= 1'b0;
-    while (ring_running) @(posedge clk);
-    ring_enable <= 1'b1;
-    repeat (1200) @(posedge clk);
-    break_frame = 64'h7FFF_FFFF;
-    slot_base   = stream_frame;
-    streaming <= 1'b1;
-    wait_frame(int'(slot_base) + 3 * FRAMES_PER_SLOT + 10);
-    packets_before   = packets_seen[0];
-    done_before_stop = spans_done[0];
-    request(0, longint'(stream_frame - 4), 0, 0, 0, "span of at least three slots");
-    while (!(dump_tvalid && dump_tready && dump_tuser[0])) @(posedge clk);
+    start_long_span(packets_before, done_before_stop);
     dump_stall = 1'b1;
     while (!(req_valid && req.sof)) @(posedge clk);
     repeat (16) @(posedge clk);
@@ -1014,18 +1019,7 @@ module tb_ring_trig;
     repeat (4 * FRAME_BEATS) @(posedge clk);
 
     $display("tb: phase 9, a dump read error after the ring is enabled again");
-    streaming <= 1'b0;
-    while (ring_running) @(posedge clk);
-    ring_enable <= 1'b1;
-    repeat (1200) @(posedge clk);
-    break_frame = 64'h7FFF_FFFF;
-    slot_base   = stream_frame;
-    streaming <= 1'b1;
-    wait_frame(int'(slot_base) + 3 * FRAMES_PER_SLOT + 10);
-    packets_before   = packets_seen[0];
-    done_before_stop = spans_done[0];
-    request(0, longint'(stream_frame - 4), 0, 0, 0, "span of at least three slots");
-    while (!(dump_tvalid && dump_tready && dump_tuser[0])) @(posedge clk);
+    start_long_span(packets_before, done_before_stop);
     begin
       logic [AXI_ADDR_W-1:0] low;
       low = RING_BASE + (AXI_ADDR_W'(dump_tdata[256+:SEG_W]) << SEG_LOG2);
