@@ -1763,7 +1763,7 @@ Stokes sums
 ~~~~~~~~~~~
 
 Instance sample t of instance channel c has the I sum I_c(t) given under
-Detector and integrator, 32 bits and clamped, and the sums
+Detector and integrator, 32 bits and clamped, and the sums::
 
    S_c(t) = sum over j = 0..N_t - 1 and i = 0..N_f - 1 of PS_(c N_f + i)(F0 + t N_t + j)
 
@@ -1774,13 +1774,13 @@ exact in any order and never wrap.
 
 The Stokes shift s (0 to 31) scales each value to 16 bits with rounding to
 nearest, ties away from zero, as the U and V terms are scaled, so that
-unpolarized Q, U and V keep a zero mean:
+unpolarized Q, U and V keep a zero mean::
 
    r(x) = x                                        for s = 0
    r(x) = sign(x) floor((|x| + 2^(s-1)) / 2^s)     for s > 0
 
 For x of 0 or more this is floor((x + 2^(s-1)) / 2^s), and for negative x
-it is floor((x + 2^(s-1) - 1) / 2^s).
+it is floor((x + 2^(s-1) - 1) / 2^s). The 16-bit outputs are::
 
    I_out = min(r(I), 65,535)
    S_out = max(-32,768, min(r(S), 32,767))   for S = Q, U and V
