@@ -1078,8 +1078,10 @@ Check                   Fails when
                         from its trial position, in tree mode where the integer
                         model on the same ring misses too
 ``time``                a pulse's candidate time is off the model's
-``snr_loss``            a pulse's S/N differs from the floating-point model by
-                        more than 5%
+``snr_loss``            a pulse's S/N falls more than 5% below the
+                        floating-point model
+``snr_gain``            a pulse's S/N lies more than 1% above the
+                        floating-point model
 ======================  =========================================================
 
 The rule was checked with the CI runs of both tests in Verilator (seeds 1
