@@ -40,11 +40,8 @@ Full-Stokes detection
   15 minutes. The proof's cover task reaches a full buffer in 12 clocks, and
   three beats overflow at 11.
 * Neither new unit has been laid out. Synthesized alone by the unit
-  synthesis of ``make pnr`` on the unit with four-beat merge buffers,
-  ``cor_stokes`` meets the clock by 59 ps on the layout estimate (72,016
-  cells). With two-beat buffers it met it by 29 ps, and its packer's shift
-  stage missed by 64 ps before buffering, where the same logic came out
-  100 ps better in another run. The shift may need a stage of its own.
+  synthesis of ``make pnr``, ``cor_stokes`` meets the clock by 59 ps on the
+  layout estimate (72,016 cells).
 * V follows the IEEE/IAU sign only when the receiver's mixing inverts the
   spectrum. With an upright spectrum a right-handed field gives negative V,
   and software must negate it.
@@ -80,8 +77,7 @@ every one routed with no violation and proved equal to its RTL.
   where every other unit but the memory manager takes 40% and 0.60. Under the
   shipped SDC (port delays from the unit's first register, fanout limit of 32)
   its layout at 40% and 0.60 left 345 router violations after ten passes,
-  most of them shorts on M6 in one congested region. Its release 1.0 row
-  predated that SDC.
+  most of them shorts on M6 in one congested region.
 * The layout reads copies of the platform's ``fakeregfile_*`` (1R1W)
   abstracts whose M4 obstruction covers the whole body, as the
   ``fakeram7_*`` abstracts' does (``syn/widen_obstructions.py`` writes them
@@ -487,12 +483,9 @@ Verification
   and their later seeds in the release target (see Run time in the test
   plan). On the released tests ``.ci/run`` passed in 1,814 s on 8 cores
   with 8 jobs, 14 s over the 30-minute aim, with 9,017 s of processor time
-  in ``make test``. The same tests had taken 854 s and 4,147 s on 8061fdc. A
-  run of ``top_dump_tokens`` alone takes 65 s on 8df1849 and 69 s on the
-  released tests, so the rise comes from the machine's speed under eight
-  jobs, not from the tests added since. The 2-core run (2,604 s on 7b68acf)
-  was not repeated. From the processor time of the 8-core run it could come
-  close to or exceed the 60-minute aim, below CI's limit of 120 minutes.
+  in ``make test``. ``.ci/run`` was not run on 2 cores on the released
+  tests. From the processor time of the 8-core run it could come close to or
+  exceed the 60-minute aim, below CI's limit of 120 minutes.
 * ``make release-test`` was not run on the released tests. Its runs of
   ``top_search_reset`` seed 4, ``top_ring_reenable`` seed 4 and
   ``top_lite_pipelined`` seed 2 and the product simulator's runs of
