@@ -323,6 +323,19 @@ def fit_gain(config, x, y, peak=100):
                                    config.pfb_shift, config.fft_scale, req_shift)
 
 
+def noise_stream(M, frames, rng):
+    """Gaussian noise (20 LSB rms per part) for ``frames`` frames of an M-channel mode.
+
+    Returns the mode fitted by ``fit_gain`` to the noise and the noise as beats.
+    """
+    config = channel_config(M)
+    count = 3 * stream_clocks(config, frames)
+    x = random_samples(rng, count, 20.0)
+    y = random_samples(rng, count, 20.0)
+    config = fit_gain(config, x, y, peak=100)
+    return config, channelizer.make_beats(x, y)
+
+
 def relax_scale(config, x, y, frames=1, headroom=0.8):
     """Channelizer with the first active radix-2 stage unscaled, if the model shows room for it.
 

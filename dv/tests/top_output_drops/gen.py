@@ -9,7 +9,6 @@ import numpy as np
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "tb"))
 
 import cor_tb_io as io  # noqa: E402
-from cor_model import channelizer  # noqa: E402
 
 M = 4096
 FRAMES = 16
@@ -20,13 +19,7 @@ HOLD_CLOCKS = 4000
 
 
 def stimulus(seed):
-    rng = np.random.default_rng(6000 + seed)
-    config = io.channel_config(M)
-    count = 3 * io.stream_clocks(config, FRAMES)
-    x = io.random_samples(rng, count, 20.0)
-    y = io.random_samples(rng, count, 20.0)
-    config = io.fit_gain(config, x, y, peak=100)
-    return config, channelizer.make_beats(x, y)
+    return io.noise_stream(M, FRAMES, np.random.default_rng(6000 + seed))
 
 
 def main():

@@ -9,7 +9,6 @@ import numpy as np
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "tb"))
 
 import cor_tb_io as io  # noqa: E402
-from cor_model import channelizer  # noqa: E402
 
 M = 256
 FRAMES = 160
@@ -22,13 +21,7 @@ RING_CLEAR_CLOCKS = 1100
 
 
 def stimulus(seed):
-    rng = np.random.default_rng(7000 + seed)
-    config = io.channel_config(M)
-    count = 3 * io.stream_clocks(config, FRAMES)
-    x = io.random_samples(rng, count, 20.0)
-    y = io.random_samples(rng, count, 20.0)
-    config = io.fit_gain(config, x, y, peak=100)
-    return config, channelizer.make_beats(x, y)
+    return io.noise_stream(M, FRAMES, np.random.default_rng(7000 + seed))
 
 
 def main():

@@ -9,7 +9,6 @@ import numpy as np
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "tb"))
 
 import cor_tb_io as io  # noqa: E402
-from cor_model import channelizer  # noqa: E402
 
 RING_BASE = 0x13_0000_0000
 SEG_LOG2 = 16
@@ -79,13 +78,7 @@ def stop_address(M, into_frame):
 def stimulus(seed):
     settings = case(seed)
     M = settings["M"]
-    rng = np.random.default_rng(7300 + seed)
-    config = io.channel_config(M)
-    count = 3 * io.stream_clocks(config, stream_frames(M, settings["hold"]))
-    x = io.random_samples(rng, count, 20.0)
-    y = io.random_samples(rng, count, 20.0)
-    config = io.fit_gain(config, x, y, peak=100)
-    return config, channelizer.make_beats(x, y)
+    return io.noise_stream(M, stream_frames(M, settings["hold"]), np.random.default_rng(7300 + seed))
 
 
 def main():
