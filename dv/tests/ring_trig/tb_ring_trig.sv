@@ -735,6 +735,19 @@ module tb_ring_trig;
     while (!(dump_tvalid && dump_tready && dump_tuser[0])) @(posedge clk);
   endtask
 
+  // Instance 0's span cut off by a stop or fault: one or two packets more, the span released
+  // without ending and no segment pinned; the span is then no longer open
+  task automatic check_span_cut(input string cause, input int packets_before,
+                                input int done_before_stop);
+    if (packets_seen[0] - packets_before < 1 || packets_seen[0] - packets_before > 2) begin
+      fail($sformatf("%0d packets sent after %s", packets_seen[0] - packets_before, cause));
+    end
+    expect_value($sformatf("spans ended after %s", cause), spans_done[0] - done_before_stop, 0);
+    expect_value($sformatf("span held after %s", cause), span_busy[0], 0);
+    expect_value($sformatf("pinned segments after %s", cause), $countones(u_ring.pinned), 0);
+    span_open[0] = 1'b0;
+  endtask
+
   task automatic configure(input int inst, input int quota, input int rate, input int depth);
     inst_cfg[inst].pin_quota   <= SEG_CNT_W'(quota);
     inst_cfg[inst].token_rate  <= 16'(rate);
@@ -959,14 +972,8 @@ module tb_ring_trig;
     while (!(dump_tvalid && dump_tready && dump_tuser[0])) @(posedge clk);
     ring_enable <= 1'b0;
     repeat (4 * DATA_BEATS) @(posedge clk);
-    if (packets_seen[0] - packets_before < 1 || packets_seen[0] - packets_before > 2) begin
-      fail($sformatf("%0d packets sent after the stop", packets_seen[0] - packets_before));
-    end
-    expect_value("spans ended after the stop", spans_done[0] - done_before_stop, 0);
-    expect_value("span held after the stop", span_busy[0], 0);
-    expect_value("pinned segments after the stop", $countones(u_ring.pinned), 0);
+    check_span_cut("the stop", packets_before, done_before_stop);
     expect_value("segments counted after the stop", inst_pinned[0], 0);
-    span_open[0] = 1'b0;
     request(0, longint'(stream_frame - 4), 0, 0, int'(TRIG_RING_OFF), "trigger after the stop");
     expect_value("ring fault", ring_fault, 0);
     expect_value("frames dropped by the writer", ring_drops, 0);
@@ -988,14 +995,8 @@ module tb_ring_trig;
     expect_value("table clears while the dump stream stalls", again_clears, 0);
     dump_stall = 1'b0;
     repeat (4 * DATA_BEATS) @(posedge clk);
-    if (packets_seen[0] - packets_before < 1 || packets_seen[0] - packets_before > 2) begin
-      fail($sformatf("%0d packets sent after the stop", packets_seen[0] - packets_before));
-    end
-    expect_value("spans ended after the stop", spans_done[0] - done_before_stop, 0);
-    expect_value("span held after the stop", span_busy[0], 0);
-    expect_value("pinned segments after the stop", $countones(u_ring.pinned), 0);
+    check_span_cut("the stop", packets_before, done_before_stop);
     expect_value("segments counted after the stop", inst_pinned[0], 0);
-    span_open[0] = 1'b0;
     expect_value("table clears after the stop", again_clears, 1);
     repeat (1024 + 4 * FRAME_BEATS) @(posedge clk);
     again_watch = 1'b0;
@@ -1029,13 +1030,7 @@ module tb_ring_trig;
     repeat (4 * DATA_BEATS) @(posedge clk);
     expect_value("ring fault after a dump read error", ring_fault, 1);
     if (error_beats == 0) fail("no beat carried the read error flag");
-    if (packets_seen[0] - packets_before < 1 || packets_seen[0] - packets_before > 2) begin
-      fail($sformatf("%0d packets sent after the read error", packets_seen[0] - packets_before));
-    end
-    expect_value("spans ended after the read error", spans_done[0] - done_before_stop, 0);
-    expect_value("span held after the read error", span_busy[0], 0);
-    expect_value("pinned segments after the read error", $countones(u_ring.pinned), 0);
-    span_open[0] = 1'b0;
+    check_span_cut("the read error", packets_before, done_before_stop);
     request(0, longint'(stream_frame - 4), 0, 0, int'(TRIG_RING_OFF), "trigger after the fault");
     $display("tb: %0d beats flagged with the read error", error_beats);
     $display("tb: %0d spans wrapped the ring end", wraps_seen);
