@@ -709,6 +709,21 @@ peak of its cluster within the tolerance of its S/N.
        ``COMMIT_PLAN`` (a plan for another channel count).
      - second-review cases 2 and 3
      - 1, 2
+   * - ``top_commit_order``
+     - 24 rounds a seed, each with the commits of the four instances, a mode
+       commit and a ring enable written in a random order, in consecutive
+       clocks, a few clocks apart or up to 160 clocks apart, some with write
+       response backpressure and with a second commit of an instance in the
+       next clock. Shared window pages, a ring window inside an instance
+       window, two loads or two pin quotas that fit only alone and a mode
+       change that an instance window is too small for make each round's
+       outcome depend on the order, and the script checks that every request
+       is decided. Each ``STATE``, ``LOAD``, ``CHAN_STATUS``, ``RING_STATUS``
+       and ``RING_CTRL`` must match the admission rules applied in bus order.
+       One round resets the block while its commits wait and expects the
+       reset values.
+     - commits close together decided one at a time in bus order
+     - 1, 2
    * - ``top_search_pins``
      - The admission run with a pinned span, its dump and the first review's
        quota-cut sequence.
@@ -1933,6 +1948,9 @@ Coverage.
    * - Every ring enable refusal
      - ``cover_ring_enable_range``, ``cover_ring_enable_window_size``,
        ``cover_ring_enable_overlap``, ``cover_ring_enable_quota``
+   * - A commit request taken by admission while another waits behind it,
+       and a request queued in the clock that the head is taken
+     - ``cover_admit_pop_behind``, ``cover_admit_push_at_pop``
    * - Every state transition of an instance
      - ``cover_inst_idle_to_running``, ``cover_inst_running_commit``,
        ``cover_inst_running_to_idle``, ``cover_inst_running_to_faulted``,

@@ -37,7 +37,10 @@ bind cor_regs cor_cover_global u_cover_global (
     .i_engine_hold(u_global.i_delay_hold),
     .i_status_w1c(u_global.i_wr_valid && (u_global.i_wr_word == cor_regs_pkg::REG_IRQ_STATUS)),
     .i_w1c_mask(u_global.i_wr_data[7:0]),
-    .i_irq_set(u_global.irq_set)
+    .i_irq_set(u_global.irq_set),
+    .i_queue_push(u_admit.i_push_valid),
+    .i_queue_pop(u_admit.pop),
+    .i_queue_count(u_admit.count_r)
 );
 
 bind cor_regs_axil cor_cover_axil u_cover_axil (

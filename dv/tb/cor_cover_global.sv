@@ -19,7 +19,10 @@ module cor_cover_global
     input logic i_engine_hold,
     input logic i_status_w1c,
     input logic [7:0] i_w1c_mask,
-    input logic [7:0] i_irq_set
+    input logic [7:0] i_irq_set,
+    input logic i_queue_push,
+    input logic i_queue_pop,
+    input logic [2:0] i_queue_count
 );
 
   logic chan_refused;
@@ -58,6 +61,13 @@ module cor_cover_global
   cover_delay_write_engine_held :
   cover property (@(posedge clk) disable iff (!rst_n)
       i_write_held && i_delay_word && i_engine_hold && !i_active_wait && !i_table_hold);
+
+  // Admission queue: a request taken while another waits behind it, and a
+  // request queued in the clock that the head is taken
+  cover_admit_pop_behind :
+  cover property (@(posedge clk) disable iff (!rst_n) i_queue_pop && (i_queue_count >= 3'd2));
+  cover_admit_push_at_pop :
+  cover property (@(posedge clk) disable iff (!rst_n) i_queue_push && i_queue_pop);
 
   // Status event meeting its W1C write
   cover_global_event_w1c :
