@@ -53,6 +53,8 @@ SWAP_COEF = 1 << 8
 SWAP_GAIN = 1 << 9
 STATUS_PENDING = 1 << 0
 STATUS_REFUSED = 1 << 1
+STATUS_REASON_SHIFT = 4
+STATUS_REASON_MASK = 0xF << STATUS_REASON_SHIFT
 
 # Clocks allowed for a commit to land while no sample flows
 COMMIT_CLOCKS = 20000

@@ -42,15 +42,10 @@ RING_SEG_LOG2_MIN = 16
 RING_SEG_LOG2_MAX = 26
 RING_RUNNING = 1 << 0
 RING_REFUSED = 1 << 1
-CHAN_PENDING = 1 << 0
-CHAN_REFUSED = 1 << 1
-CHAN_REASON_SHIFT = 4
-CHAN_REASON_MASK = 0xF << CHAN_REASON_SHIFT
-CHAN_FIELDS = CHAN_PENDING | CHAN_REFUSED | CHAN_REASON_MASK | ss.EPOCH_MASK
+CHAN_FIELDS = io.STATUS_PENDING | io.STATUS_REFUSED | io.STATUS_REASON_MASK | ss.EPOCH_MASK
 STATE_FIELDS = ss.STATE_MASK | ss.FAULT_MASK | ss.RESULT_MASK | ss.PENDING
 RESET_CLOCKS = 16
 RESET_GAP = 4
-RING_CHECK_CLOCKS = 2000
 DRAIN_CLOCKS = 8
 
 CHAN = "chan"
@@ -205,7 +200,7 @@ def expected_regs(case):
     # No sample arrives, so no frame of the new mode starts and the epoch stays 0 after an
     # accepted mode commit, while the pending bit has fallen
     chan_ok = reasons[CHAN] == ss.COMMIT_OK
-    chan = 0 if chan_ok else CHAN_REFUSED | (reasons[CHAN] << CHAN_REASON_SHIFT)
+    chan = 0 if chan_ok else io.STATUS_REFUSED | (reasons[CHAN] << io.STATUS_REASON_SHIFT)
     values["CHAN_STATUS"] = (chan, CHAN_FIELDS)
     ring_ok = reasons[RING] == ss.COMMIT_OK
     values["RING_STATUS"] = (RING_RUNNING if ring_ok else RING_REFUSED, RING_RUNNING | RING_REFUSED)
@@ -347,7 +342,7 @@ def main():
             # until the enable's check ends, and is ignored once the ring runs
             for index in range(NUM_INST):
                 script.poll(ss.inst_reg(index, ss.STATE), 0, ss.PENDING, ss.DECIDE_CLOCKS)
-            script.poll(io.CHAN_STATUS, 0, CHAN_PENDING, io.COMMIT_CLOCKS)
+            script.poll(io.CHAN_STATUS, 0, io.STATUS_PENDING, io.COMMIT_CLOCKS)
             script.write(io.RING_SEG, case.ring_seg_log2 | (case.ring_nseg << 16))
         for index in range(NUM_INST):
             script.read(ss.inst_reg(index, ss.STATE), f"r{case.number}_STATE{index}")

@@ -20,8 +20,6 @@ PULSE_BLOCK = 2
 IRQ_COMMIT_DONE = 1 << 3
 IRQ_COMMIT_REFUSED = 1 << 4
 IRQ_DUMP_DONE = 1 << 5
-CHAN_REASON_SHIFT = 4
-CHAN_REASON_MASK = 0xF << CHAN_REASON_SHIFT
 IRQ_CHAN_DONE = 1 << 5
 IRQ_CHAN_REFUSED = 1 << 6
 FAULT_AXI_RESP = 2
@@ -267,10 +265,10 @@ def main():
     script.log("mode commit to M = 512 with D's window sized for 256")
     script.write(io.CHAN_MODE, 1)
     script.write(io.CHAN_COMMIT, 1)
-    refused = io.STATUS_PENDING | io.STATUS_REFUSED | CHAN_REASON_MASK | ss.EPOCH_MASK
+    refused = io.STATUS_PENDING | io.STATUS_REFUSED | io.STATUS_REASON_MASK | ss.EPOCH_MASK
     script.poll(io.CHAN_STATUS,
                 (1 << ss.EPOCH_SHIFT) | io.STATUS_REFUSED
-                | (ss.COMMIT_WINDOW_SIZE << CHAN_REASON_SHIFT), refused, ss.DECIDE_CLOCKS)
+                | (ss.COMMIT_WINDOW_SIZE << io.STATUS_REASON_SHIFT), refused, ss.DECIDE_CLOCKS)
     script.expect(io.CHAN_ACTIVE, 0, 0x7)
     script.log("two mode commits back to back, the second refused and the first taking effect")
     script.write(io.IRQ_STATUS, IRQ_CHAN_DONE | IRQ_CHAN_REFUSED)
