@@ -28,8 +28,6 @@ from cor_model import channelizer, search  # noqa: E402
 NUM_INST = 4
 ROUNDS = 24
 RESET_ROUND = 9
-ADDR_SPACE = 1 << 40
-PAGE = 4096
 ACTIVE_M = 256
 NEW_MODES = (512, 1024)
 RING_NSEG = 16
@@ -96,10 +94,6 @@ def window_need(cfg, M):
     return search.window_bytes(M // cfg.nf, cfg.ndm)
 
 
-def overlaps(base_a, size_a, base_b, size_b):
-    return base_a < base_b + size_b and base_b < base_a + size_a
-
-
 class Admission:
     """Commit decisions in bus order, from the interface's Admission rules."""
 
@@ -110,29 +104,11 @@ class Admission:
         self.modes = [ACTIVE_M]
 
     def instance(self, index):
-        inst = self.case.insts[index]
-        cfg = inst.cfg
-        first = search.commit_reason(cfg, ACTIVE_M)
-        if first in (search.COMMIT_RANGE, search.COMMIT_DELAY, search.COMMIT_STEP):
-            return first
-        if any(M % cfg.nf for M in self.modes):
-            return ss.COMMIT_NF
-        base, size = inst.window_base, inst.window_size
-        if (base % PAGE or base + size > ADDR_SPACE
-                or any(size < window_need(cfg, M) for M in self.modes)):
-            return ss.COMMIT_WINDOW_SIZE
-        others = [other for key, other in self.running.items() if key != index]
-        for other in others:
-            if overlaps(base, size, other.window_base, other.window_size):
-                return ss.COMMIT_WINDOW_OVERLAP
-        if self.ring_on and overlaps(base, size, self.case.ring_base, self.ring_size()):
-            return ss.COMMIT_WINDOW_OVERLAP
-        quota = inst.pin_quota + sum(other.pin_quota for other in others)
-        if quota > max(self.case.ring_nseg - 2, 0):
-            return ss.COMMIT_QUOTA
-        if search.load(cfg) + sum(search.load(other.cfg) for other in others) > search.LOAD_LIMIT:
-            return ss.COMMIT_LOAD
-        return ss.COMMIT_OK
+        ring = None
+        if self.ring_on:
+            ring = (self.case.ring_base, self.case.ring_base + self.ring_size())
+        return ss.admission_reason(index, self.case.insts[index], self.running, ring=ring,
+                                   nseg=self.case.ring_nseg, modes=self.modes)
 
     def mode(self):
         M = self.case.new_mode
@@ -151,10 +127,10 @@ class Admission:
         if not (RING_NSEG_MIN <= case.ring_nseg <= RING_NSEG_MAX
                 and RING_SEG_LOG2_MIN <= case.ring_seg_log2 <= RING_SEG_LOG2_MAX):
             return ss.COMMIT_RANGE
-        if case.ring_base + self.ring_size() > ADDR_SPACE:
+        if case.ring_base + self.ring_size() > ss.ADDR_SPACE:
             return ss.COMMIT_WINDOW_SIZE
         for inst in self.running.values():
-            if overlaps(case.ring_base, self.ring_size(), inst.window_base, inst.window_size):
+            if ss.windows_meet(case.ring_base, self.ring_size(), inst.window_base, inst.window_size):
                 return ss.COMMIT_WINDOW_OVERLAP
         if sum(inst.pin_quota for inst in self.running.values()) > case.ring_nseg - 2:
             return ss.COMMIT_QUOTA
@@ -219,13 +195,13 @@ def make_round(rng, number):
         cfg = pick(LIGHT)
         size = ss.WINDOW_SIZE
         if rng.random() < 0.25:
-            size = round_up(window_need(cfg, ACTIVE_M), PAGE)
+            size = round_up(window_need(cfg, ACTIVE_M), ss.WINDOW_ALIGN)
         insts.append(ss.Instance(cfg, ss.window_of(index), window_size=size,
                                  pin_quota=int(rng.integers(0, LIGHT_QUOTA_MAX + 1))))
     four = [int(k) for k in rng.permutation(NUM_INST)]
     if rng.random() < 0.6:
         a, b = four[0], four[1]
-        half = round_up(insts[a].window_size // 2, PAGE)
+        half = round_up(insts[a].window_size // 2, ss.WINDOW_ALIGN)
         insts[b] = replace(insts[b], window_base=insts[a].window_base + half)
         notes.append(f"windows of {a} and {b} meet")
     if rng.random() < 0.6:

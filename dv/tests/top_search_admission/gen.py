@@ -73,11 +73,7 @@ def change(inst, **fields):
 
 
 class Admission:
-    """Expected commit decisions.
-
-    The model gives the range, delay, step, N_f, size and load rules, and the
-    window placement and pin quota rules are added here.
-    """
+    """Expected commit decisions, from the Admission rules of search_stim."""
 
     def __init__(self):
         self.active = {}
@@ -85,34 +81,10 @@ class Admission:
         self.ring = None
 
     def decide(self, index, inst, range_override=None):
-        cfg = inst.cfg
-        others = [other for key, other in self.active.items() if key != index]
         if range_override is not None:
             return range_override
-        size = inst.window_size
-        base = inst.window_base
-        model = search.commit_reason(cfg, ss.M, window_size=size)
-        if model not in (search.COMMIT_OK, search.COMMIT_LOAD):
-            return model
-        if base % 4096 or base + size > 1 << 40:
-            return ss.COMMIT_WINDOW_SIZE
-        for other in others:
-            if base < other.window_base + other.window_size and other.window_base < base + size:
-                return ss.COMMIT_WINDOW_OVERLAP
-        if self.ring is not None:
-            low, high = self.ring
-            if base < high and low < base + size:
-                return ss.COMMIT_WINDOW_OVERLAP
-        quota = max(inst.pin_quota, self.pinned.get(index, 0))
-        for key, other in self.active.items():
-            if key != index:
-                quota += max(other.pin_quota, self.pinned.get(key, 0))
-        if quota > NSEG - 2:
-            return ss.COMMIT_QUOTA
-        load = search.load(cfg) + sum(search.load(other.cfg) for other in others)
-        if load > search.LOAD_LIMIT:
-            return ss.COMMIT_LOAD
-        return ss.COMMIT_OK
+        return ss.admission_reason(index, inst, self.active, ring=self.ring, nseg=NSEG,
+                                   pinned=self.pinned)
 
     def commit(self, script, index, inst, note, range_override=None, write=True):
         code = self.decide(index, inst, range_override)

@@ -91,6 +91,8 @@ WINDOW_BASE = 0x10_0000_0000
 WINDOW_STRIDE = 0x100_0000
 WINDOW_SIZE = 0x80_0000
 RING_BASE = 0x20_0000_0000
+ADDR_SPACE = 1 << 40
+WINDOW_ALIGN = 4096
 
 # Clocks allowed for a commit to be decided, and for the ring to start
 DECIDE_CLOCKS = 4000
@@ -173,6 +175,51 @@ def register_values(inst):
         (TOKEN, inst.token_rate | (inst.token_depth << 16)),
         (DUMP_SPAN, inst.dump_pre | (inst.dump_post << 16)),
     ]
+
+
+def windows_meet(base_a, size_a, base_b, size_b):
+    """Whether two address windows share a byte."""
+    return base_a < base_b + size_b and base_b < base_a + size_a
+
+
+def admission_reason(index, inst, running, ring=None, nseg=0, modes=(M,), pinned=None):
+    """First failing check of a commit of instance ``index``, in the order of the
+    interface's Admission rules.
+
+    The model gives the range, delay, step, N_f, size and load rules, and the window
+    placement and pin quota rules are added here.
+
+    Arguments:
+        running: the instances in force, by index.
+        ring: (low, high) of the enabled ring window, or None.
+        nseg: NSEG in RING_SEG.
+        modes: the channel counts that can be in force.
+        pinned: segments each instance holds pinned now, by index.
+    """
+    pinned = pinned or {}
+    cfg = inst.cfg
+    first = search.commit_reason(cfg, modes[0])
+    if first in (COMMIT_RANGE, COMMIT_DELAY, COMMIT_STEP):
+        return first
+    if any(channels % cfg.nf for channels in modes):
+        return COMMIT_NF
+    base, size = inst.window_base, inst.window_size
+    if (base % WINDOW_ALIGN or base + size > ADDR_SPACE
+            or any(size < search.window_bytes(channels // cfg.nf, cfg.ndm) for channels in modes)):
+        return COMMIT_WINDOW_SIZE
+    others = {key: other for key, other in running.items() if key != index}
+    for other in others.values():
+        if windows_meet(base, size, other.window_base, other.window_size):
+            return COMMIT_WINDOW_OVERLAP
+    if ring is not None and windows_meet(base, size, ring[0], ring[1] - ring[0]):
+        return COMMIT_WINDOW_OVERLAP
+    quota = max(inst.pin_quota, pinned.get(index, 0))
+    quota += sum(max(other.pin_quota, pinned.get(key, 0)) for key, other in others.items())
+    if quota > max(nseg - 2, 0):
+        return COMMIT_QUOTA
+    if search.load(cfg) + sum(search.load(other.cfg) for other in others.values()) > search.LOAD_LIMIT:
+        return COMMIT_LOAD
+    return COMMIT_OK
 
 
 def write_instance(script, index, inst):
